@@ -1,0 +1,111 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+
+TOP ?= rfdr_top
+FILELIST ?= rtl/rfdr.f
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 600
+CLOCK_PERIOD_PS = $(shell awk '$$2 == "clk_period" { print $$3 * 1000 }' syn/rfdr.sdc)
+
+SRAM_MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist
+SG13G2 = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+STDCELL_LIB = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+SRAM_LIBS = $(foreach macro,$(SRAM_MACROS),$(SG13G2)/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
+RTL_SOURCES = $(shell grep -v -e '^[-+]' -e '^ *$$' $(FILELIST) 2>/dev/null)
+
+YOSYS_ENV = RFDR_TOP=$(TOP) RFDR_FILELIST=$(FILELIST) RFDR_SRAM_LIBS="$(SRAM_LIBS)" \
+	RFDR_STDCELL_LIB=$(STDCELL_LIB) RFDR_PERIOD_PS=$(CLOCK_PERIOD_PS) \
+	RFDR_SDC=syn/rfdr.sdc
+
+# fail early and by name on a missing tool, source or PDK file
+need_tools = for tool in $(1); do \
+	  command -v $$tool >/dev/null || { echo "$$tool not found on PATH"; exit 1; }; done
+need_sources = test -f $(FILELIST) || { echo "file list $(FILELIST) not found"; exit 1; }; \
+	missing=0; for source in $(RTL_SOURCES); do \
+	  test -f $$source || { echo "missing $$source, listed in $(FILELIST)"; missing=1; }; done; \
+	test $$missing -eq 0 || { echo "$@ cannot run while sources are missing"; exit 1; }
+need_pdk = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }; \
+	for lib in $(STDCELL_LIB) $(SRAM_LIBS); do \
+	  test -f $$lib || { echo "PDK file $$lib not found"; exit 1; }; done
+
+.PHONY: all lint elab test formal synth model mutants format clean
+
+all: lint elab test
+
+lint:
+	@$(call need_tools,verilator slang verible-verilog-format)
+	@$(need_sources)
+	mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall --top-module $(TOP) -f $(FILELIST) rtl/lint.vlt \
+	  2>&1 | tee $(BUILD)/lint/verilator.log
+	slang --top $(TOP) -Wextra -Werror -f $(FILELIST) 2>&1 | tee $(BUILD)/lint/slang.log
+	verible-verilog-format --verify --inplace $(RTL_SOURCES) 2>&1 | tee $(BUILD)/lint/format.log
+	@echo "lint passed"
+
+elab:
+	@$(call need_tools,yosys)
+	@$(need_sources)
+	@$(need_pdk)
+	mkdir -p $(BUILD)/elab
+	$(YOSYS_ENV) RFDR_BUILD=$(BUILD)/elab yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	@echo "elab passed: no latch, combinational loop, undriven or multiply driven net"
+
+test:
+	@$(call need_tools,verilator python3)
+	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+# every task of every proof must end in PASS; a failed, undecided or missing result fails the run
+FORMAL_JOBS = $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+
+formal:
+	@$(call need_tools,sby yosys yices-smt2)
+	@test -n "$(FORMAL_JOBS)" || { echo "no proofs found in dv/formal"; exit 1; }
+	rm -rf $(BUILD)/formal
+	mkdir -p $(BUILD)/formal
+	@failed=0; for job in $(FORMAL_JOBS); do \
+	  mkdir -p $(BUILD)/formal/$$job; \
+	  (cd dv/formal && sby -f --prefix $(abspath $(BUILD))/formal/$$job/$$job $$job.sby) \
+	    > $(BUILD)/formal/$$job.log 2>&1 || true; \
+	  tasks=$$(ls -d $(BUILD)/formal/$$job/$${job}_*/ 2>/dev/null); \
+	  test -n "$$tasks" || { echo "FAIL $$job: no task ran (see $(BUILD)/formal/$$job.log)"; failed=1; }; \
+	  for task in $$tasks; do \
+	    status=$$(cat $$task/status 2>/dev/null || echo MISSING); \
+	    case "$$status" in \
+	      PASS*) echo "PASS $$(basename $$task) ($$status)";; \
+	      *) echo "FAIL $$(basename $$task) ($$status, see $${task}logfile.txt)"; failed=1;; \
+	    esac; \
+	  done; \
+	done; \
+	test $$failed -eq 0
+	@echo "formal passed"
+
+synth:
+	@$(call need_tools,yosys sta)
+	@$(need_sources)
+	@$(need_pdk)
+	mkdir -p $(BUILD)/synth
+	TMPDIR=/tmp $(YOSYS_ENV) RFDR_BUILD=$(BUILD)/synth \
+	  yosys -q -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
+	awk '$$1 ~ /^RM_IHPSG13_/ { print $$1, $$2 }' $(BUILD)/synth/netlist.v \
+	  > $(BUILD)/synth/macros.txt
+	$(YOSYS_ENV) RFDR_BUILD=$(BUILD)/synth sta -no_splash -exit syn/sta.tcl \
+	  > $(BUILD)/synth/sta.log
+	@cat $(BUILD)/synth/timing_summary.txt
+	@echo "macros: $$(wc -l < $(BUILD)/synth/macros.txt), reports in $(BUILD)/synth"
+
+model:
+	@test -f dv/model/Makefile || { echo "dv/model/Makefile not found, no model to run"; exit 1; }
+	$(MAKE) -C dv/model
+
+mutants:
+	@$(call need_tools,verilator python3)
+	python3 dv/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
+format:
+	@$(call need_tools,verible-verilog-format)
+	verible-verilog-format --inplace $(RTL_SOURCES)
+
+clean:
+	rm -rf $(BUILD)

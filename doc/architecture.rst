@@ -1,0 +1,253 @@
+Roughy-FDR microarchitecture
+============================
+
+The block is a pipeline from host memory to the flash lanes and back. The
+register file and rings fetch descriptors and hand them in ring order to the
+sequencer, which is the only point where order is fixed. The sequencer gives
+each append its LSN and its extent in the log stream, and sends the payload
+fetch to the fetch DMA and the record to the framer. The framer writes the
+header, the payload and the CRC into the staging ring. The stripe writer cuts
+the staged stream into stripes and deals each stripe to the lane engines,
+which program one unit each. The barrier tracker watches three stream
+positions and completes barriers in issue order. The space manager decides
+where each stripe goes and erases ahead of the head. At boot the scanner reads
+the stripes back through the lane engines, uses the staging ring as its stripe
+buffer and replays the records through the replay DMA.
+
+Everything runs on ``clk_i`` at 96 MHz. ``rst_ni`` passes through
+``rfdr_reset_sync`` and every unit has an asynchronous active-low reset on its
+control state.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - register file
+     - ``rfdr_regs``
+     - APB4 registers, mode register, quiescence, interrupts, error capture
+   * - rings
+     - ``rfdr_rings``
+     - submission ring fetch in batches of eight, in-order hand-off,
+       completion queue with phase bit
+   * - fetch DMA
+     - ``rfdr_fetch_dma``
+     - AXI AR/R, payload bursts on IDs 0-7, 2 KiB reorder buffer, descriptor
+       reads on ID 8
+   * - sequencer
+     - ``rfdr_sequencer``
+     - LSNs, extents, barrier covers, commit and end-of-burst placement,
+       admission
+   * - framer
+     - ``rfdr_framer``
+     - header with SEC-DED, payload rotation, CRC-32 at 8 bytes a cycle,
+       staging writes
+   * - staging
+     - ``rfdr_staging``
+     - 2,048 lines of 32 bytes on eight single-port macros, one access a
+       cycle for three clients
+   * - stripe writer
+     - ``rfdr_stripe_writer``
+     - stripe close, lane distribution and padding, trailer fields, release
+   * - lane engine
+     - ``rfdr_lane_engine`` (x4)
+     - flash channel, fill, trailer and body CRC, retry, erase, cache reads
+   * - space manager
+     - ``rfdr_space_mgr``
+     - head, segments, erase-ahead, checkpoint, bad-block table
+   * - barrier tracker
+     - ``rfdr_barrier_tracker``
+     - barrier table, group commit, in-order completion
+   * - scanner
+     - ``rfdr_scanner``
+     - stripe reads, trailer checks, de-striping, record checks, gaps,
+       replay
+   * - replay DMA
+     - ``rfdr_replay_dma``
+     - AXI AW/W/B for completions and scan output
+
+Stream positions
+----------------
+
+The log is one byte stream, and a 32-bit position names a byte in it. The
+staging ring holds the bytes at ``position mod 65536``. Four positions carry
+the state of the append path, and every unit compares them only by signed
+difference.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position
+     - Owner
+     - Meaning
+   * - ``seq_pos``
+     - sequencer
+     - end of the last sequenced record
+   * - ``wr_pos``
+     - framer
+     - every record byte below it is in staging
+   * - ``staged_pos``
+     - framer
+     - every record below it is staged and its completion has been handed
+       to the rings
+   * - ``prog_pos``
+     - stripe writer
+     - every byte below it is programmed on every active lane and its
+       staging space is free
+
+Admission keeps the staging ring from overrunning and bounds how far the host
+runs ahead of the media. A host record byte at position p is written only when
+p is below ``admit_pos = prog_pos + min(2C + 2048, 65472)``, where C is the
+stripe capacity. The fetch DMA checks it for each burst before it issues the
+read, and the framer for headers and CRCs. Commit and end-of-burst records
+skip the check, and the 64 bytes kept free make room for them.
+
+Because ``staged_pos`` moves only after the append's completion has been
+accepted by the rings, a lazy barrier that completes on ``staged_pos`` can
+never be written to the completion ring ahead of its cover.
+
+Append path
+-----------
+
+The rings fetch up to eight descriptors in one burst and queue them for the
+sequencer. The sequencer keeps a short input queue so that it can see a
+durable barrier behind the append it is placing. For an append it checks the
+type, takes the LSN, fixes the extent ``[seq_pos, seq_pos + 12 + len)`` and
+sends the record command to the framer and the payload command to the fetch
+DMA on separate channels. Both consume in sequence order.
+
+The fetch DMA splits a payload at 256-byte host address boundaries, so no
+burst is longer than 32 beats, and issues up to eight bursts on IDs 0 to 7.
+Each ID owns one 32-beat slot of the reorder buffer, which is two 256 x 32
+two-port macros side by side. Beats are written as they return and drained in
+submission order at one beat a cycle. Eight bursts of about 230 bytes cover
+200 cycles of host latency at 8 bytes a cycle.
+
+The framer writes the header line first, then rotates the payload from its
+host alignment to its stream offset, runs the CRC and writes 32-byte lines
+with byte masks. Partial lines at record boundaries are written with a mask,
+so neighbouring records never need a read-modify-write.
+
+Staging
+-------
+
+The staging ring is eight 1024 x 64 single-port macros, four side by side
+making one 256-bit line and two rows making 2,048 lines. The macros' inputs
+come straight from flops and their outputs are registered before any logic,
+because the macro's clock-to-output time is most of a cycle at the slow
+corner. A read returns three cycles after its grant. At full rate the framer
+writes one line every four cycles and the stripe writer reads one every two,
+so the port is at most 75% busy while logging. While scanning it is under 50%
+busy.
+
+Stripes and lanes
+-----------------
+
+The stripe writer follows the record reports and ``wr_pos``. A stripe closes
+when the stream reaches its capacity or at the end of an end-of-burst record.
+A closed stripe is programmed when the space manager offers its location and
+every active lane engine is ready. All lanes start together, and the next
+stripe starts only after every lane has reported. The stripe is read from
+staging once, one line every two cycles at most, and its bytes are dealt with
+running counters into per-lane FIFOs of 32-bit beats, so every lane sends one
+beat a cycle from its first beat. The lane engine adds fill, computes the body
+CRC as the beats go out and appends the four trailer words.
+
+Barriers
+--------
+
+The barrier tracker holds up to 16 barriers in issue order. A durable barrier
+binds to the first commit sequenced after it and completes when ``prog_pos``
+passes the commit's end. Because the commit is always followed by an
+end-of-burst record, the stripe that holds it is closed at once and is
+programmed as soon as the lanes are free. On an idle log that costs one
+program time plus the pipeline. Under load it costs the program in flight plus
+its own. The sequencer keeps 24 bytes at the end of the open stripe while a
+durable barrier waits for its commit, so that the commit lands in the stripe
+that holds the cover.
+
+Two cycle rules keep a group to one commit. The tracker's ``commit_req`` is
+a register computed from its table after the bindings of a ``commit_done``
+pulse taken in the same cycle, and the sequencer ignores ``commit_req`` in the
+cycle after it placed a commit, because the request it sees then was computed
+before the tracker saw the pulse. A barrier that is still in the channel
+register when a commit passes binds to the next commit, which its own request
+places.
+
+Protocol models
+---------------
+
+Two Murphi models, run by ``make model`` with rumur, checked these rules
+before the barrier tracker was written. The message-level model
+(``dv/model/rfdr_log.m``) has two lanes, three appends of one or two slots, one
+durable and one lazy barrier, a three-segment ring with erase-ahead and a
+checkpoint that firmware moves at any time, and a power cut at any step
+followed by a scan. It checks that every record covered by an acknowledged
+durable barrier is recovered, that recovered LSNs follow each other, that an
+unexpected message is an error, and, in the runs without a power cut, that no
+state is stuck. It leaves out record sizes, program failures, spares and the
+stale and torn cases, which the simulation tests cover. The cycle-level model
+(``dv/model/rfdr_commit.m``) has the sequencer's two-entry input queue, the
+barrier channel register, the registered commit request and pulse, and a
+two-slot barrier table. It checks issue order, that no durable barrier
+completes before its commit is programmed, that a commit never binds a
+barrier sequenced after it, and that every commit covers at least one
+barrier.
+
+The models found two faults of the plan. A checkpoint written at the head of
+a full ring blocked the very erase the head was waiting for, and the log never
+resumed, so the erase rule now exempts a checkpoint that equals the head. A
+registered commit request stayed high for one cycle after its commit and
+placed a second commit with nothing to cover, which the two cycle rules above
+prevent. Both runs finish in a few seconds.
+
+Space and erase
+---------------
+
+The space manager holds the head as a block and page, so a change of segment
+size never moves it. Erase-ahead uses one erase slot per lane beside the
+programs. The bad-block table is a register array per lane, compared in
+parallel on every address lookup. A lookup answers in the next cycle.
+
+Scan
+----
+
+During a scan the staging ring is the scanner's stripe buffer. Each unit of a
+stripe is written into its own 4 KiB region, two stripes deep, so the lanes
+read one stripe ahead. Once every unit's trailer has been checked the
+de-striper reads the regions line by line and rebuilds the stream at 8 bytes
+a cycle. The record parser checks headers and CRCs and hands records to the
+replay DMA, which writes long address-sequential bursts with the write
+address issued ahead of the data and at least eight bursts outstanding.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Budget
+   * - four-lane media
+     - 4 x 4,064 bytes every 1,966 cycles plus the stripe pipeline, about
+       790 MB/s of stream, against about 620 MB/s needed for 600 MB/s of
+       payload
+   * - one-lane media
+     - about 198 MB/s of stream, against about 175 MB/s needed
+   * - host reads
+     - 768 MB/s peak, 691 MB/s with 10% backpressure
+   * - framer
+     - 8 bytes a cycle, at most one bubble per record
+   * - staging port
+     - at most 75% busy while logging
+   * - idle barrier
+     - one program time plus under 30 cycles of pipeline
+   * - loaded barrier
+     - two program times
+   * - scan
+     - 720 MB/s of reads against about 93% of the 64-bit write channel for
+       the replay

@@ -1,0 +1,8 @@
+`verilator_config
+
+// rst_ni appears in the disable iff clause of every module's assertions, which Verilator counts
+// as a synchronous use next to the asynchronous reset of the flops
+lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
+
+// the synchronizer output is the reset of the block, so it meets the same disable iff clauses
+lint_off -rule SYNCASYNCNET -file "*/rfdr_reset_sync.sv" -match "*.sync_q'*"

@@ -1,0 +1,8 @@
+--timing
+--no-sched-zero-delay
+rtl/rfdr_pkg.sv
+rtl/rfdr_fifo.sv
+rtl/rfdr_skid.sv
+rtl/rfdr_ram_2p.sv
+rtl/rfdr_fetch_dma.sv
+dv/unit/fetch_dma/tb_rfdr_fetch_dma.sv

@@ -1,0 +1,7 @@
+--timing
+--no-sched-zero-delay
+rtl/rfdr_pkg.sv
+rtl/rfdr_fifo.sv
+rtl/rfdr_skid.sv
+rtl/rfdr_replay_dma.sv
+dv/unit/fetch_dma/tb_rfdr_replay_dma.sv

@@ -1,0 +1,228 @@
+module rfdr_sequencer_formal
+  import rfdr_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       desc_valid_i,
+    input desc_t      desc_i,
+    input mode_t      mode_i,
+    input logic       quiesced_i,
+    input logic       media_fault_i,
+    input logic       lsn_wr_i,
+    input lsn_t       lsn_wdata_i,
+    input logic       scan_ready_i,
+    input logic       scan_busy_i,
+    input logic       pay_cmd_ready_i,
+    input logic       rec_ready_i,
+    input logic       abort_valid_i,
+    input abort_req_t abort_i,
+    input logic       barrier_ready_i,
+    input logic       commit_req_i,
+    input pos_t       prog_pos_i,
+    input logic       writer_idle_i,
+    input logic       cpl_ready_i
+);
+
+  localparam int unsigned Entries = 2;
+
+  logic desc_ready;
+  lsn_t next_lsn;
+  logic mode_set;
+  mode_t mode_new;
+  logic scan_valid;
+  scan_cmd_t scan;
+  logic pay_cmd_valid;
+  pay_cmd_t pay_cmd;
+  logic rec_valid;
+  rec_cmd_t rec;
+  logic abort_ready;
+  logic barrier_valid;
+  barrier_t barrier;
+  logic commit_done;
+  pos_t commit_end;
+  pos_t seq_pos;
+  logic append_waiting;
+  logic stripe_tight;
+  pos_t admit_pos;
+  logic cpl_valid;
+  cpl_req_t cpl;
+  logic idle;
+
+  rfdr_sequencer dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .desc_valid_i    (desc_valid_i),
+      .desc_ready_o    (desc_ready),
+      .desc_i          (desc_i),
+      .mode_i          (mode_i),
+      .quiesced_i      (quiesced_i),
+      .media_fault_i   (media_fault_i),
+      .next_lsn_o      (next_lsn),
+      .lsn_wr_i        (lsn_wr_i),
+      .lsn_wdata_i     (lsn_wdata_i),
+      .mode_set_o      (mode_set),
+      .mode_new_o      (mode_new),
+      .scan_valid_o    (scan_valid),
+      .scan_ready_i    (scan_ready_i),
+      .scan_o          (scan),
+      .scan_busy_i     (scan_busy_i),
+      .pay_cmd_valid_o (pay_cmd_valid),
+      .pay_cmd_ready_i (pay_cmd_ready_i),
+      .pay_cmd_o       (pay_cmd),
+      .rec_valid_o     (rec_valid),
+      .rec_ready_i     (rec_ready_i),
+      .rec_o           (rec),
+      .abort_valid_i   (abort_valid_i),
+      .abort_ready_o   (abort_ready),
+      .abort_i         (abort_i),
+      .barrier_valid_o (barrier_valid),
+      .barrier_ready_i (barrier_ready_i),
+      .barrier_o       (barrier),
+      .commit_req_i    (commit_req_i),
+      .commit_done_o   (commit_done),
+      .commit_end_o    (commit_end),
+      .seq_pos_o       (seq_pos),
+      .append_waiting_o(append_waiting),
+      .stripe_tight_o  (stripe_tight),
+      .prog_pos_i      (prog_pos_i),
+      .writer_idle_i   (writer_idle_i),
+      .admit_pos_o     (admit_pos),
+      .cpl_valid_o     (cpl_valid),
+      .cpl_ready_i     (cpl_ready_i),
+      .cpl_o           (cpl),
+      .idle_o          (idle)
+  );
+
+  function automatic pos_t record_next(input rec_cmd_t record);
+    if (record.rtype == RecEob) begin
+      return (record.pos + pos_t'(RecOverhead + LineBytes - 1)) & ~pos_t'(LineBytes - 1);
+    end
+    return record.pos + pos_t'(RecOverhead) + pos_t'(record.len);
+  endfunction
+
+  // one reset at the start
+  logic initial_q = 1'b1;
+  logic idle_before_q;
+
+  always_ff @(posedge clk_i) begin
+    initial_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) idle_before_q <= 1'b0;
+    else idle_before_q <= idle;
+  end
+
+  // the register file writes the lsn and reports quiesced only behind an idle sequencer
+  always_comb begin
+    if (initial_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
+    if (lsn_wr_i) assume (idle);
+    if (quiesced_i) assume (idle_before_q);
+  end
+
+  int unsigned durable_entries;
+
+  always_comb begin
+    durable_entries = 0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (entry < 32'(dut.u_input.count_q) &&
+          dut.u_input.storage_q[dut.u_input.read_ptr_q ^ 1'(entry)].opcode == OpDurable) begin
+        durable_entries++;
+      end
+    end
+  end
+
+  // induction strengthening: the library queues keep their pointers and flags consistent
+  always_comb begin
+    if (rst_ni) begin
+      assert (dut.u_input.count_q <= 2'd2);
+      if (dut.u_input.ready_q) assert (dut.u_input.count_q != 2'd2);
+      assert (dut.u_input.valid_q == (dut.u_input.count_q != 2'd0));
+      assert (dut.u_input.write_ptr_q == dut.u_input.read_ptr_q + dut.u_input.count_q[0]);
+      assert (dut.u_rec.count_q <= 2'd2);
+      if (dut.u_rec.ready_q) assert (dut.u_rec.count_q != 2'd2);
+      assert (dut.u_rec.valid_q == (dut.u_rec.count_q != 2'd0));
+      assert (dut.u_rec.write_ptr_q == dut.u_rec.read_ptr_q + dut.u_rec.count_q[0]);
+      assert (dut.u_pay.count_q <= 2'd2);
+      if (dut.u_pay.ready_q) assert (dut.u_pay.count_q != 2'd2);
+      assert (dut.u_pay.valid_q == (dut.u_pay.count_q != 2'd0));
+      assert (dut.u_pay.write_ptr_q == dut.u_pay.read_ptr_q + dut.u_pay.count_q[0]);
+      assert (dut.u_cpl.count_q <= 2'd2);
+      if (dut.u_cpl.ready_q) assert (dut.u_cpl.count_q != 2'd2);
+      assert (dut.u_cpl.valid_q == (dut.u_cpl.count_q != 2'd0));
+      assert (dut.u_cpl.write_ptr_q == dut.u_cpl.read_ptr_q + dut.u_cpl.count_q[0]);
+      assert (dut.queued_durable_q == 2'(durable_entries));
+      if (dut.u_abort.skid_valid_q) assert (dut.u_abort.output_valid_q && !dut.u_abort.ready_q);
+    end
+  end
+
+  // induction strengthening: the records queued for the framer continue the checked stream
+  rec_cmd_t queued[Entries];
+  logic [1:0] queued_count;
+
+  assign queued_count = dut.u_rec.count_q;
+  assign queued[0] = dut.u_rec.storage_q[dut.u_rec.read_ptr_q];
+  assign queued[1] = dut.u_rec.storage_q[!dut.u_rec.read_ptr_q];
+
+  always_comb begin
+    lsn_t lsn;
+    pos_t pos;
+    logic eob;
+    lsn = dut.check_lsn_q;
+    pos = dut.check_pos_q;
+    eob = dut.check_eob_q;
+    if (rst_ni) begin
+      assert (queued_count <= 2'(Entries));
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (entry < 32'(queued_count)) begin
+          assert (queued[entry].pos == pos);
+          if (queued[entry].rtype < RecCommit) begin
+            assert (queued[entry].lsn == lsn);
+            lsn = lsn + 1'b1;
+          end else begin
+            assert (queued[entry].lsn == lsn - 1'b1);
+            assert (queued[entry].rtype inside {RecCommit, RecEob, RecAbort});
+          end
+          if (eob) assert (queued[entry].rtype == RecEob);
+          if (queued[entry].rtype == RecCommit) begin
+            assert (queued[entry].pos + pos_t'(RecOverhead) == dut.commit_end_q);
+          end
+          if (queued[entry].rtype == RecAbort) begin
+            assert (queued[entry].len == 16'(4));
+          end
+          if (queued[entry].rtype == RecEob || queued[entry].rtype == RecCommit) begin
+            assert (queued[entry].len == '0);
+          end
+          pos = record_next(queued[entry]);
+          eob = queued[entry].rtype == RecCommit;
+        end
+      end
+      assert (lsn == dut.next_lsn_q);
+      assert (eob == dut.eob_owed_q);
+      if (mode_set) begin
+        assert (queued_count == '0);
+        assert (((pos + pos_t'(LineBytes - 1)) & ~pos_t'(LineBytes - 1)) == dut.seq_pos_q);
+      end else begin
+        assert (pos == dut.seq_pos_q);
+      end
+      if (!commit_done) assert (dut.check_commit_end_q == dut.commit_end_q);
+      if (idle) assert (queued_count == '0 && !dut.eob_owed_q && !mode_set);
+      if (dut.eob_owed_q) assert (commit_done || !dut.commit_done_q);
+    end
+  end
+
+  // reachability of the cases the properties are about
+  always_comb begin
+    if (rst_ni) begin
+      cover (dut.rec_take && rec.rtype == RecEob && dut.check_eob_q);
+      cover (dut.rec_take && rec.rtype < RecCommit && rec.lsn == 32'd2);
+      cover (dut.rec_take && rec.rtype == RecAbort);
+      cover (mode_set && dut.seq_pos_q != '0);
+      cover (dut.rec_push && dut.rec_push_data.rtype == RecEob && !dut.eob_owed_q);
+      cover (dut.room_q <= 0);
+    end
+  end
+
+endmodule

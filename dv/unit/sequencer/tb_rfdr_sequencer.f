@@ -1,0 +1,7 @@
+--timing
+rtl/rfdr_pkg.sv
+rtl/rfdr_fifo.sv
+rtl/rfdr_skid.sv
+rtl/rfdr_sequencer.sv
+rtl/rfdr_barrier_tracker.sv
+dv/unit/sequencer/tb_rfdr_sequencer.sv

@@ -1,0 +1,997 @@
+module tb_rfdr_sequencer;
+  import rfdr_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 2000000;
+  localparam int unsigned ScanCycles = 40;
+
+  typedef struct {
+    desc_t desc;
+    int    index;
+  } sent_t;
+
+  typedef struct {
+    rec_cmd_t rec;
+    int       index;
+  } stream_t;
+
+  typedef struct {
+    int       index;
+    cpl_req_t cpl;
+  } done_t;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int errors;
+
+  // sequencer and tracker ports
+  logic desc_valid;
+  logic desc_ready;
+  desc_t desc;
+  mode_t mode;
+  logic quiesced;
+  logic media_fault;
+  lsn_t next_lsn;
+  logic lsn_wr;
+  lsn_t lsn_wdata;
+  logic mode_set;
+  mode_t mode_new;
+  logic scan_valid;
+  logic scan_ready;
+  scan_cmd_t scan_cmd;
+  logic scan_busy;
+  logic pay_cmd_valid;
+  logic pay_cmd_ready;
+  pay_cmd_t pay_cmd;
+  logic rec_valid;
+  logic rec_ready;
+  rec_cmd_t rec;
+  logic abort_valid;
+  logic abort_ready;
+  abort_req_t abort_req;
+  logic barrier_valid;
+  logic barrier_ready;
+  barrier_t barrier;
+  logic commit_req;
+  logic commit_done;
+  pos_t commit_end;
+  pos_t seq_pos;
+  logic append_waiting;
+  logic stripe_tight;
+  pos_t prog_pos;
+  pos_t staged_pos;
+  logic writer_idle;
+  pos_t admit_pos;
+  logic seq_cpl_valid;
+  logic seq_cpl_ready;
+  cpl_req_t seq_cpl;
+  logic seq_idle;
+  logic barrier_cpl_valid;
+  logic barrier_cpl_ready;
+  cpl_req_t barrier_cpl;
+  logic barrier_idle;
+
+  // knobs set per phase
+  int unsigned rec_ready_pct;
+  int unsigned pay_ready_pct;
+  int unsigned cpl_ready_pct;
+  int unsigned desc_gap_pct;
+  int unsigned program_cycles;
+  int unsigned abort_pct;
+  bit instant_framer;
+
+  rfdr_sequencer u_seq (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .desc_valid_i    (desc_valid),
+      .desc_ready_o    (desc_ready),
+      .desc_i          (desc),
+      .mode_i          (mode),
+      .quiesced_i      (quiesced),
+      .media_fault_i   (media_fault),
+      .next_lsn_o      (next_lsn),
+      .lsn_wr_i        (lsn_wr),
+      .lsn_wdata_i     (lsn_wdata),
+      .mode_set_o      (mode_set),
+      .mode_new_o      (mode_new),
+      .scan_valid_o    (scan_valid),
+      .scan_ready_i    (scan_ready),
+      .scan_o          (scan_cmd),
+      .scan_busy_i     (scan_busy),
+      .pay_cmd_valid_o (pay_cmd_valid),
+      .pay_cmd_ready_i (pay_cmd_ready),
+      .pay_cmd_o       (pay_cmd),
+      .rec_valid_o     (rec_valid),
+      .rec_ready_i     (rec_ready),
+      .rec_o           (rec),
+      .abort_valid_i   (abort_valid),
+      .abort_ready_o   (abort_ready),
+      .abort_i         (abort_req),
+      .barrier_valid_o (barrier_valid),
+      .barrier_ready_i (barrier_ready),
+      .barrier_o       (barrier),
+      .commit_req_i    (commit_req),
+      .commit_done_o   (commit_done),
+      .commit_end_o    (commit_end),
+      .seq_pos_o       (seq_pos),
+      .append_waiting_o(append_waiting),
+      .stripe_tight_o  (stripe_tight),
+      .prog_pos_i      (prog_pos),
+      .writer_idle_i   (writer_idle),
+      .admit_pos_o     (admit_pos),
+      .cpl_valid_o     (seq_cpl_valid),
+      .cpl_ready_i     (seq_cpl_ready),
+      .cpl_o           (seq_cpl),
+      .idle_o          (seq_idle)
+  );
+
+  rfdr_barrier_tracker u_tracker (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .mode_i          (mode),
+      .barrier_valid_i (barrier_valid),
+      .barrier_ready_o (barrier_ready),
+      .barrier_i       (barrier),
+      .seq_pos_i       (seq_pos),
+      .append_waiting_i(append_waiting),
+      .stripe_tight_i  (stripe_tight),
+      .commit_req_o    (commit_req),
+      .commit_done_i   (commit_done),
+      .commit_end_i    (commit_end),
+      .staged_pos_i    (staged_pos),
+      .prog_pos_i      (prog_pos),
+      .media_fault_i   (media_fault),
+      .cpl_valid_o     (barrier_cpl_valid),
+      .cpl_ready_i     (barrier_cpl_ready),
+      .cpl_o           (barrier_cpl),
+      .idle_o          (barrier_idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  function automatic pos_t align_line(input pos_t pos);
+    return (pos + pos_t'(LineBytes - 1)) & ~pos_t'(LineBytes - 1);
+  endfunction
+
+  function automatic bit earlier(input pos_t a, input pos_t b);
+    return $signed(a - b) < 0;
+  endfunction
+
+  function automatic int unsigned capacity_for(input logic [2:0] lanes);
+    return 32'(lanes) * UnitBodyBytes;
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  // record of everything that crossed the ports
+  sent_t sent[$];
+  stream_t stream[$];
+  done_t seq_done[$];
+  done_t barrier_done[$];
+  int tag_index[int];
+
+  scan_cmd_t scan_seen[int];
+  int scans_taken;
+  int host_records;
+  int mode_marks[$];
+  logic fault_start;
+
+  // register file model: mode, quiesced one cycle behind the idle flags
+  logic framer_idle;
+  logic scanner_idle;
+  int unsigned scan_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode     <= '{lanes: 3'd1, segment_kib: 16'd256, group_commit: 32'd0, epoch: 16'd0};
+      quiesced <= 1'b0;
+    end else begin
+      if (mode_set) mode <= mode_new;
+      quiesced <= media_fault || (seq_idle && barrier_idle && framer_idle && writer_idle &&
+                                  scanner_idle);
+    end
+  end
+
+  // scanner model
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_left <= 0;
+    end else if (scan_valid && scan_ready) begin
+      scan_left <= ScanCycles;
+      scan_seen[int'(scan_cmd.tag)] = scan_cmd;
+      scans_taken++;
+    end else if (scan_left != 0) begin
+      scan_left <= scan_left - 1;
+    end
+  end
+
+  assign scanner_idle = scan_left == 0;
+  assign scan_busy = !scanner_idle;
+
+  // stripe writer model state
+  pos_t stripe_start;
+  int unsigned capacity;
+  pos_t closed[$];
+  int unsigned program_left;
+  bit programming;
+  pos_t programming_to;
+  pos_t last_wr_pos;
+  int full_closes;
+  int eob_closes;
+  int idle_closes;
+
+
+  // framer model: takes records and payload commands, writes at 8 bytes a cycle below admit_pos
+  rec_cmd_t rec_queue[$];
+  pay_cmd_t pay_queue[$];
+  pos_t wr_pos;
+  pos_t cursor;
+  bit writing;
+  rec_cmd_t current;
+  logic abort_pending;
+
+  assign abort_valid = abort_pending;
+
+  always @(posedge clk) begin
+    rec_ready <= chance(rec_ready_pct);
+    pay_cmd_ready <= chance(pay_ready_pct);
+    seq_cpl_ready <= chance(cpl_ready_pct);
+    barrier_cpl_ready <= chance(cpl_ready_pct);
+    scan_ready <= chance(50);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_queue.delete();
+      pay_queue.delete();
+      wr_pos  = '0;
+      writing = 0;
+      abort_pending <= 1'b0;
+      writer_reset();
+    end else begin
+      if (rec_valid && rec_ready) begin
+        rec_queue.push_back(rec);
+        stream.push_back('{rec: rec, index: -1});
+        if (rec.rtype < RecCommit) host_records++;
+      end
+      if (pay_cmd_valid && pay_cmd_ready) pay_queue.push_back(pay_cmd);
+      if (abort_valid && abort_ready) abort_pending <= 1'b0;
+
+      if (!writing && rec_queue.size() != 0) begin
+        current = rec_queue[0];
+        if (current.rtype >= RecCommit || current.len == 0 || pay_queue.size() != 0) begin
+          void'(rec_queue.pop_front());
+          if (current.rtype < RecCommit && current.len != 0) begin
+            if (pay_queue[0].pos != current.pos + pos_t'(HeaderBytes) ||
+                pay_queue[0].len != current.len || pay_queue[0].addr[2:0] != current.addr_lo) begin
+              $display("ERROR: payload command %p does not match record %p", pay_queue[0], current);
+              errors++;
+            end
+            void'(pay_queue.pop_front());
+          end
+          writing = 1;
+          cursor  = current.pos;
+          wr_pos  = current.pos;
+        end
+      end
+
+      if (writing) begin
+        pos_t stop;
+        stop = current.pos + pos_t'(RecOverhead) + pos_t'(current.len);
+        if (instant_framer) begin
+          cursor = stop;
+        end else begin
+          cursor = earlier(cursor + 8, stop) ? cursor + 8 : stop;
+          if ((current.rtype < RecCommit || current.rtype == RecAbort) && earlier(
+                  admit_pos, cursor
+              )) begin
+            cursor = earlier(admit_pos, wr_pos) ? wr_pos : admit_pos;
+          end
+        end
+        wr_pos = cursor;
+        if (cursor == stop) begin
+          writing = 0;
+          if (current.rtype < RecCommit && current.len != 0 && !abort_pending && chance(
+                  abort_pct
+              )) begin
+            abort_pending <= 1'b1;
+            abort_req <= '{stream: current.stream, lsn: current.lsn};
+          end
+        end
+      end
+      writer_step();
+    end
+    // the models drive the units through registers, so both sample the same values
+    staged_pos  <= wr_pos;
+    framer_idle <= rec_queue.size() == 0 && !writing && !abort_pending;
+    writer_idle <= !programming && closed.size() == 0;
+  end
+
+  // stripe writer model: closes full and end-of-burst stripes, programs them one at a time
+
+  task automatic writer_reset();
+    stripe_start = '0;
+    capacity = UnitBodyBytes;
+    closed.delete();
+    programming = 0;
+    last_wr_pos = '0;
+    prog_pos <= '0;
+    media_fault <= 1'b0;
+  endtask
+
+  // runs after the framer model in the same clock edge
+  task automatic writer_step();
+    begin
+      // full closes as the written position passes the stripe end
+      while (!earlier(
+          wr_pos, stripe_start + pos_t'(capacity)
+      )) begin
+        closed.push_back(stripe_start + pos_t'(capacity));
+        stripe_start += pos_t'(capacity);
+        full_closes++;
+      end
+      if (!writing && current.rtype == RecEob && wr_pos != last_wr_pos &&
+          wr_pos != stripe_start) begin
+        closed.push_back(align_line(wr_pos));
+        stripe_start = align_line(wr_pos);
+        eob_closes++;
+      end
+      last_wr_pos = wr_pos;
+
+      if (media_fault) begin
+        closed.delete();
+        programming = 0;
+        prog_pos <= (!writing && current.rtype == RecEob) ? align_line(wr_pos) : wr_pos;
+      end else if (programming) begin
+        if (program_left != 0) begin
+          program_left--;
+        end else begin
+          prog_pos <= programming_to;
+          programming = 0;
+        end
+      end else if (closed.size() != 0) begin
+        programming = 1;
+        programming_to = closed.pop_front();
+        program_left = program_cycles;
+      end
+
+      if (mode_set) begin
+        stripe_start = align_line(wr_pos);
+        capacity = capacity_for(mode_new.lanes);
+        prog_pos <= align_line(wr_pos);
+        media_fault <= 1'b0;
+      end else if (fault_start) begin
+        media_fault <= 1'b1;
+      end
+    end
+  endtask
+
+  // checks where records are sequenced: admission and the close before a record on an idle log
+  pos_t push_pos;
+  pos_t push_stripe;
+  int unsigned push_capacity;
+  int idle_close_checks;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_pos = '0;
+      push_stripe = '0;
+      push_capacity = UnitBodyBytes;
+    end else begin
+      if (u_seq.rec_push) begin
+        rec_cmd_t r;
+        pos_t stop;
+        r = u_seq.rec_push_data;
+        stop = r.pos + pos_t'(RecOverhead) + pos_t'(r.len);
+        if (r.rtype < RecCommit) begin
+          if (earlier(admit_pos, r.pos + pos_t'(HeaderBytes))) begin
+            $display("ERROR: record at %0h sequenced above admit_pos %0h", r.pos, admit_pos);
+            errors++;
+          end
+          if (writer_idle && r.pos != push_stripe &&
+              32'(r.len) + RecOverhead <= push_capacity &&
+              earlier(
+                  push_stripe + pos_t'(push_capacity), stop
+              )) begin
+            $display("ERROR: record at %0h crosses the stripe end on an idle log", r.pos);
+            errors++;
+          end
+          if (writer_idle && r.pos != push_stripe) idle_close_checks++;
+          if (media_fault) begin
+            $display("ERROR: record at %0h sequenced in media fault", r.pos);
+            errors++;
+          end
+        end
+        while (!earlier(
+            stop, push_stripe + pos_t'(push_capacity)
+        )) begin
+          push_stripe += pos_t'(push_capacity);
+        end
+        push_pos = stop;
+        if (r.rtype == RecEob) begin
+          push_pos = align_line(stop);
+          push_stripe = push_pos;
+        end
+      end
+      if (mode_set) begin
+        push_pos = align_line(push_pos);
+        push_stripe = push_pos;
+        push_capacity = capacity_for(mode_new.lanes);
+      end
+    end
+  end
+
+  // port monitors
+  always @(posedge clk) begin
+    if (rst_n && desc_valid && desc_ready) begin
+      tag_index[int'(desc.tag)] = sent.size();
+      sent.push_back('{desc: desc, index: sent.size()});
+    end
+    // every record sequenced before a mode command has reached the framer when it is accepted
+    if (rst_n && mode_set) mode_marks.push_back(stream.size());
+    if (rst_n && seq_cpl_valid && seq_cpl_ready) begin
+      seq_done.push_back('{index: tag_index[int'(seq_cpl.tag)], cpl: seq_cpl});
+    end
+    if (rst_n && barrier_cpl_valid && barrier_cpl_ready) begin
+      barrier_done.push_back('{index: tag_index[int'(barrier_cpl.tag)], cpl: barrier_cpl});
+      check_barrier_time(barrier_cpl);
+    end
+  end
+
+  // a barrier completion must find its cover staged, or a commit after the cover programmed
+  task automatic check_barrier_time(input cpl_req_t cpl);
+    int cover_at;
+    bit found;
+    if (cpl.status != StsOk) return;
+    cover_at = -1;
+    for (int i = stream.size() - 1; i >= 0; i--) begin
+      if (stream[i].rec.rtype < RecCommit && stream[i].rec.lsn == cpl.result && tag_index.exists(
+              int'(stream[i].rec.tag)
+          ) && tag_index[int'(stream[i].rec.tag)] < tag_index[int'(cpl.tag)]) begin
+        cover_at = i;
+        break;
+      end
+    end
+    if (cpl.opcode == OpLazy[3:0]) begin
+      if (cover_at >= 0 && earlier(
+              staged_pos,
+              stream[cover_at].rec.pos + pos_t'(RecOverhead) + pos_t'(stream[cover_at].rec.len)
+          )) begin
+        $display("ERROR: lazy barrier %0d completed before its cover was staged", cpl.tag);
+        errors++;
+      end
+      return;
+    end
+    found = 0;
+    for (int i = cover_at + 1; i < stream.size(); i++) begin
+      if (stream[i].rec.rtype == RecCommit && !earlier(
+              prog_pos, stream[i].rec.pos + pos_t'(RecOverhead)
+          )) begin
+        found = 1;
+      end
+    end
+    if (!found) begin
+      $display(
+          "ERROR: durable barrier %0d completed before a commit after its cover was programmed",
+          cpl.tag);
+      errors++;
+    end
+  endtask
+
+  // descriptor source
+  int next_tag;
+  desc_t pending_desc[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_valid <= 1'b0;
+    end else begin
+      if (desc_valid && desc_ready) desc_valid <= 1'b0;
+      if ((!desc_valid || desc_ready) && pending_desc.size() != 0 && !chance(desc_gap_pct)) begin
+        desc <= pending_desc.pop_front();
+        desc_valid <= 1'b1;
+      end
+    end
+  end
+
+  function automatic desc_t make_desc(input logic [7:0] opcode);
+    desc_t d;
+    d = '0;
+    d.opcode = opcode;
+    d.tag = 16'(next_tag);
+    next_tag++;
+    return d;
+  endfunction
+
+  task automatic post_append(input int unsigned len, input logic [3:0] rtype);
+    desc_t d;
+    d = make_desc(OpAppend);
+    d.ident = {4'($urandom_range(15, 0)), rtype};
+    d.w1 = 32'(len);
+    d.w2 = $urandom();
+    pending_desc.push_back(d);
+  endtask
+
+  task automatic post(input logic [7:0] opcode);
+    pending_desc.push_back(make_desc(opcode));
+  endtask
+
+  task automatic post_mode(input logic [2:0] lanes, input logic [15:0] segment_kib,
+                           input logic [31:0] group_commit, input logic [15:0] epoch);
+    desc_t d;
+    d = make_desc(OpMode);
+    d.w1 = {segment_kib, 13'd0, lanes};
+    d.w2 = group_commit;
+    d.w3 = {16'd0, epoch};
+    pending_desc.push_back(d);
+  endtask
+
+  task automatic post_random(input int unsigned count, input int unsigned max_len);
+    for (int unsigned i = 0; i < count; i++) begin
+      int unsigned pick;
+      pick = $urandom_range(99, 0);
+      if (pick < 70) begin
+        int unsigned len;
+        len = chance(5) ? $urandom_range(max_len * 8, 0) : $urandom_range(max_len, 0);
+        post_append(len, chance(5) ? 4'($urandom_range(15, 12)) : 4'($urandom_range(11, 0)));
+      end else if (pick < 84) post(OpDurable);
+      else if (pick < 95) post(OpLazy);
+      else if (pick < 97) post(8'($urandom_range(255, 5)));
+      else if (pick < 99) post_mode(3'd2, 16'd512, 32'd1024, 16'd3);
+      else post(OpScan);
+    end
+  endtask
+
+  string phase;
+
+  task automatic wait_drained(input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    while (!(pending_desc.size() == 0 && !desc_valid && quiesced && seq_idle && barrier_idle &&
+             !seq_cpl_valid && !barrier_cpl_valid && sent.size() == seq_done.size() +
+             barrier_done.size() + host_records + scans_taken)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) begin
+        $display("ERROR: %s: no progress for %0d cycles (%0d sent, %0d records, %0d + %0d done)",
+                 phase, limit, sent.size(), host_records, seq_done.size(), barrier_done.size());
+        $display("  quiesced %0d, idle: sequencer %0d tracker %0d framer %0d writer %0d", quiesced,
+                 seq_idle, barrier_idle, framer_idle, writer_idle);
+        $display("  seq_pos %0h, prog_pos %0h, wr_pos %0h", seq_pos, prog_pos, wr_pos);
+        for (int i = (stream.size() > 4 ? stream.size() - 4 : 0); i < stream.size(); i++) begin
+          $display("  record type %0h len %0d lsn %0h pos %0h", stream[i].rec.rtype,
+                   stream[i].rec.len, stream[i].rec.lsn, stream[i].rec.pos);
+        end
+        $display("  stripe start %0h, desc valid %0d ready %0d pending %0d", stripe_start,
+                 desc_valid, desc_ready, pending_desc.size());
+        $display("  head %0d kind %0d tag %0d, durable open %0d, tight %0d, room %0d, action %0d",
+                 u_seq.head_valid_q, u_seq.head_q.kind, u_seq.head_q.desc.tag,
+                 u_seq.durable_open_q, u_seq.tight, u_seq.room_q, u_seq.action);
+        for (int i = sent.size() - 4; i < sent.size(); i++) begin
+          $display("  descriptor %0d opcode %0d tag %0d ident %0h", i, sent[i].desc.opcode,
+                   sent[i].desc.tag, sent[i].desc.ident);
+        end
+        if (barrier_done.size() != 0) begin
+          $display("  last barrier completion tag %0d status %0d result %0h",
+                   barrier_done[$].cpl.tag, barrier_done[$].cpl.status, barrier_done[$].cpl.result);
+        end
+        if (seq_done.size() != 0) begin
+          $display("  last sequencer completion tag %0d status %0d", seq_done[$].cpl.tag,
+                   seq_done[$].cpl.status);
+        end
+        errors++;
+        return;
+      end
+    end
+  endtask
+
+  // expected results, computed from the descriptors in order
+  lsn_t model_lsn;
+  lsn_t model_cover;
+  bit model_has_cover;
+  mode_t model_mode;
+  int checked_sent;
+  int checked_stream;
+  int checked_seq;
+  int checked_barrier;
+  pos_t model_pos;
+  pos_t model_stripe;
+  int unsigned model_capacity;
+  bit model_eob_next;
+  int stats_tight;
+  int stats_not_quiesced;
+  int stats_modes;
+  int stats_scans;
+
+  task automatic check_phase(input bit fault_phase);
+    int record_at;
+    int seq_at;
+    int barrier_at;
+    int open_durable;
+    record_at    = checked_stream;
+    seq_at       = checked_seq;
+    barrier_at   = checked_barrier;
+    open_durable = 0;
+
+    for (int s = checked_sent; s < sent.size(); s++) begin
+      desc_t d;
+      d = sent[s].desc;
+      if (d.opcode == OpAppend) begin
+        // a host append is a record unless the media fault took it, a reserved one never is
+        int host_at;
+        host_at = record_at;
+        while (host_at < stream.size() && stream[host_at].rec.rtype >= RecCommit) host_at++;
+        if (d.ident[3:0] < RecCommit && host_at < stream.size() &&
+            stream[host_at].rec.tag == d.tag) begin
+          rec_cmd_t r;
+          // records between two host records are placed with the second, the lenient choice
+          while (record_at < host_at) begin
+            check_stream_entry(record_at, open_durable);
+            record_at++;
+          end
+          r = stream[record_at].rec;
+          if (r.lsn != model_lsn || r.rtype != d.ident[3:0] || r.stream != d.ident[7:4] ||
+              r.len != d.w1[15:0] || r.addr_lo != d.w2[2:0]) begin
+            $display("ERROR: record %p for descriptor %0d, expected lsn %0d", r, s, model_lsn);
+            errors++;
+          end
+          check_stream_entry(record_at, open_durable);
+          record_at++;
+          model_cover = model_lsn;
+          model_has_cover = 1;
+          model_lsn++;
+        end else begin
+          expect_seq(seq_at, s, d.ident[3:0] >= RecCommit ? StsReservedType : StsMediaError, 0);
+          seq_at++;
+        end
+      end else if (d.opcode == OpDurable || d.opcode == OpLazy) begin
+        cpl_req_t c;
+        if (barrier_at >= barrier_done.size() || barrier_done[barrier_at].index != s) begin
+          $display("ERROR: barrier %0d completed out of order", d.tag);
+          errors++;
+        end else begin
+          c = barrier_done[barrier_at].cpl;
+          if (c.opcode != d.opcode[3:0] || c.result != (model_has_cover ? model_cover : '0) ||
+              !(c.status == StsOk || (c.status == StsMediaError && fault_phase))) begin
+            $display("ERROR: barrier completion %p, expected cover %0d (%0d)", c, model_cover,
+                     model_has_cover);
+            errors++;
+          end
+          if (d.opcode == OpDurable && c.status == StsOk) open_durable = 1;
+        end
+        barrier_at++;
+      end else if (d.opcode == OpMode) begin
+        cpl_req_t c;
+        c = (seq_at < seq_done.size()) ? seq_done[seq_at].cpl : '0;
+        if (c.status == StsOk) begin
+          int mark;
+          mark = (mode_marks.size() != 0) ? mode_marks.pop_front() : 0;
+          while (record_at < mark) begin
+            check_stream_entry(record_at, open_durable);
+            record_at++;
+          end
+          expect_seq(seq_at, s, StsOk, {model_mode.segment_kib, 13'd0, model_mode.lanes});
+          if (c.w2 != model_mode.group_commit || c.w3 != {16'd0, model_mode.epoch}) begin
+            $display("ERROR: mode completion %p, previous mode %p", c, model_mode);
+            errors++;
+          end
+          model_mode = '{
+              lanes: d.w1[2:0],
+              segment_kib: d.w1[31:16],
+              group_commit: d.w2,
+              epoch: d.w3[15:0]
+          };
+          model_pos = align_line(model_pos);
+          model_stripe = model_pos;
+          model_capacity = capacity_for(d.w1[2:0]);
+          stats_modes++;
+        end else if (c.status == StsNotQuiesced) begin
+          expect_seq(seq_at, s, StsNotQuiesced, 0);
+          stats_not_quiesced++;
+        end else begin
+          expect_seq(seq_at, s, StsBadMode, 0);
+        end
+        if (c.status != StsNotQuiesced && (c.status == StsOk) != mode_valid(d)) begin
+          $display("ERROR: mode %p answered %0d", d.w1, c.status);
+          errors++;
+        end
+        seq_at++;
+      end else if (d.opcode == OpScan) begin
+        if (seq_at < seq_done.size() && seq_done[seq_at].index == s) begin
+          expect_seq(seq_at, s, StsNotQuiesced, 0);
+          seq_at++;
+        end else if (!scan_seen.exists(
+                int'(d.tag)
+            ) || scan_seen[int'(d.tag)].dest != d.w2 || scan_seen[int'(d.tag)].result != d.w3 ||
+                scan_seen[int'(d.tag)].from_position != d.w1[0]) begin
+          $display("ERROR: scan %0d not handed to the scanner as posted", d.tag);
+          errors++;
+        end else begin
+          stats_scans++;
+        end
+      end else begin
+        expect_seq(seq_at, s, StsBadOpcode, 0);
+        seq_at++;
+      end
+    end
+    while (record_at < stream.size()) begin
+      check_stream_entry(record_at, open_durable);
+      record_at++;
+    end
+    if (seq_at != seq_done.size() || barrier_at != barrier_done.size()) begin
+      $display("ERROR: %0d sequencer and %0d barrier completions unaccounted for",
+               seq_done.size() - seq_at, barrier_done.size() - barrier_at);
+      errors++;
+    end
+    checked_sent = sent.size();
+    checked_stream = record_at;
+    checked_seq = seq_at;
+    checked_barrier = barrier_at;
+  endtask
+
+  function automatic bit mode_valid(input desc_t d);
+    bit segment;
+    segment = 0;
+    for (int shift = 0; shift < 8; shift++) begin
+      if (d.w1[31:16] == 16'(256 << shift)) segment = 1;
+    end
+    return d.w1[2:0] >= 3'd1 && d.w1[2:0] <= 3'd4 && segment;
+  endfunction
+
+  task automatic expect_seq(input int at, input int s, input logic [7:0] status,
+                            input logic [31:0] result);
+    if (at >= seq_done.size() || seq_done[at].index != s ||
+        seq_done[at].cpl.status != status || seq_done[at].cpl.result != result ||
+        seq_done[at].cpl.opcode != sent[s].desc.opcode[3:0]) begin
+      $display("ERROR: descriptor %0d (%p) expected status %0d result %0h, got %p", s,
+               sent[s].desc.opcode, status, result, at < seq_done.size() ? seq_done[at].cpl : '0);
+      errors++;
+    end
+  endtask
+
+  // stream layout: packing, line alignment after end-of-burst, commit room in the open stripe
+  task automatic check_stream_entry(input int at, inout int open_durable);
+    rec_cmd_t r;
+    pos_t stop;
+    r = stream[at].rec;
+    stop = r.pos + pos_t'(RecOverhead) + pos_t'(r.len);
+    if (r.pos != model_pos) begin
+      $display("ERROR: record %0d (type %0h) at %0h, expected %0h", at, r.rtype, r.pos, model_pos);
+      errors++;
+    end
+    if (model_eob_next != (r.rtype == RecEob) && model_eob_next) begin
+      $display("ERROR: commit not followed by an end-of-burst record");
+      errors++;
+    end
+    if (r.rtype < RecCommit && open_durable != 0 && earlier(
+            model_stripe + pos_t'(model_capacity) - pos_t'(2 * RecOverhead), stop
+        )) begin
+      $display("ERROR: record %0d (type %0h, %0d bytes at %0h) leaves no commit room in stripe %0h",
+               at, r.rtype, r.len, r.pos, model_stripe);
+      for (int i = tag_index[int'(r.tag)] - 6; i <= tag_index[int'(r.tag)]; i++) begin
+        $display("  descriptor %0d opcode %0d tag %0d", i, sent[i].desc.opcode, sent[i].desc.tag);
+      end
+      for (int i = at - 6; i < at; i++) begin
+        $display("  record %0d type %0h len %0d pos %0h tag %0d", i, stream[i].rec.rtype,
+                 stream[i].rec.len, stream[i].rec.pos, stream[i].rec.tag);
+      end
+      errors++;
+    end
+    if (r.rtype >= RecCommit && r.lsn != model_lsn - 1'b1) begin
+      $display("ERROR: %0h record carries lsn %0h, expected %0h", r.rtype, r.lsn, model_lsn - 1'b1);
+      errors++;
+    end
+    if (r.rtype == RecCommit) open_durable = 0;
+    model_eob_next = r.rtype == RecCommit;
+    while (!earlier(
+        stop, model_stripe + pos_t'(model_capacity)
+    )) begin
+      model_stripe += pos_t'(model_capacity);
+    end
+    model_pos = stop;
+    if (r.rtype == RecEob) begin
+      model_pos = align_line(stop);
+      model_stripe = model_pos;
+    end
+  endtask
+
+  task automatic write_lsn(input lsn_t value);
+    @(negedge clk);
+    lsn_wr = 1'b1;
+    lsn_wdata = value;
+    @(negedge clk);
+    lsn_wr = 1'b0;
+    model_lsn = value;
+    model_has_cover = 0;
+  endtask
+
+  task automatic run_reset();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    sent.delete();
+    stream.delete();
+    seq_done.delete();
+    barrier_done.delete();
+    tag_index.delete();
+    pending_desc.delete();
+    mode_marks.delete();
+    scan_seen.delete();
+    host_records = 0;
+    scans_taken = 0;
+    checked_sent = 0;
+    checked_stream = 0;
+    checked_seq = 0;
+    checked_barrier = 0;
+    model_lsn = 0;
+    model_has_cover = 0;
+    model_pos = 0;
+    model_stripe = 0;
+    model_capacity = UnitBodyBytes;
+    model_eob_next = 0;
+    model_mode = '{lanes: 3'd1, segment_kib: 16'd256, group_commit: 32'd0, epoch: 16'd0};
+  endtask
+
+  // watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  int unsigned first_record_cycle;
+  int unsigned records_before;
+  int unsigned measured_records;
+  int unsigned measured_cycles;
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    lsn_wr = 1'b0;
+    lsn_wdata = '0;
+    fault_start = 1'b0;
+    next_tag = 1;
+    rec_ready_pct = 80;
+    pay_ready_pct = 80;
+    cpl_ready_pct = 80;
+    desc_gap_pct = 20;
+    program_cycles = 200;
+    abort_pct = 0;
+    instant_framer = 0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    run_reset();
+
+    phase = "directed";
+    // directed: commit room, a barrier right behind its cover, a record that spans stripes
+    post_append(4000, 4'd1);
+    post(OpDurable);
+    post_append(100, 4'd2);
+    post_append(3900, 4'd2);
+    post(OpDurable);
+    post_append(20000, 4'd3);
+    post(OpLazy);
+    post(OpDurable);
+    post_append(0, 4'hC);
+    post(8'd9);
+    wait_drained(200000);
+    check_phase(0);
+
+    phase = "random";
+    // random traffic with backpressure and abort markers
+    abort_pct = 3;
+    for (int round = 0; round < 6; round++) begin
+      post_random(300, 600);
+      post(OpDurable);
+      wait_drained(400000);
+      check_phase(0);
+    end
+    abort_pct = 0;
+
+    phase = "mode";
+    // mode changes once quiesced, with a bad one between
+    post_mode(3'd4, 16'd1024, 32'd2048, 16'd7);
+    wait_drained(100000);
+    post_mode(3'd5, 16'd1024, 32'd2048, 16'd7);
+    post_mode(3'd2, 16'd300, 32'd2048, 16'd7);
+    post_random(200, 400);
+    post(OpDurable);
+    wait_drained(400000);
+    check_phase(0);
+    post_mode(3'd3, 16'd512, 32'd0, 16'd8);
+    wait_drained(100000);
+    post_random(200, 2000);
+    post(OpDurable);
+    wait_drained(400000);
+    check_phase(0);
+
+    phase = "lsn and scan";
+    // next-lsn write and scan while quiesced
+    write_lsn(32'hFFFF_FFF0);
+    post(OpScan);
+    post_random(100, 300);
+    post(OpDurable);
+    wait_drained(400000);
+    check_phase(0);
+
+    phase = "media fault";
+    // media fault under traffic, then a mode command restarts the log
+    post_random(200, 300);
+    repeat (300) @(negedge clk);
+    fault_start = 1'b1;
+    @(negedge clk);
+    fault_start = 1'b0;
+    post_random(100, 300);
+    post(OpDurable);
+    wait_drained(400000);
+    post_mode(3'd1, 16'd256, 32'd512, 16'd9);
+    wait_drained(100000);
+    check_phase(1);
+    post_random(200, 300);
+    post(OpDurable);
+    wait_drained(400000);
+    check_phase(0);
+
+    phase = "reset in traffic";
+    // reset with records, barriers and completions in flight, then traffic from the first cycle
+    abort_pct = 3;
+    post_random(300, 600);
+    repeat ($urandom_range(3000, 500)) @(negedge clk);
+    run_reset();
+    abort_pct = 0;
+    post_append(200, 4'd4);
+    post(OpDurable);
+    post_random(100, 300);
+    post(OpDurable);
+    wait_drained(400000);
+    check_phase(0);
+
+    phase = "rate";
+    // rate with a framer and writer that never stall
+    rec_ready_pct = 100;
+    pay_ready_pct = 100;
+    desc_gap_pct = 0;
+    program_cycles = 4;
+    instant_framer = 1;
+    for (int i = 0; i < 2000; i++) post_append($urandom_range(64, 0), 4'($urandom_range(11, 0)));
+    post(OpDurable);
+    records_before = host_records;
+    wait (host_records > records_before);
+    first_record_cycle = cycle;
+    wait_drained(100000);
+    measured_records = host_records - records_before;
+    measured_cycles  = cycle - first_record_cycle;
+    check_phase(0);
+    $display("sequencing rate: %0d records in %0d cycles (%0d.%02d cycles a record)",
+             measured_records, measured_cycles, measured_cycles / measured_records,
+             (measured_cycles * 100 / measured_records) % 100);
+    if (measured_cycles > 4 * measured_records) begin
+      $display("ERROR: sequencing slower than one record every four cycles");
+      errors++;
+    end
+
+    $display("%0d full and %0d end-of-burst stripe closes, %0d modes accepted, %0d refused",
+             full_closes, eob_closes, stats_modes, stats_not_quiesced);
+    $display("%0d scans, %0d records checked for the idle close", stats_scans, idle_close_checks);
+    if (full_closes == 0 || eob_closes == 0 || stats_modes < 3 || stats_scans == 0 ||
+        idle_close_checks == 0) begin
+      $display("ERROR: a case this test is for did not happen");
+      errors++;
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

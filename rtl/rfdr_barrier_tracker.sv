@@ -1,0 +1,288 @@
+module rfdr_barrier_tracker
+  import rfdr_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
+) (
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    // only the group commit window of the mode is used here
+    // verilator lint_off UNUSEDSIGNAL
+    input  mode_t    mode_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic     barrier_valid_i,
+    output logic     barrier_ready_o,
+    input  barrier_t barrier_i,
+    input  pos_t     seq_pos_i,
+    input  logic     append_waiting_i,
+    input  logic     stripe_tight_i,
+    output logic     commit_req_o,
+    input  logic     commit_done_i,
+    input  pos_t     commit_end_i,
+    input  pos_t     staged_pos_i,
+    input  pos_t     prog_pos_i,
+    input  logic     media_fault_i,
+    output logic     cpl_valid_o,
+    input  logic     cpl_ready_i,
+    output cpl_req_t cpl_o,
+    output logic     idle_o
+);
+
+  localparam int unsigned Slots = Cfg.BarrierSlots;
+  localparam int unsigned SlotWidth = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam int unsigned CountWidth = $clog2(Slots + 1);
+  localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(Slots - 1);
+  localparam logic [CountWidth-1:0] FullCount = CountWidth'(Slots);
+
+  // a durable entry's wait position is its cover end until a commit binds it, then the commit end
+  typedef struct packed {
+    logic [15:0] tag;
+    logic        durable;
+    logic        media_error;
+    logic        has_cover;
+    lsn_t        cover_lsn;
+    pos_t        wait_pos;
+  } entry_t;
+
+  entry_t entry_q[Slots];
+  logic [Slots-1:0] occupied_q;
+  logic [Slots-1:0] bound_q;
+  logic [SlotWidth-1:0] head_ptr_q;
+  logic [SlotWidth-1:0] tail_ptr_q;
+  logic [CountWidth-1:0] in_flight_q;
+  logic [CountWidth-1:0] in_flight_d;
+  logic ready_q;
+  logic idle_q;
+
+  // group commit window
+  logic [Slots-1:0] pending_mask;
+  logic pending;
+  pos_t window_start_q;
+  pos_t window_start_d;
+  pos_t window_fill_q;
+  logic commit_req_q;
+
+  // completion
+  logic cpl_valid_q;
+  cpl_req_t cpl_q;
+  entry_t head_entry;
+  logic head_occupied;
+  logic head_bound;
+  logic head_staged;
+  logic head_done;
+  logic cpl_load;
+  logic cpl_pop;
+  logic arrive;
+  logic arrive_durable;
+  logic [Slots-1:0] bind_mask;
+
+  function automatic logic reached(input pos_t pos, input pos_t target);
+    return $signed(pos - target) >= 0;
+  endfunction
+
+  assign arrive = barrier_valid_i && ready_q;
+  assign arrive_durable = arrive && barrier_i.durable && !barrier_i.media_error;
+
+  // oldest entry
+  assign head_entry = entry_q[head_ptr_q];
+  assign head_occupied = occupied_q[head_ptr_q];
+  assign head_bound = bound_q[head_ptr_q];
+
+  // every completion waits for its cover's append completion to be handed to the rings, because
+  // a programmed commit can overtake an append completion held back by a full completion ring
+  always_comb begin
+    head_staged = !head_entry.has_cover || reached(staged_pos_i, head_entry.wait_pos);
+    head_done   = 1'b0;
+    if (head_occupied) begin
+      if (media_fault_i || head_entry.media_error) begin
+        head_done = head_staged;
+      end else if (head_entry.durable) begin
+        head_done = head_bound && head_staged && reached(prog_pos_i, head_entry.wait_pos);
+      end else begin
+        head_done = head_staged;
+      end
+    end
+  end
+
+  assign cpl_pop  = cpl_valid_q && cpl_ready_i;
+  assign cpl_load = head_done && (!cpl_valid_q || cpl_ready_i);
+
+  // a commit binds every unbound durable entry that arrived before its pulse
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_bind
+    assign pending_mask[slot] = occupied_q[slot] && !bound_q[slot] && entry_q[slot].durable &&
+        !entry_q[slot].media_error;
+  end
+
+  assign bind_mask = commit_done_i ? pending_mask : '0;
+  assign pending   = |pending_mask;
+
+  // table control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q <= '0;
+      bound_q    <= '0;
+      head_ptr_q <= '0;
+      tail_ptr_q <= '0;
+    end else begin
+      bound_q <= bound_q | bind_mask;
+      if (cpl_load) begin
+        occupied_q[head_ptr_q] <= 1'b0;
+        head_ptr_q <= (head_ptr_q == LastSlot) ? '0 : head_ptr_q + 1'b1;
+      end
+      if (arrive) begin
+        occupied_q[tail_ptr_q] <= 1'b1;
+        bound_q[tail_ptr_q] <= 1'b0;
+        tail_ptr_q <= (tail_ptr_q == LastSlot) ? '0 : tail_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (bind_mask[slot]) begin
+        entry_q[slot].wait_pos <= commit_end_i;
+      end
+    end
+    if (arrive) begin
+      entry_q[tail_ptr_q] <= '{
+          tag: barrier_i.tag,
+          durable: barrier_i.durable,
+          media_error: barrier_i.media_error,
+          has_cover: barrier_i.has_cover,
+          cover_lsn: barrier_i.cover_lsn,
+          wait_pos: barrier_i.cover_end
+      };
+    end
+  end
+
+  // the table and the completion register together hold at most Slots barriers
+  always_comb begin
+    in_flight_d = in_flight_q;
+    if (arrive && !cpl_pop) begin
+      in_flight_d = in_flight_q + 1'b1;
+    end else if (cpl_pop && !arrive) begin
+      in_flight_d = in_flight_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+      ready_q     <= 1'b0;
+      idle_q      <= 1'b0;
+    end else begin
+      in_flight_q <= in_flight_d;
+      ready_q     <= in_flight_d != FullCount;
+      idle_q      <= in_flight_d == '0;
+    end
+  end
+
+  // group commit
+  assign window_start_d = (arrive_durable && (!pending || commit_done_i)) ?
+      seq_pos_i : window_start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      window_start_q <= '0;
+      window_fill_q  <= '0;
+      commit_req_q   <= 1'b0;
+    end else begin
+      window_start_q <= window_start_d;
+      window_fill_q <= seq_pos_i - window_start_d;
+      commit_req_q   <= pending && !commit_done_i && !media_fault_i &&
+          (window_fill_q >= mode_i.group_commit || !append_waiting_i || stripe_tight_i);
+    end
+  end
+
+  // completion register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+    end else if (cpl_load) begin
+      cpl_valid_q <= 1'b1;
+    end else if (cpl_ready_i) begin
+      cpl_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_load) begin
+      cpl_q <= '{
+          w3: '0,
+          w2: '0,
+          opcode: head_entry.durable ? OpDurable[3:0] : OpLazy[3:0],
+          status: (media_fault_i || head_entry.media_error) ? StsMediaError : StsOk,
+          tag: head_entry.tag,
+          result: head_entry.has_cover ? head_entry.cover_lsn : '0
+      };
+    end
+  end
+
+  assign barrier_ready_o = ready_q;
+  assign commit_req_o    = commit_req_q;
+  assign cpl_valid_o     = cpl_valid_q;
+  assign cpl_o           = cpl_q;
+  assign idle_o          = idle_q;
+
+  // assertions
+`ifndef FORMAL
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property (cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o));
+  assert property (barrier_valid_i && !barrier_ready_o |=> barrier_valid_i && $stable(barrier_i));
+
+  // no more than Slots in flight, and the table agrees with its pointers
+  assert property (in_flight_q <= FullCount);
+  assert property ($countones(occupied_q) + 32'(cpl_valid_q) == 32'(in_flight_q));
+  assert property (barrier_ready_o |-> in_flight_q != FullCount);
+  assert property (arrive |-> !occupied_q[tail_ptr_q]);
+  assert property (occupied_q != '0 |-> head_occupied);
+
+  // completions leave from the oldest entry only, and only once their condition holds
+  assert property (cpl_load |-> head_occupied);
+  assert property (cpl_load && !media_fault_i && !head_entry.media_error && head_entry.durable
+                   |-> head_bound && reached(
+      prog_pos_i, head_entry.wait_pos
+  ));
+  assert property (cpl_load && !media_fault_i && !head_entry.media_error && !head_entry.durable &&
+                   head_entry.has_cover |-> reached(
+      staged_pos_i, head_entry.wait_pos
+  ));
+  assert property (cpl_load |=> cpl_valid_o && cpl_o.tag == $past(head_entry.tag));
+
+  // a commit is asked for only while a durable barrier has none, and once per pulse
+  assert property (commit_req_o |-> pending);
+  assert property (commit_done_i |=> !commit_req_o);
+  assert property (commit_done_i && !arrive_durable |=> !pending);
+`else
+  always_comb begin
+    if (rst_ni) begin
+      assert (in_flight_q <= FullCount);
+      assert ($countones(occupied_q) + 32'(cpl_valid_q) == 32'(in_flight_q));
+      if (barrier_ready_o) assert (in_flight_q != FullCount);
+      if (arrive) assert (!occupied_q[tail_ptr_q]);
+      if (occupied_q != '0) assert (head_occupied);
+      if (cpl_load) assert (head_occupied);
+      if (cpl_load && !media_fault_i && !head_entry.media_error && head_entry.durable) begin
+        assert (head_bound && reached(prog_pos_i, head_entry.wait_pos));
+      end
+      if (cpl_load && !media_fault_i && !head_entry.media_error && !head_entry.durable &&
+          head_entry.has_cover) begin
+        assert (reached(staged_pos_i, head_entry.wait_pos));
+      end
+      if (commit_req_o) assert (pending);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && $past(rst_ni)) begin
+      if ($past(cpl_valid_o && !cpl_ready_i)) assert (cpl_valid_o && cpl_o == $past(cpl_o));
+      if ($past(cpl_load)) assert (cpl_valid_o && cpl_o.tag == $past(head_entry.tag));
+      if ($past(commit_done_i)) assert (!commit_req_o);
+      if ($past(commit_done_i && !arrive_durable)) assert (!pending);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,897 @@
+module rfdr_sequencer
+  import rfdr_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       desc_valid_i,
+    output logic       desc_ready_o,
+    input  desc_t      desc_i,
+    input  mode_t      mode_i,
+    input  logic       quiesced_i,
+    input  logic       media_fault_i,
+    output lsn_t       next_lsn_o,
+    input  logic       lsn_wr_i,
+    input  lsn_t       lsn_wdata_i,
+    output logic       mode_set_o,
+    output mode_t      mode_new_o,
+    output logic       scan_valid_o,
+    input  logic       scan_ready_i,
+    output scan_cmd_t  scan_o,
+    input  logic       scan_busy_i,
+    output logic       pay_cmd_valid_o,
+    input  logic       pay_cmd_ready_i,
+    output pay_cmd_t   pay_cmd_o,
+    output logic       rec_valid_o,
+    input  logic       rec_ready_i,
+    output rec_cmd_t   rec_o,
+    input  logic       abort_valid_i,
+    output logic       abort_ready_o,
+    input  abort_req_t abort_i,
+    output logic       barrier_valid_o,
+    input  logic       barrier_ready_i,
+    output barrier_t   barrier_o,
+    input  logic       commit_req_i,
+    output logic       commit_done_o,
+    output pos_t       commit_end_o,
+    output pos_t       seq_pos_o,
+    output logic       append_waiting_o,
+    output logic       stripe_tight_o,
+    input  pos_t       prog_pos_i,
+    input  logic       writer_idle_i,
+    output pos_t       admit_pos_o,
+    output logic       cpl_valid_o,
+    input  logic       cpl_ready_i,
+    output cpl_req_t   cpl_o,
+    output logic       idle_o
+);
+
+  localparam int unsigned InputDepth = 2;
+  localparam int unsigned OutputDepth = 2;
+  localparam int unsigned InputCountWidth = $clog2(InputDepth + 1);
+  localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
+
+  // room in the open stripe, negative while a long record is being stepped over
+  localparam int unsigned RoomWidth = 18;
+  localparam int unsigned SizeWidth = 17;
+  localparam int unsigned CommitRoom = 2 * RecOverhead;
+  localparam int unsigned AbortBytes = RecOverhead + 4;
+  localparam int unsigned SettleCycles = 4;
+  localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
+  localparam int unsigned FlightBytes = Cfg.BurstsInFlight * BurstBytes;
+  localparam int unsigned AdmitCeiling = RingBytes - 64;
+  localparam int unsigned BlockKib = Cfg.PagesPerBlock * PageBytes / 1024;
+
+  typedef logic signed [RoomWidth-1:0] room_t;
+  typedef logic [SizeWidth-1:0] size_t;
+
+  typedef enum logic [2:0] {
+    KindAppend,
+    KindDurable,
+    KindLazy,
+    KindMode,
+    KindScan,
+    KindBadOpcode
+  } kind_e;
+
+  typedef enum logic [3:0] {
+    ActNone,
+    ActEob,
+    ActCommit,
+    ActAbort,
+    ActAppend,
+    ActBarrier,
+    ActComplete,
+    ActMode,
+    ActScan
+  } action_e;
+
+  // descriptor decoded on its way into the head register
+  typedef struct packed {
+    desc_t desc;
+    kind_e kind;
+    logic  reserved;
+    size_t size;
+    room_t need;
+    logic  mode_ok;
+    room_t mode_capacity;
+    pos_t  mode_window;
+  } head_t;
+
+  function automatic room_t capacity_of(input logic [2:0] lanes);
+    case (lanes)
+      3'd2: return room_t'(2 * UnitBodyBytes);
+      3'd3: return room_t'(3 * UnitBodyBytes);
+      3'd4: return room_t'(4 * UnitBodyBytes);
+      default: return room_t'(UnitBodyBytes);
+    endcase
+  endfunction
+
+  function automatic int unsigned window_bytes(input int unsigned lanes);
+    int unsigned window;
+    window = 2 * lanes * UnitBodyBytes + FlightBytes;
+    return (window < AdmitCeiling) ? window : AdmitCeiling;
+  endfunction
+
+  function automatic pos_t admit_window_of(input logic [2:0] lanes);
+    case (lanes)
+      3'd2: return pos_t'(window_bytes(2));
+      3'd3: return pos_t'(window_bytes(3));
+      3'd4: return pos_t'(window_bytes(4));
+      default: return pos_t'(window_bytes(1));
+    endcase
+  endfunction
+
+  function automatic logic segment_ok(input logic [15:0] segment_kib);
+    logic ok;
+    ok = 1'b0;
+    for (int unsigned shift = 0; shift < 16; shift++) begin
+      if ((BlockKib << shift) <= 32'hFFFF && segment_kib == 16'(BlockKib << shift)) begin
+        ok = 1'b1;
+      end
+    end
+    return ok;
+  endfunction
+
+  function automatic pos_t align_line(input pos_t pos);
+    return pos & ~pos_t'(LineBytes - 1);
+  endfunction
+
+  function automatic head_t decode_head(input desc_t desc);
+    head_t head;
+    head = '0;
+    head.desc = desc;
+    case (desc.opcode)
+      OpAppend: head.kind = KindAppend;
+      OpDurable: head.kind = KindDurable;
+      OpLazy: head.kind = KindLazy;
+      OpMode: head.kind = KindMode;
+      OpScan: head.kind = KindScan;
+      default: head.kind = KindBadOpcode;
+    endcase
+    head.reserved = desc.ident[3:0] >= RecCommit;
+    head.size = size_t'(desc.w1[15:0]) + size_t'(RecOverhead);
+    head.need = room_t'(desc.w1[15:0]) + room_t'(RecOverhead + CommitRoom);
+    head.mode_ok = desc.w1[2:0] != 3'd0 && 32'(desc.w1[2:0]) <= Cfg.Lanes &&
+        32'(desc.w1[2:0]) <= MaxLanes && segment_ok(desc.w1[31:16]);
+    head.mode_capacity = capacity_of(desc.w1[2:0]);
+    head.mode_window = admit_window_of(desc.w1[2:0]);
+    return head;
+  endfunction
+
+  // input queue
+  logic input_valid;
+  logic input_ready;
+  desc_t input_desc;
+  logic [InputCountWidth-1:0] input_count;
+  logic [InputCountWidth-1:0] queued_durable_q;
+  logic push_durable;
+  logic pop_durable;
+
+  // head register
+  head_t head_q;
+  head_t head_d;
+  logic head_valid_q;
+  logic head_consume;
+  logic head_load;
+
+  // log state
+  lsn_t next_lsn_q;
+  lsn_t last_lsn_q;
+  logic has_cover_q;
+  pos_t cover_end_q;
+  pos_t seq_pos_q;
+  pos_t stripe_start_q;
+  room_t room_q;
+  room_t capacity_q;
+  pos_t admit_window_q;
+  pos_t admit_pos_q;
+  logic durable_open_q;
+  logic marker_open_q;
+  logic eob_owed_q;
+  logic commit_done_q;
+  pos_t commit_end_q;
+  logic [SettleWidth-1:0] settle_q;
+  logic scan_wait_q;
+  logic mode_set_q;
+  mode_t mode_new_q;
+  logic append_waiting_q;
+  logic stripe_tight_q;
+  logic idle_q;
+
+  // output registers and queues
+  logic barrier_valid_q;
+  barrier_t barrier_q;
+  logic scan_valid_q;
+  scan_cmd_t scan_q;
+  logic rec_push;
+  logic rec_space;
+  rec_cmd_t rec_push_data;
+  logic [OutputCountWidth-1:0] rec_count;
+  logic pay_push;
+  logic pay_space;
+  pay_cmd_t pay_push_data;
+  logic [OutputCountWidth-1:0] pay_count;
+  logic cpl_push;
+  logic cpl_space;
+  cpl_req_t cpl_push_data;
+  logic [OutputCountWidth-1:0] cpl_count;
+  logic abort_valid;
+  logic abort_pop;
+  abort_req_t abort_req;
+
+  // dispatch
+  action_e action;
+  logic [7:0] complete_status;
+  logic catching_up;
+  logic settled;
+  logic stripe_open;
+  logic tight;
+  logic header_admitted;
+  logic barrier_space;
+  logic host_append;
+  logic closes_for_lookahead;
+  logic closes_for_idle;
+  pos_t record_end;
+  pos_t append_end;
+  pos_t abort_end;
+  pos_t fixed_end;
+  room_t append_room;
+  room_t abort_room;
+  room_t fixed_room;
+  pos_t eob_next;
+  pos_t line_pos;
+  room_t room_after;
+
+  rfdr_fifo #(
+      .data_t(desc_t),
+      .Depth (InputDepth)
+  ) u_input (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(desc_valid_i),
+      .ready_o(desc_ready_o),
+      .data_i (desc_i),
+      .valid_o(input_valid),
+      .ready_i(input_ready),
+      .data_o (input_desc),
+      .count_o(input_count)
+  );
+
+  // durable barriers waiting behind the head
+  assign push_durable = desc_valid_i && desc_ready_o && desc_i.opcode == OpDurable;
+  assign pop_durable  = input_valid && input_ready && input_desc.opcode == OpDurable;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_durable_q <= '0;
+    end else if (push_durable && !pop_durable) begin
+      queued_durable_q <= queued_durable_q + 1'b1;
+    end else if (pop_durable && !push_durable) begin
+      queued_durable_q <= queued_durable_q - 1'b1;
+    end
+  end
+
+  // head decode
+  assign head_d = decode_head(input_desc);
+
+  assign head_load = input_valid && (!head_valid_q || head_consume);
+  assign input_ready = !head_valid_q || head_consume;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q     <= 1'b0;
+      append_waiting_q <= 1'b0;
+    end else if (head_load) begin
+      head_valid_q     <= 1'b1;
+      append_waiting_q <= head_d.kind == KindAppend && !head_d.reserved;
+    end else if (head_consume) begin
+      head_valid_q     <= 1'b0;
+      append_waiting_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= head_d;
+    end
+  end
+
+  // dispatch conditions
+  assign catching_up = room_q <= 0;
+  assign settled = settle_q == SettleCycles[SettleWidth-1:0];
+  assign stripe_open = room_q != capacity_q;
+  assign tight = room_q < head_q.need;
+  assign host_append = head_q.kind == KindAppend && !head_q.reserved && !media_fault_i;
+  assign header_admitted = $signed(admit_pos_q - seq_pos_q) >= $signed(pos_t'(HeaderBytes));
+  assign barrier_space = !barrier_valid_q || barrier_ready_i;
+
+  // with a durable barrier only in the queue, the tracker cannot place a commit, so the stripe
+  // is closed before the cover instead of holding it
+  assign closes_for_lookahead = !durable_open_q && queued_durable_q != '0 && tight &&
+      stripe_open && head_q.need <= capacity_q;
+  assign closes_for_idle = writer_idle_i && stripe_open && room_q < room_t'(head_q.size) &&
+      room_t'(head_q.size) <= capacity_q;
+
+  always_comb begin
+    action = ActNone;
+    complete_status = StsOk;
+    // a next-lsn write takes the cycle, so no record carries a field from either side of it
+    if (lsn_wr_i) begin
+      action = ActNone;
+    end else if (eob_owed_q) begin
+      if (rec_space) action = ActEob;
+    end else if (scan_wait_q || catching_up) begin
+      action = ActNone;
+    end else if (commit_req_i && !commit_done_q) begin
+      if (rec_space) action = ActCommit;
+    end else if (abort_valid) begin
+      if (rec_space) action = ActAbort;
+    end else if (marker_open_q && (!head_valid_q || head_q.kind inside {KindMode, KindScan})) begin
+      if (rec_space) action = ActEob;
+    end else if (head_valid_q) begin
+      case (head_q.kind)
+        KindAppend: begin
+          if (head_q.reserved) begin
+            complete_status = StsReservedType;
+            if (cpl_space) action = ActComplete;
+          end else if (media_fault_i) begin
+            complete_status = StsMediaError;
+            if (cpl_space) action = ActComplete;
+          end else if (durable_open_q && tight) begin
+            action = ActNone;
+          end else if (closes_for_lookahead || closes_for_idle) begin
+            if (rec_space) action = ActEob;
+          end else if (header_admitted && rec_space &&
+                       (head_q.desc.w1[15:0] == '0 || pay_space)) begin
+            action = ActAppend;
+          end
+        end
+        KindDurable, KindLazy: begin
+          if (barrier_space) action = ActBarrier;
+        end
+        // in media fault the log counts as quiesced while this unit may still be draining, so
+        // an accepted mode or scan also waits for the own idle flag
+        KindMode: begin
+          if (!quiesced_i) begin
+            complete_status = StsNotQuiesced;
+          end else if (!head_q.mode_ok) begin
+            complete_status = StsBadMode;
+          end
+          if (settled && cpl_space) begin
+            if (complete_status != StsOk) begin
+              action = ActComplete;
+            end else if (idle_q) begin
+              action = ActMode;
+            end
+          end
+        end
+        KindScan: begin
+          if (settled && !quiesced_i) begin
+            complete_status = StsNotQuiesced;
+            if (cpl_space) action = ActComplete;
+          end else if (settled && idle_q && !scan_valid_q) begin
+            action = ActScan;
+          end
+        end
+        default: begin
+          complete_status = StsBadOpcode;
+          if (cpl_space) action = ActComplete;
+        end
+      endcase
+    end
+  end
+
+  assign head_consume = action inside {ActAppend, ActBarrier, ActComplete, ActMode, ActScan};
+  assign abort_pop = action == ActAbort;
+
+  // stream arithmetic: every sum is formed from registers beside the dispatch decision, which
+  // only selects among them, so no adder follows the decision
+  assign append_end = seq_pos_q + pos_t'(head_q.size);
+  assign abort_end = seq_pos_q + pos_t'(AbortBytes);
+  assign fixed_end = seq_pos_q + pos_t'(RecOverhead);
+  assign append_room = room_q - room_t'(head_q.size);
+  assign abort_room = room_q - room_t'(AbortBytes);
+  assign fixed_room = room_q - room_t'(RecOverhead);
+  assign eob_next = align_line(seq_pos_q + pos_t'(RecOverhead + LineBytes - 1));
+  assign line_pos = align_line(seq_pos_q + pos_t'(LineBytes - 1));
+
+  always_comb begin
+    case (action)
+      ActAbort: begin
+        record_end = abort_end;
+        room_after = abort_room;
+      end
+      ActAppend: begin
+        record_end = append_end;
+        room_after = append_room;
+      end
+      default: begin
+        record_end = fixed_end;
+        room_after = fixed_room;
+      end
+    endcase
+  end
+
+  // records to the framer
+  always_comb begin
+    rec_push_data = '0;
+    rec_push_data.pos = seq_pos_q;
+    rec_push_data.lsn = last_lsn_q;
+    case (action)
+      ActCommit: rec_push_data.rtype = RecCommit;
+      ActAbort: begin
+        rec_push_data.rtype = RecAbort;
+        rec_push_data.stream = abort_req.stream;
+        rec_push_data.len = 16'(AbortBytes - RecOverhead);
+        rec_push_data.aux = abort_req.lsn;
+      end
+      ActAppend: begin
+        rec_push_data.rtype = head_q.desc.ident[3:0];
+        rec_push_data.stream = head_q.desc.ident[7:4];
+        rec_push_data.len = head_q.desc.w1[15:0];
+        rec_push_data.lsn = next_lsn_q;
+        rec_push_data.addr_lo = head_q.desc.w2[2:0];
+        rec_push_data.tag = head_q.desc.tag;
+      end
+      default:   rec_push_data.rtype = RecEob;
+    endcase
+  end
+
+  assign rec_push = action inside {ActEob, ActCommit, ActAbort, ActAppend};
+  assign pay_push = action == ActAppend && head_q.desc.w1[15:0] != '0;
+  assign pay_push_data = '{
+          addr: head_q.desc.w2,
+          len: head_q.desc.w1[15:0],
+          pos: seq_pos_q + pos_t'(HeaderBytes)
+      };
+
+  // completions decided here
+  always_comb begin
+    cpl_push_data        = '0;
+    cpl_push_data.opcode = head_q.desc.opcode[3:0];
+    cpl_push_data.status = complete_status;
+    cpl_push_data.tag    = head_q.desc.tag;
+    if (action == ActMode) begin
+      cpl_push_data.result = {mode_i.segment_kib, 13'd0, mode_i.lanes};
+      cpl_push_data.w2     = mode_i.group_commit;
+      cpl_push_data.w3     = {16'd0, mode_i.epoch};
+    end
+  end
+
+  assign cpl_push = action inside {ActComplete, ActMode};
+
+  rfdr_fifo #(
+      .data_t(rec_cmd_t),
+      .Depth (OutputDepth)
+  ) u_rec (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(rec_push),
+      .ready_o(rec_space),
+      .data_i (rec_push_data),
+      .valid_o(rec_valid_o),
+      .ready_i(rec_ready_i),
+      .data_o (rec_o),
+      .count_o(rec_count)
+  );
+
+  rfdr_fifo #(
+      .data_t(pay_cmd_t),
+      .Depth (OutputDepth)
+  ) u_pay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(pay_push),
+      .ready_o(pay_space),
+      .data_i (pay_push_data),
+      .valid_o(pay_cmd_valid_o),
+      .ready_i(pay_cmd_ready_i),
+      .data_o (pay_cmd_o),
+      .count_o(pay_count)
+  );
+
+  rfdr_fifo #(
+      .data_t(cpl_req_t),
+      .Depth (OutputDepth)
+  ) u_cpl (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(cpl_push),
+      .ready_o(cpl_space),
+      .data_i (cpl_push_data),
+      .valid_o(cpl_valid_o),
+      .ready_i(cpl_ready_i),
+      .data_o (cpl_o),
+      .count_o(cpl_count)
+  );
+
+  rfdr_skid #(
+      .data_t(abort_req_t)
+  ) u_abort (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(abort_valid_i),
+      .ready_o(abort_ready_o),
+      .data_i (abort_i),
+      .valid_o(abort_valid),
+      .ready_i(abort_pop),
+      .data_o (abort_req)
+  );
+
+  // lsn register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_lsn_q  <= '0;
+      last_lsn_q  <= '1;
+      has_cover_q <= 1'b0;
+      cover_end_q <= '0;
+    end else if (lsn_wr_i) begin
+      next_lsn_q  <= lsn_wdata_i;
+      last_lsn_q  <= lsn_wdata_i - 1'b1;
+      has_cover_q <= 1'b0;
+    end else if (action == ActAppend) begin
+      next_lsn_q  <= next_lsn_q + 1'b1;
+      last_lsn_q  <= next_lsn_q;
+      has_cover_q <= 1'b1;
+      cover_end_q <= record_end;
+    end
+  end
+
+  // stream position and open stripe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_pos_q      <= '0;
+      stripe_start_q <= '0;
+      room_q         <= capacity_of(3'd1);
+      capacity_q     <= capacity_of(3'd1);
+      admit_window_q <= admit_window_of(3'd1);
+    end else begin
+      case (action)
+        ActEob: begin
+          seq_pos_q      <= eob_next;
+          stripe_start_q <= eob_next;
+          room_q         <= capacity_q;
+        end
+        ActCommit, ActAbort, ActAppend: begin
+          seq_pos_q <= record_end;
+          room_q    <= room_after;
+        end
+        ActMode: begin
+          seq_pos_q      <= line_pos;
+          stripe_start_q <= line_pos;
+          room_q         <= head_q.mode_capacity;
+          capacity_q     <= head_q.mode_capacity;
+          admit_window_q <= head_q.mode_window;
+        end
+        default: begin
+          // a full stripe closes and the next one opens C bytes on
+          if (catching_up) begin
+            stripe_start_q <= stripe_start_q + pos_t'(capacity_q);
+            room_q         <= room_q + capacity_q;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_pos_q <= '0;
+    end else begin
+      admit_pos_q <= prog_pos_i + admit_window_q;
+    end
+  end
+
+  // commit placement
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eob_owed_q     <= 1'b0;
+      marker_open_q  <= 1'b0;
+      commit_done_q  <= 1'b0;
+      commit_end_q   <= '0;
+      durable_open_q <= 1'b0;
+    end else begin
+      commit_done_q <= action == ActCommit;
+      // an abort marker after the last commit would otherwise wait in the open stripe for more
+      // traffic, so the stripe is closed once the input runs dry
+      if (action == ActAbort) begin
+        marker_open_q <= 1'b1;
+      end else if (action == ActEob) begin
+        marker_open_q <= 1'b0;
+      end
+      if (action == ActCommit) begin
+        eob_owed_q   <= 1'b1;
+        commit_end_q <= record_end;
+      end else if (action == ActEob) begin
+        eob_owed_q <= 1'b0;
+      end
+      // a durable barrier still waiting for the tracker misses this commit and needs the next
+      if (media_fault_i || action == ActMode) begin
+        durable_open_q <= 1'b0;
+      end else if (action == ActBarrier && head_q.kind == KindDurable) begin
+        durable_open_q <= 1'b1;
+      end else if (action == ActCommit) begin
+        durable_open_q <= barrier_valid_q && !barrier_ready_i && barrier_q.durable &&
+            !barrier_q.media_error;
+      end
+    end
+  end
+
+  // barrier to the tracker
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      barrier_valid_q <= 1'b0;
+    end else if (action == ActBarrier) begin
+      barrier_valid_q <= 1'b1;
+    end else if (barrier_ready_i) begin
+      barrier_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (action == ActBarrier) begin
+      barrier_q <= '{
+          tag: head_q.desc.tag,
+          durable: head_q.kind == KindDurable,
+          media_error: media_fault_i,
+          has_cover: has_cover_q,
+          cover_lsn: has_cover_q ? last_lsn_q : '0,
+          cover_end: cover_end_q
+      };
+    end
+  end
+
+  // mode and scan
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_set_q   <= 1'b0;
+      scan_valid_q <= 1'b0;
+      scan_wait_q  <= 1'b0;
+      settle_q     <= '0;
+    end else begin
+      mode_set_q <= action == ActMode;
+      if (action == ActScan) begin
+        scan_valid_q <= 1'b1;
+      end else if (scan_ready_i) begin
+        scan_valid_q <= 1'b0;
+      end
+      if (action == ActScan) begin
+        scan_wait_q <= 1'b1;
+      end else if (settled && !scan_valid_q && !scan_busy_i) begin
+        scan_wait_q <= 1'b0;
+      end
+      // quiesced arrives through registers, so it is trusted only some cycles after a dispatch
+      if (action != ActNone || scan_valid_q || mode_set_q) begin
+        settle_q <= '0;
+      end else if (!settled) begin
+        settle_q <= settle_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (action == ActMode) begin
+      mode_new_q <= '{
+          lanes: head_q.desc.w1[2:0],
+          segment_kib: head_q.desc.w1[31:16],
+          group_commit: head_q.desc.w2,
+          epoch: head_q.desc.w3[15:0]
+      };
+    end
+    if (action == ActScan) begin
+      scan_q <= '{
+          tag: head_q.desc.tag,
+          dest: head_q.desc.w2,
+          result: head_q.desc.w3,
+          from_position: head_q.desc.w1[0],
+          block: head_q.desc.w5[15:0],
+          page: head_q.desc.w5[23:16],
+          epoch: head_q.desc.w6[15:0]
+      };
+    end
+  end
+
+  // status to the tracker and the register file
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stripe_tight_q <= 1'b0;
+      idle_q         <= 1'b0;
+    end else begin
+      stripe_tight_q <= head_valid_q && host_append && !catching_up &&
+          (durable_open_q || queued_durable_q != '0) && tight;
+      idle_q <= action == ActNone && !rec_valid_o && !pay_cmd_valid_o && !barrier_valid_q &&
+          !scan_valid_q && !abort_valid && !eob_owed_q && !commit_done_q && !mode_set_q &&
+          !scan_wait_q && seq_pos_q == prog_pos_i;
+    end
+  end
+
+  assign next_lsn_o       = next_lsn_q;
+  assign mode_set_o       = mode_set_q;
+  assign mode_new_o       = mode_new_q;
+  assign scan_valid_o     = scan_valid_q;
+  assign scan_o           = scan_q;
+  assign barrier_valid_o  = barrier_valid_q;
+  assign barrier_o        = barrier_q;
+  assign commit_done_o    = commit_done_q;
+  assign commit_end_o     = commit_end_q;
+  assign seq_pos_o        = seq_pos_q;
+  assign append_waiting_o = append_waiting_q;
+  assign stripe_tight_o   = stripe_tight_q;
+  assign admit_pos_o      = admit_pos_q;
+  assign idle_o           = idle_q;
+
+  // assertions
+  // yosys defines SYNTHESIS for the proofs too, so the checker state is kept under FORMAL
+`ifdef FORMAL
+  `define RFDR_SEQUENCER_CHECKS
+`elsif SYNTHESIS
+`else
+  `define RFDR_SEQUENCER_CHECKS
+`endif
+
+`ifdef RFDR_SEQUENCER_CHECKS
+  // the record stream as the framer sees it
+  logic  rec_take;
+  logic  rec_host;
+  pos_t  rec_next;
+  lsn_t  check_lsn_q;
+  pos_t  check_pos_q;
+  logic  check_eob_q;
+  pos_t  check_commit_end_q;
+  pos_t  check_commit_end;
+  room_t check_room;
+
+  assign rec_take = rec_valid_o && rec_ready_i;
+  assign rec_host = rec_o.rtype < RecCommit;
+  assign rec_next = (rec_o.rtype == RecEob) ? align_line(
+      rec_o.pos + pos_t'(RecOverhead + LineBytes - 1)
+  ) : rec_o.pos + pos_t'(RecOverhead) + pos_t'(rec_o.len);
+  assign check_commit_end = commit_done_o ? commit_end_o : check_commit_end_q;
+  assign check_room = room_t'(stripe_start_q + pos_t'(capacity_q) - seq_pos_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_lsn_q        <= '0;
+      check_pos_q        <= '0;
+      check_eob_q        <= 1'b0;
+      check_commit_end_q <= '0;
+    end else begin
+      if (lsn_wr_i) begin
+        check_lsn_q <= lsn_wdata_i;
+      end else if (rec_take && rec_host) begin
+        check_lsn_q <= check_lsn_q + 1'b1;
+      end
+      if (rec_take) begin
+        check_pos_q <= rec_next;
+        check_eob_q <= rec_o.rtype == RecCommit;
+      end else if (mode_set_o) begin
+        check_pos_q <= align_line(check_pos_q + pos_t'(LineBytes - 1));
+      end
+      if (commit_done_o) begin
+        check_commit_end_q <= commit_end_o;
+      end
+    end
+  end
+
+`ifndef FORMAL
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property (barrier_valid_o && !barrier_ready_i |=> barrier_valid_o && $stable(barrier_o));
+  assert property (scan_valid_o && !scan_ready_i |=> scan_valid_o && $stable(scan_o));
+  assert property (mode_set_o |=> !mode_set_o);
+  assert property (commit_done_o |=> !commit_done_o);
+
+  // lsns are issued consecutively, each once, to host types only
+  assert property (action == ActAppend && !lsn_wr_i |=> next_lsn_q == $past(next_lsn_q) + 1'b1);
+  assert property (action != ActAppend && !lsn_wr_i |=> $stable(next_lsn_q));
+  assert property (last_lsn_q == next_lsn_q - 1'b1);
+  assert property (action == ActAppend |-> head_q.desc.ident[3:0] < RecCommit);
+  assert property (rec_take && rec_host |-> rec_o.lsn == check_lsn_q);
+  assert property (rec_take && !rec_host |-> rec_o.lsn == check_lsn_q - 1'b1);
+  assert property (rec_take |-> rec_o.rtype != RecReserved);
+  assert property (pay_push |-> pay_push_data.pos == rec_push_data.pos + pos_t'(HeaderBytes));
+
+  // records are packed back to back, with a line boundary after each end-of-burst
+  assert property (rec_take |-> rec_o.pos == check_pos_q);
+
+  // a commit is followed at once by an end-of-burst record, and its end is reported
+  assert property (rec_take && check_eob_q |-> rec_o.rtype == RecEob);
+  assert property (rec_take && rec_o.rtype == RecCommit |->
+                   check_commit_end == rec_o.pos + pos_t'(RecOverhead));
+  assert property (action == ActCommit |=> eob_owed_q);
+  assert property (eob_owed_q |-> action inside {ActNone, ActEob});
+
+  // open stripe bookkeeping
+  assert property (stripe_start_q[4:0] == '0);
+  assert property (room_q <= capacity_q);
+  assert property (room_q > -room_t'(MaxPayload + RecOverhead));
+  assert property (check_room == room_q);
+  assert property (capacity_q == capacity_of(
+      3'd1
+  ) || capacity_q == capacity_of(
+      3'd2
+  ) || capacity_q == capacity_of(
+      3'd3
+  ) || capacity_q == capacity_of(
+      3'd4
+  ));
+  assert property (mode_set_o |-> capacity_q == capacity_of(mode_new_o.lanes));
+  assert property (!mode_set_o |-> capacity_q == capacity_of(mode_i.lanes));
+
+  // commit room is kept while a durable barrier waits, and headers stay inside admission
+  assert property (action == ActAppend && durable_open_q |-> room_q >= head_q.need);
+  assert property (action == ActAppend |-> header_admitted);
+
+  assert property (queued_durable_q <= input_count);
+  assert property (head_valid_q |-> head_q == decode_head(head_q.desc));
+  assert property (32'(rec_count) <= OutputDepth);
+  assert property (32'(pay_count) <= OutputDepth);
+  assert property (32'(cpl_count) <= OutputDepth);
+`else
+  always_comb begin
+    if (rst_ni) begin
+      assert (last_lsn_q == next_lsn_q - 1'b1);
+      if (action == ActAppend) assert (head_q.desc.ident[3:0] < RecCommit);
+      if (rec_take && rec_host) assert (rec_o.lsn == check_lsn_q);
+      if (rec_take && !rec_host) assert (rec_o.lsn == check_lsn_q - 1'b1);
+      if (rec_take) assert (rec_o.rtype != RecReserved);
+      if (pay_push) assert (pay_push_data.pos == rec_push_data.pos + pos_t'(HeaderBytes));
+      if (rec_take) assert (rec_o.pos == check_pos_q);
+      if (rec_take && check_eob_q) assert (rec_o.rtype == RecEob);
+      if (rec_take && rec_o.rtype == RecCommit) begin
+        assert (check_commit_end == rec_o.pos + pos_t'(RecOverhead));
+      end
+      if (eob_owed_q) assert (action == ActNone || action == ActEob);
+      assert (stripe_start_q[4:0] == '0);
+      assert (room_q <= capacity_q);
+      assert (room_q > -room_t'(MaxPayload + RecOverhead));
+      assert (check_room == room_q);
+      assert (capacity_q == capacity_of(
+          3'd1
+      ) || capacity_q == capacity_of(
+          3'd2
+      ) || capacity_q == capacity_of(
+          3'd3
+      ) || capacity_q == capacity_of(
+          3'd4
+      ));
+      if (action == ActAppend && durable_open_q) assert (room_q >= head_q.need);
+      if (action == ActAppend) assert (header_admitted);
+      assert (queued_durable_q <= input_count);
+      if (head_valid_q) assert (head_q == decode_head(head_q.desc));
+      assert (admit_window_q == admit_window_of(
+          3'd1
+      ) || admit_window_q == admit_window_of(
+          3'd2
+      ) || admit_window_q == admit_window_of(
+          3'd3
+      ) || admit_window_q == admit_window_of(
+          3'd4
+      ));
+      assert (32'(rec_count) <= OutputDepth);
+      assert (32'(pay_count) <= OutputDepth);
+      assert (32'(cpl_count) <= OutputDepth);
+    end
+  end
+
+  // consecutive lsns at the issue point
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && $past(rst_ni)) begin
+      if ($past(action == ActAppend && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q) + 1'b1);
+      if ($past(action != ActAppend && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q));
+      if ($past(action == ActCommit)) assert (eob_owed_q);
+    end
+  end
+`endif
+  `undef RFDR_SEQUENCER_CHECKS
+`endif
+
+endmodule

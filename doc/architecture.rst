@@ -101,8 +101,10 @@ difference.
 
 Admission keeps the staging ring from overrunning and bounds how far the host
 runs ahead of the media. A host record byte at position p is written only when
-p is below ``admit_pos = prog_pos + min(2C + 2048, 65472)``, where C is the
-stripe capacity. The fetch DMA checks it for each burst before it issues the
+p is below ``admit_pos = prog_pos + min(2C, 65472)``, where C is the stripe
+capacity, so the media holds at most the stripe being programmed and the open
+one. A larger window (two stripes plus the bursts in flight) let a loaded
+barrier at one lane wait behind a third stripe, beyond two program times. The fetch DMA checks it for each burst before it issues the
 read, and the framer for headers and CRCs. Commit and end-of-burst records
 skip the check, and the 64 bytes kept free make room for them.
 

@@ -416,8 +416,8 @@ completion, so that ``fdr_barrier`` can return it to its caller.
      - tag
    * - 3
      - mode
-     - w1[2:0] lanes (1 to 4), w1[31:16] segment_kib (a power-of-two
-       multiple of the 256 KiB block); w2 group-commit window in bytes;
+     - w1[2:0] lanes (1 to 4), w1[31:16] segment_kib (256, 512, 1024, 2048
+       or 4096, that is 1 to 16 blocks); w2 group-commit window in bytes;
        w3[15:0] epoch
    * - 4
      - scan
@@ -508,7 +508,7 @@ A completion entry is 16 bytes at ``CQ_BASE + 16 * index``.
    * - 0x05
      - BAD_MODE
      - A mode command with a lane count outside 1 to the lanes built or a
-       segment size that is not a power-of-two multiple of a block.
+       segment size other than 1, 2, 4, 8 or 16 blocks.
    * - 0x06
      - WRITE_ERROR
      - A scan whose host writes returned an error.
@@ -558,8 +558,10 @@ Mode
 
 A mode command sets the lane count, segment size, group-commit window and
 epoch and starts a new generation of the log. The new generation starts at
-the first segment boundary at or after the head that holds no programmed page,
-on the segment size of the new mode. That segment is erased first. The trailers
+the first multiple of 16 blocks (the largest segment) at or after the head
+that holds no programmed page, whatever the old and new segment sizes, so that
+a scan can find it without knowing either. Its first segment is erased
+first. The trailers
 of the generation's first stripe carry the generation-start flag and the last
 LSN of the previous generation, which is NEXT_LSN minus one unless a media
 fault dropped staged records, and then the last LSN that was programmed.
@@ -652,7 +654,9 @@ Only host records take LSNs, so host LSNs are consecutive. The LSN field of
 the records in the log never decreases (modulo 2^32). When a payload read
 fails, the record stays in the log at its full length, with zeros in place of
 the 8-byte beats that failed and a CRC that matches the stored bytes, and an
-abort marker naming its LSN follows it, ahead of later appends.
+abort marker naming its LSN follows it. The marker is sequenced as soon as the
+failure is known, so appends sequenced meanwhile lie between the record and
+its marker.
 
 Stream and stripes
 ~~~~~~~~~~~~~~~~~~
@@ -665,6 +669,7 @@ stream bytes and starts at a multiple of 32 bytes. It closes when it is full,
 and then the next stripe starts right behind it (a record may continue across
 the boundary), or at the end of an end-of-burst record, and then the next
 stripe starts at the next multiple of 32 bytes. An end-of-burst record that
+ends exactly at the capacity sets the stripe's end-of-burst flag. An end-of-burst record that
 crosses a stripe boundary closes the stripe in which it ends.
 
 Byte ``k`` of a stripe's V valid stream bytes goes to lane ``k mod N`` as byte
@@ -865,11 +870,21 @@ Redo scan
 
 A scan starts at the checkpoint block, page 0, with the checkpoint epoch, or
 at the position and epoch of the descriptor. It reads the page of the
-position on all four lanes, decodes each unit's trailer and takes the lane
-count from lane 0. A unit continues the log when its trailer decodes, it is
-not erased, and its epoch, block, page, lane and lane count are the expected
-ones. The position advances page by page and block by block. Where it wraps
-from the last log block to block 0, the expected epoch advances by one.
+position on all four lanes and decodes each unit's trailer. A trailer decodes
+when each of its four words is clean or corrected, the marker is 0x5A and the
+words are not all ones. The lane count is lane 0's if its trailer decodes at
+the expected block, page and lane (any epoch), else that of the last stripe
+that continued the log, else 1. A unit continues the log when its trailer
+decodes and its epoch, block, page, lane and lane count are the expected ones.
+A unit with the generation-start flag whose previous last LSN equals the last
+recovered LSN (any value when no record has been recovered) also continues the
+log at the expected position, whatever its epoch, and its epoch becomes the
+expected one. A unit whose trailer decodes at the expected position with an
+older epoch (16-bit signed difference) is stale, and a stripe is stale when
+each of its units continues or is stale and at least one is stale. Any other
+unit that does not continue is lost. The position advances page by page and
+block by block. Where it wraps from the last log block to block 0, the
+expected epoch advances by one.
 
 A stripe whose units all continue the log is merged back into the stream. The
 scanner corrects a single header bit flip, treats an uncorrectable header as a
@@ -914,14 +929,20 @@ that firmware had not saved.
      - LSNs between a generation start's previous last LSN and the first LSN
        of the generation. Listed, not a gap.
 
-After the first gap nothing more is written to the destination, but the scan
-continues at the trailer level to the end of the log and lists each further
-gap. At the end of a generation, which is an erased stripe, a torn tail or a
-fault, the scanner checks the next stripe and then the first stripe of the
-next segment for a generation start whose previous last LSN equals its last
-recovered LSN, and continues there with that stripe's epoch. A fault closed
-that way is listed as closed and is not a gap, because no LSN is missing.
-Otherwise the log ends there, at a stale stripe, or after one lap of the ring.
+After the first gap nothing more is written to the destination, except that
+the bytes of the one record at which recovery stopped may already have been
+written past the extent in result word 4 (at most that record, padded to 8
+bytes). The scan continues at the trailer level to the end of the
+generation and lists each further gap. A lost stripe is a dropped unit when
+the next stripe, read with the same epoch, continues the log (a generation
+start there does not count), else a torn tail. The end of a generation is an
+erased stripe or a torn tail. There the scanner checks the next stripe and
+then page 0 of the next multiple of 16 blocks for a generation start whose
+previous last LSN equals the last recovered LSN, and continues there with
+that stripe's epoch. Every gap listed since the last recovered record is then
+marked closed, because no LSN is missing, and recovery resumes. Otherwise the
+log ends there. It also ends at a stale stripe, without a probe, or after one
+lap of the ring.
 
 At the end the scanner writes the result block and the gap list to the result
 address and then posts its completion.
@@ -951,6 +972,43 @@ address and then posts its completion.
        record was recovered
 
 The gap list follows the result block, 16 bytes an entry, at most 16 entries.
+The last recovered LSN below is the LSN field of the last record that
+continued the log where no record has been recovered since the first gap,
+and 0 where nothing continued at all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - First missing LSN
+     - Last missing LSN
+     - Position
+   * - torn tail
+     - last recovered + 1
+     - 0xFFFFFFFF, or the generation start's previous last LSN where one
+       closes it
+     - the lost stripe
+   * - dropped unit
+     - last recovered + 1
+     - first LSN field of the next stripe that continues the log
+     - the lost stripe
+   * - corrupted record
+     - last recovered + 1
+     - the record's LSN if its header decodes, else the first missing LSN
+     - the stripe where its header completes (bad header) or where its last
+       byte lies (bad CRC)
+   * - stale epoch
+     - last recovered + 1
+     - 0xFFFFFFFF
+     - the stale stripe
+   * - dropped at media fault
+     - previous last LSN + 1
+     - first LSN of the generation - 1
+     - the generation start
+
+Result word 7 bit 17 and completion word 3 bit 17 are set when any record
+(host record or abort marker) was replayed. Result words 1 and 2 and the
+completion's result and word 2 are 0 when their flag is clear.
 
 .. list-table::
    :header-rows: 1

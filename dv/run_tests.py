@@ -68,7 +68,7 @@ def read_known_issues(path):
     return issues
 
 
-def build(root, testbench, build_dir):
+def build(root, testbench, build_dir, flags=()):
     """Verilate one testbench; return (binary or None, log path)."""
     name = Path(testbench).stem
     work = Path(build_dir).resolve() / name
@@ -80,7 +80,7 @@ def build(root, testbench, build_dir):
         return None, log
     # the top module is the file list's name unless the list names one itself
     top = [] if "--top-module" in file_list.read_text() else ["--top-module", name]
-    command = ["verilator", *VERILATOR_FLAGS, *top, "-Mdir", str(work / "obj"), "-o", name,
+    command = ["verilator", *VERILATOR_FLAGS, *flags, *top, "-Mdir", str(work / "obj"), "-o", name,
                "-f", testbench, "rtl/lint.vlt"]
     with open(log, "w") as handle:
         handle.write(" ".join(command) + "\n")
@@ -125,11 +125,12 @@ def run(test, binary, build_dir, timeout):
     return True, f"{elapsed:.1f} s", log
 
 
-def run_all(root, tests, build_dir, jobs, timeout):
+def run_all(root, tests, build_dir, jobs, timeout, flags=()):
     """Build each distinct testbench once and run its tests; return {name: (passed, reason, log)}."""
     testbenches = sorted({test.testbench for test in tests})
     with concurrent.futures.ThreadPoolExecutor(max(1, jobs // 2)) as pool:
-        builds = dict(zip(testbenches, pool.map(lambda tb: build(root, tb, build_dir), testbenches)))
+        built = pool.map(lambda testbench: build(root, testbench, build_dir, flags), testbenches)
+        builds = dict(zip(testbenches, built))
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, jobs)) as pool:

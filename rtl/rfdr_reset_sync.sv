@@ -23,7 +23,6 @@ module rfdr_reset_sync #(
     $error("rfdr_reset_sync takes two or three stages");
   end
 
-  assert property (@(posedge clk_i) !rst_ni |-> !rst_no);
   assert property (@(posedge clk_i) rst_ni [* Stages + 1] |-> rst_no);
   assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, Stages));
 

@@ -59,7 +59,6 @@ module rfdr_sequencer
   localparam int unsigned AbortBytes = RecOverhead + 4;
   localparam int unsigned SettleCycles = 4;
   localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
-  localparam int unsigned FlightBytes = Cfg.BurstsInFlight * BurstBytes;
   localparam int unsigned AdmitCeiling = RingBytes - 64;
   localparam int unsigned BlockKib = Cfg.PagesPerBlock * PageBytes / 1024;
 
@@ -108,9 +107,11 @@ module rfdr_sequencer
     endcase
   endfunction
 
+  // two stripes in all, bursts in flight included: with more, a loaded barrier's commit can sit
+  // behind the program in flight and a full stripe at one lane, past two program times
   function automatic int unsigned window_bytes(input int unsigned lanes);
     int unsigned window;
-    window = 2 * lanes * UnitBodyBytes + FlightBytes;
+    window = 2 * lanes * UnitBodyBytes;
     return (window < AdmitCeiling) ? window : AdmitCeiling;
   endfunction
 
@@ -126,7 +127,7 @@ module rfdr_sequencer
   function automatic logic segment_ok(input logic [15:0] segment_kib);
     logic ok;
     ok = 1'b0;
-    for (int unsigned shift = 0; shift < 16; shift++) begin
+    for (int unsigned shift = 0; shift < 5; shift++) begin
       if ((BlockKib << shift) <= 32'hFFFF && segment_kib == 16'(BlockKib << shift)) begin
         ok = 1'b1;
       end

@@ -1,0 +1,5 @@
+--timing
+--no-sched-zero-delay
+rtl/rfdr_pkg.sv
+rtl/rfdr_regs.sv
+dv/unit/regs/tb_rfdr_regs.sv

@@ -1,0 +1,671 @@
+module tb_rfdr_regs;
+  import rfdr_pkg::*;
+
+  localparam rfdr_cfg_t Cfg = RfdrDefaultCfg;
+  localparam int unsigned WatchdogCycles = 20000;
+  localparam logic [31:0] ConfigValue = 32'h0810_4004;
+  localparam logic [31:0] ModeResetValue = 32'h0100_0001;
+
+  // byte offsets
+  localparam logic [11:0] Id = 12'h000;
+  localparam logic [11:0] Config = 12'h004;
+  localparam logic [11:0] Ctrl = 12'h008;
+  localparam logic [11:0] Status = 12'h00C;
+  localparam logic [11:0] SqBase = 12'h010;
+  localparam logic [11:0] SqSize = 12'h014;
+  localparam logic [11:0] SqTail = 12'h018;
+  localparam logic [11:0] SqHead = 12'h01C;
+  localparam logic [11:0] CqBase = 12'h020;
+  localparam logic [11:0] CqSize = 12'h024;
+  localparam logic [11:0] CqHead = 12'h028;
+  localparam logic [11:0] CqTail = 12'h02C;
+  localparam logic [11:0] Mode = 12'h030;
+  localparam logic [11:0] GroupCommit = 12'h034;
+  localparam logic [11:0] Epoch = 12'h038;
+  localparam logic [11:0] NextLsn = 12'h040;
+  localparam logic [11:0] Head = 12'h044;
+  localparam logic [11:0] CkptBlock = 12'h050;
+  localparam logic [11:0] CkptLsn = 12'h054;
+  localparam logic [11:0] CkptEpoch = 12'h058;
+  localparam logic [11:0] BbtIndex = 12'h060;
+  localparam logic [11:0] BbtLogical = 12'h064;
+  localparam logic [11:0] BbtSpare = 12'h068;
+  localparam logic [11:0] IrqStatus = 12'h070;
+  localparam logic [11:0] IrqEnable = 12'h074;
+  localparam logic [11:0] ErrCode = 12'h078;
+  localparam logic [11:0] ErrAddr = 12'h07C;
+
+  logic                       clk;
+  logic                       rst_n;
+  apb_req_t                   apb_req;
+  apb_rsp_t                   apb_rsp;
+  ring_cfg_t                  ring_cfg;
+  ring_sts_t                  ring_sts;
+  mode_t                      mode;
+  logic                       mode_set;
+  mode_t                      mode_new;
+  lsn_t                       next_lsn;
+  logic                       lsn_wr;
+  lsn_t                       lsn_wdata;
+  head_t                      head;
+  logic                       head_wr;
+  head_t                      head_wdata;
+  ckpt_t                      ckpt;
+  logic                       ckpt_wr;
+  ckpt_t                      ckpt_wdata;
+  logic                       bbt_wr;
+  logic        [         1:0] bbt_lane;
+  logic        [         3:0] bbt_index;
+  bbt_entry_t                 bbt_wdata;
+  bbt_entry_t                 bbt_rdata;
+  logic        [         8:0] unit_idle;
+  logic                       media_fault;
+  logic                       log_full;
+  logic                       scanning;
+  logic                       quiesced;
+  logic        [IrqCount-1:0] irq_event;
+  logic        [IrqCount-1:0] irq_pulse;
+  logic                       err_valid;
+  logic        [         7:0] err_code;
+  addr_t                      err_addr;
+  logic                       irq;
+
+  bbt_entry_t                 bbt_model       [4][16];
+  int                         errors;
+  int                         checks;
+  int unsigned                cycle;
+  int unsigned                lsn_pulses;
+  int unsigned                head_pulses;
+  int unsigned                ckpt_pulses;
+  int unsigned                bbt_pulses;
+  lsn_t                       last_lsn_wdata;
+  head_t                      last_head_wdata;
+  ckpt_t                      last_ckpt_wdata;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  rfdr_regs #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .apb_req_i    (apb_req),
+      .apb_rsp_o    (apb_rsp),
+      .ring_cfg_o   (ring_cfg),
+      .ring_sts_i   (ring_sts),
+      .mode_o       (mode),
+      .mode_set_i   (mode_set),
+      .mode_new_i   (mode_new),
+      .next_lsn_i   (next_lsn),
+      .lsn_wr_o     (lsn_wr),
+      .lsn_wdata_o  (lsn_wdata),
+      .head_i       (head),
+      .head_wr_o    (head_wr),
+      .head_wdata_o (head_wdata),
+      .ckpt_i       (ckpt),
+      .ckpt_wr_o    (ckpt_wr),
+      .ckpt_wdata_o (ckpt_wdata),
+      .bbt_wr_o     (bbt_wr),
+      .bbt_lane_o   (bbt_lane),
+      .bbt_index_o  (bbt_index),
+      .bbt_wdata_o  (bbt_wdata),
+      .bbt_rdata_i  (bbt_rdata),
+      .unit_idle_i  (unit_idle),
+      .media_fault_i(media_fault),
+      .log_full_i   (log_full),
+      .scanning_i   (scanning),
+      .quiesced_o   (quiesced),
+      .irq_event_i  (irq_event),
+      .err_valid_i  (err_valid),
+      .err_code_i   (err_code),
+      .err_addr_i   (err_addr),
+      .irq_o        (irq)
+  );
+
+  // level causes come from the status inputs, as in the top level
+  always_comb begin
+    irq_event                = irq_pulse;
+    irq_event[IrqLogFull]    = log_full;
+    irq_event[IrqMediaFault] = media_fault;
+  end
+
+  // bad-block table stand-in, written by the pulses and read at the selected entry
+  assign bbt_rdata = bbt_model[bbt_lane][bbt_index];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+    if (rst_n && bbt_wr) bbt_model[bbt_lane][bbt_index] <= bbt_wdata;
+    if (rst_n && lsn_wr) begin
+      lsn_pulses <= lsn_pulses + 1;
+      last_lsn_wdata <= lsn_wdata;
+    end
+    if (rst_n && head_wr) begin
+      head_pulses <= head_pulses + 1;
+      last_head_wdata <= head_wdata;
+    end
+    if (rst_n && ckpt_wr) begin
+      ckpt_pulses <= ckpt_pulses + 1;
+      last_ckpt_wdata <= ckpt_wdata;
+    end
+    if (rst_n && bbt_wr) bbt_pulses <= bbt_pulses + 1;
+  end
+
+  task automatic check(input logic condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  task automatic check_value(input string name, input logic [31:0] actual,
+                             input logic [31:0] expected);
+    check(actual === expected, $sformatf("%s read 0x%08x, expected 0x%08x", name, actual, expected
+          ));
+  endtask
+
+  // one apb transfer: setup, then access until pready
+  task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output logic slverr);
+    @(negedge clk);
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = write;
+    apb_req.paddr   = addr;
+    apb_req.pwdata  = wdata;
+    apb_req.pstrb   = 4'hF;
+    apb_req.pprot   = 3'd0;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #1;
+    while (!apb_rsp.pready) begin
+      @(negedge clk);
+      #1;
+    end
+    rdata  = apb_rsp.prdata;
+    slverr = apb_rsp.pslverr;
+    @(posedge clk);
+    #1;
+    apb_req.psel    = 1'b0;
+    apb_req.penable = 1'b0;
+    apb_req.pwdata  = $urandom;
+  endtask
+
+  task automatic write_ok(input logic [11:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic slverr;
+    apb(1'b1, addr, wdata, rdata, slverr);
+    check(!slverr, $sformatf("write to 0x%03x gave PSLVERR", addr));
+  endtask
+
+  task automatic expect_read(input string name, input logic [11:0] addr,
+                             input logic [31:0] expected);
+    logic [31:0] rdata;
+    logic slverr;
+    apb(1'b0, addr, '0, rdata, slverr);
+    check(!slverr, $sformatf("read of %s gave PSLVERR", name));
+    check_value(name, rdata, expected);
+  endtask
+
+  task automatic expect_error(input logic write, input logic [11:0] addr);
+    logic [31:0] rdata;
+    logic slverr;
+    apb(write, addr, $urandom, rdata, slverr);
+    check(slverr, $sformatf("%s of 0x%03x gave no PSLVERR", write ? "write" : "read", addr));
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  function automatic logic [31:0] head_word(input head_t value);
+    return {8'd0, value.page, value.block};
+  endfunction
+
+  // every register at its reset value, with the inputs as the testbench drives them
+  task automatic check_reset_values();
+    expect_read("ID", Id, 32'h5246_4452);
+    expect_read("CONFIG", Config, ConfigValue);
+    expect_read("CTRL", Ctrl, '0);
+    expect_read("SQ_BASE", SqBase, '0);
+    expect_read("SQ_SIZE", SqSize, '0);
+    expect_read("SQ_TAIL", SqTail, '0);
+    expect_read("SQ_HEAD", SqHead, {16'd0, ring_sts.sq_head});
+    expect_read("CQ_BASE", CqBase, '0);
+    expect_read("CQ_SIZE", CqSize, '0);
+    expect_read("CQ_HEAD", CqHead, '0);
+    expect_read("CQ_TAIL", CqTail, {16'd0, ring_sts.cq_tail});
+    expect_read("MODE", Mode, ModeResetValue);
+    expect_read("GROUP_COMMIT", GroupCommit, '0);
+    expect_read("EPOCH", Epoch, {16'd0, head.epoch});
+    expect_read("NEXT_LSN", NextLsn, next_lsn);
+    expect_read("HEAD", Head, head_word(head));
+    expect_read("CKPT_BLOCK", CkptBlock, {16'd0, ckpt.block});
+    expect_read("CKPT_LSN", CkptLsn, ckpt.lsn);
+    expect_read("CKPT_EPOCH", CkptEpoch, {16'd0, ckpt.epoch});
+    expect_read("BBT_INDEX", BbtIndex, '0);
+    expect_read("BBT_LOGICAL", BbtLogical, {
+                bbt_model[0][0].valid, 7'd0, bbt_model[0][0].first_page, bbt_model[0][0].logical});
+    expect_read("BBT_SPARE", BbtSpare, {16'd0, bbt_model[0][0].spare});
+    expect_read("IRQ_STATUS", IrqStatus, '0);
+    expect_read("IRQ_ENABLE", IrqEnable, '0);
+    expect_read("ERR_CODE", ErrCode, '0);
+    expect_read("ERR_ADDR", ErrAddr, '0);
+    check(!irq, "irq_o high after reset");
+    check(ring_cfg == '0, "ring configuration not zero after reset");
+  endtask
+
+  task automatic pulse_event(input int unsigned cause);
+    @(negedge clk);
+    irq_pulse[cause] = 1'b1;
+    @(negedge clk);
+    irq_pulse[cause] = 1'b0;
+  endtask
+
+  task automatic drive_cause(input int unsigned cause, input logic value);
+    if (cause == IrqLogFull) log_full = value;
+    else if (cause == IrqMediaFault) media_fault = value;
+    else irq_pulse[cause] = value;
+  endtask
+
+
+  initial begin
+    int unsigned first_lsn_pulses;
+
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    lsn_pulses = 0;
+    head_pulses = 0;
+    ckpt_pulses = 0;
+    bbt_pulses = 0;
+    for (int lane = 0; lane < 4; lane++) begin
+      for (int i = 0; i < 16; i++) bbt_model[lane][i] = bbt_entry_t'({$urandom, $urandom});
+    end
+
+    apb_req     = '0;
+    ring_sts    = '{sq_head: 16'($urandom), cq_tail: 16'($urandom), sq_stopped: 1'b0};
+    mode_set    = 1'b0;
+    mode_new    = '0;
+    next_lsn    = $urandom;
+    head        = '{block: 16'($urandom), page: 8'($urandom), epoch: 16'($urandom)};
+    ckpt        = '{block: 16'($urandom), lsn: $urandom, epoch: 16'($urandom)};
+    unit_idle   = '0;
+    media_fault = 1'b0;
+    log_full    = 1'b0;
+    scanning    = 1'b0;
+    irq_pulse   = '0;
+    err_valid   = 1'b0;
+    err_code    = 8'd1;
+    err_addr    = '0;
+
+    // pready stays low in reset, even with a transfer waiting
+    rst_n       = 1'b0;
+    wait_cycles(2);
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b0;
+    apb_req.paddr  = Id;
+    wait_cycles(1);
+    apb_req.penable = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      #1;
+      check(!apb_rsp.pready, "PREADY high in reset");
+      check(!irq && !lsn_wr && !head_wr && !ckpt_wr && !bbt_wr, "output pulse in reset");
+      wait_cycles(1);
+    end
+
+    // the transfer started in reset completes once reset is released
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    #1;
+    check(!apb_rsp.pready, "PREADY high in the cycle reset is released");
+    @(posedge clk);
+    #1;
+    check(apb_rsp.pready, "PREADY low after reset");
+    check(apb_rsp.prdata == 32'h5246_4452 && !apb_rsp.pslverr, "pending ID read wrong");
+    @(posedge clk);
+    #1;
+    apb_req = '0;
+
+    check_reset_values();
+
+    // software registers: base low bits read zero, sizes saturate at 15
+    write_ok(Ctrl, 32'hFFFF_FFFF);
+    expect_read("CTRL", Ctrl, 32'h1);
+    check(ring_cfg.enable, "ring enable not set");
+    write_ok(SqBase, 32'h1234_567F);
+    expect_read("SQ_BASE", SqBase, 32'h1234_5660);
+    write_ok(SqSize, 32'hFFFF_FFEC);
+    expect_read("SQ_SIZE", SqSize, 32'd12);
+    write_ok(SqSize, 32'd31);
+    expect_read("SQ_SIZE saturated", SqSize, 32'd15);
+    write_ok(SqTail, 32'hABCD_1234);
+    expect_read("SQ_TAIL", SqTail, 32'h0000_1234);
+    write_ok(CqBase, 32'h8765_4327);
+    expect_read("CQ_BASE", CqBase, 32'h8765_4320);
+    write_ok(CqSize, 32'd3);
+    expect_read("CQ_SIZE", CqSize, 32'd3);
+    write_ok(CqSize, 32'd16);
+    expect_read("CQ_SIZE saturated", CqSize, 32'd15);
+    write_ok(CqHead, 32'hFFFF_0042);
+    expect_read("CQ_HEAD", CqHead, 32'h0000_0042);
+    check(
+        ring_cfg.sq_base == 32'h1234_5660 && ring_cfg.sq_size_log2 == 5'd15
+          && ring_cfg.sq_tail == 16'h1234 && ring_cfg.cq_base == 32'h8765_4320
+          && ring_cfg.cq_size_log2 == 5'd15 && ring_cfg.cq_head == 16'h0042,
+        "ring configuration does not follow the registers");
+    write_ok(Ctrl, 32'h0);
+    expect_read("CTRL", Ctrl, 32'h0);
+
+    // read-only registers ignore writes without an error
+    write_ok(Id, 32'h0);
+    write_ok(Config, 32'h0);
+    write_ok(Status, 32'hFFFF_FFFF);
+    write_ok(SqHead, 32'hFFFF_FFFF);
+    write_ok(CqTail, 32'hFFFF_FFFF);
+    write_ok(Mode, 32'h0);
+    write_ok(GroupCommit, 32'hFFFF_FFFF);
+    write_ok(Epoch, 32'hFFFF_FFFF);
+    write_ok(ErrAddr, 32'hFFFF_FFFF);
+    expect_read("ID", Id, 32'h5246_4452);
+    expect_read("CONFIG", Config, ConfigValue);
+    expect_read("MODE", Mode, ModeResetValue);
+    expect_read("GROUP_COMMIT", GroupCommit, '0);
+
+    // values from other units
+    ring_sts = '{sq_head: 16'h0123, cq_tail: 16'h0456, sq_stopped: 1'b1};
+    next_lsn = 32'hDEAD_BEEF;
+    head     = '{block: 16'h00AB, page: 8'h3F, epoch: 16'h0777};
+    ckpt     = '{block: 16'h0021, lsn: 32'h0000_2A41, epoch: 16'h0009};
+    expect_read("SQ_HEAD", SqHead, 32'h0000_0123);
+    expect_read("CQ_TAIL", CqTail, 32'h0000_0456);
+    expect_read("NEXT_LSN", NextLsn, 32'hDEAD_BEEF);
+    expect_read("HEAD", Head, 32'h003F_00AB);
+    expect_read("EPOCH", Epoch, 32'h0000_0777);
+    expect_read("CKPT_BLOCK", CkptBlock, 32'h0000_0021);
+    expect_read("CKPT_LSN", CkptLsn, 32'h0000_2A41);
+    expect_read("CKPT_EPOCH", CkptEpoch, 32'h0000_0009);
+
+    // status bits and quiescence
+    media_fault = 1'b1;
+    log_full    = 1'b1;
+    scanning    = 1'b1;
+    wait_cycles(2);
+    check(quiesced, "media fault does not quiesce");
+    expect_read("STATUS", Status, 32'h1F);
+    media_fault = 1'b0;
+    log_full    = 1'b0;
+    scanning    = 1'b0;
+    ring_sts.sq_stopped = 1'b0;
+    unit_idle   = 9'h1FF;
+    wait_cycles(2);
+    check(quiesced, "all units idle does not quiesce");
+    expect_read("STATUS", Status, 32'h01);
+    for (int bit_index = 0; bit_index < 9; bit_index++) begin
+      unit_idle = 9'h1FF & ~(9'd1 << bit_index);
+      wait_cycles(2);
+      check(!quiesced, $sformatf("quiesced with unit %0d busy", bit_index));
+    end
+    expect_read("STATUS", Status, 32'h00);
+
+    // guarded writes while busy: error, no pulse
+    first_lsn_pulses = lsn_pulses;
+    expect_error(1'b1, NextLsn);
+    expect_error(1'b1, Head);
+    wait_cycles(2);
+    check(lsn_pulses == first_lsn_pulses && head_pulses == 0, "guarded write pulsed while busy");
+    expect_read("NEXT_LSN after refused write", NextLsn, 32'hDEAD_BEEF);
+
+    // guarded writes while quiesced
+    unit_idle = 9'h1FF;
+    wait_cycles(2);
+    write_ok(NextLsn, 32'h0000_2A42);
+    wait_cycles(2);
+    check(lsn_pulses == first_lsn_pulses + 1 && last_lsn_wdata == 32'h0000_2A42,
+          "NEXT_LSN write pulse wrong");
+    write_ok(Head, 32'hFF12_0034);
+    wait_cycles(2);
+    check(
+        head_pulses == 1 && last_head_wdata.block == 16'h0034
+          && last_head_wdata.page == 8'h12 && last_head_wdata.epoch == 16'h0777,
+        "HEAD write pulse wrong");
+    media_fault = 1'b1;
+    unit_idle   = '0;
+    wait_cycles(2);
+    write_ok(NextLsn, 32'h0000_0001);
+    wait_cycles(2);
+    check(lsn_pulses == first_lsn_pulses + 2, "NEXT_LSN write in media fault refused");
+    media_fault = 1'b0;
+    wait_cycles(2);
+
+    // checkpoint shadows and commit
+    write_ok(CkptLsn, 32'h1111_2222);
+    write_ok(CkptEpoch, 32'hFFFF_0033);
+    check(ckpt_pulses == 0, "checkpoint shadow write pulsed");
+    write_ok(CkptBlock, 32'hFFFF_0044);
+    wait_cycles(2);
+    check(
+        ckpt_pulses == 1 && last_ckpt_wdata.block == 16'h0044
+          && last_ckpt_wdata.lsn == 32'h1111_2222 && last_ckpt_wdata.epoch == 16'h0033,
+        "checkpoint write pulse wrong");
+    expect_read("CKPT_LSN reads the current checkpoint", CkptLsn, 32'h0000_2A41);
+
+    // bad-block entries through the index, shadow and spare registers
+    write_ok(BbtIndex, 32'hFFFF_FE05);
+    expect_read("BBT_INDEX", BbtIndex, 32'h0000_0205);
+    check(bbt_lane == 2'd2 && bbt_index == 4'd5, "BBT selection wrong");
+    expect_read("BBT_LOGICAL", BbtLogical, {
+                bbt_model[2][5].valid, 7'd0, bbt_model[2][5].first_page, bbt_model[2][5].logical});
+    write_ok(BbtLogical, 32'h8017_0099);
+    check(bbt_pulses == 0, "BBT shadow write pulsed");
+    write_ok(BbtSpare, 32'hFFFF_00F3);
+    wait_cycles(2);
+    check(bbt_pulses == 1, "BBT_SPARE write did not pulse once");
+    expect_read("BBT_LOGICAL", BbtLogical, 32'h8017_0099);
+    expect_read("BBT_SPARE", BbtSpare, 32'h0000_00F3);
+    write_ok(BbtLogical, 32'h0003_0005);
+    write_ok(BbtIndex, 32'h0000_0300);
+    write_ok(BbtSpare, 32'h0000_00F4);
+    wait_cycles(2);
+    expect_read("BBT_LOGICAL", BbtLogical, 32'h0003_0005);
+    expect_read("BBT_SPARE", BbtSpare, 32'h0000_00F4);
+
+    // mode register loads on mode_set
+    @(negedge clk);
+    mode_set = 1'b1;
+    mode_new = '{lanes: 3'd3, segment_kib: 16'd512, group_commit: 32'd2048, epoch: 16'd9};
+    @(negedge clk);
+    mode_set = 1'b0;
+    mode_new = '{lanes: 3'd2, segment_kib: 16'd1024, group_commit: 32'd7, epoch: 16'd1};
+    expect_read("MODE", Mode, 32'h0200_0003);
+    expect_read("GROUP_COMMIT", GroupCommit, 32'd2048);
+    check(mode.lanes == 3'd3 && mode.epoch == 16'd9, "mode output wrong");
+
+    // interrupts: event causes, w1c, enable
+    expect_read("IRQ_STATUS after the status inputs rose", IrqStatus, 32'h18);
+    write_ok(IrqStatus, 32'hFF);
+    pulse_event(IrqCompletion);
+    pulse_event(IrqBadBlock);
+    expect_read("IRQ_STATUS", IrqStatus, 32'h21);
+    check(!irq, "irq_o with nothing enabled");
+    write_ok(IrqEnable, 32'hFFFF_FF20);
+    expect_read("IRQ_ENABLE", IrqEnable, 32'h20);
+    wait_cycles(1);
+    check(irq, "irq_o low with an enabled cause");
+    write_ok(IrqStatus, 32'h0000_0001);
+    expect_read("IRQ_STATUS", IrqStatus, 32'h20);
+    check(irq, "irq_o dropped on clearing another cause");
+    write_ok(IrqStatus, 32'hFFFF_FFFF);
+    expect_read("IRQ_STATUS", IrqStatus, 32'h00);
+    wait_cycles(1);
+    check(!irq, "irq_o stays high after clearing");
+
+    // level causes latch on the rising edge only
+    @(negedge clk);
+    log_full = 1'b1;
+    wait_cycles(3);
+    expect_read("IRQ_STATUS after log full", IrqStatus, 32'h08);
+    write_ok(IrqStatus, 32'h08);
+    wait_cycles(3);
+    expect_read("IRQ_STATUS with log full held", IrqStatus, 32'h00);
+    log_full = 1'b0;
+    wait_cycles(2);
+    log_full = 1'b1;
+    media_fault = 1'b1;
+    wait_cycles(1);
+    expect_read("IRQ_STATUS after a second edge", IrqStatus, 32'h18);
+    log_full = 1'b0;
+    media_fault = 1'b0;
+    write_ok(IrqStatus, 32'hFF);
+
+    // a hardware set in the cycle of a clear wins
+    for (int cause = 0; cause < IrqCount; cause++) begin
+      write_ok(IrqEnable, 32'd1 << cause);
+      @(negedge clk);
+      apb_req.psel   = 1'b1;
+      apb_req.pwrite = 1'b1;
+      apb_req.paddr  = IrqStatus;
+      apb_req.pwdata = 32'hFF;
+      @(negedge clk);
+      apb_req.penable = 1'b1;
+      drive_cause(cause, 1'b1);
+      @(negedge clk);
+      apb_req = '0;
+      drive_cause(cause, 1'b0);
+      expect_read($sformatf("IRQ_STATUS set beats clear, cause %0d", cause), IrqStatus,
+                  32'd1 << cause);
+      check(irq, $sformatf("irq_o low for cause %0d", cause));
+      write_ok(IrqStatus, 32'hFF);
+      expect_read("IRQ_STATUS cleared", IrqStatus, 32'h0);
+    end
+    write_ok(IrqEnable, 32'h0);
+
+    // first error since cleared
+    @(negedge clk);
+    err_valid = 1'b1;
+    err_code  = 8'd1;
+    err_addr  = 32'h0000_1000;
+    @(negedge clk);
+    err_code = 8'd2;
+    err_addr = 32'h0000_2000;
+    @(negedge clk);
+    err_valid = 1'b0;
+    expect_read("ERR_CODE", ErrCode, 32'd1);
+    expect_read("ERR_ADDR", ErrAddr, 32'h0000_1000);
+    write_ok(ErrCode, 32'h0);
+    expect_read("ERR_CODE cleared", ErrCode, 32'd0);
+    expect_read("ERR_ADDR cleared", ErrAddr, 32'd0);
+    write_ok(ErrCode, 32'hFF);
+    expect_read("ERR_CODE after a write of ones", ErrCode, 32'd0);
+
+    // an error in the cycle of the clear is kept
+    @(negedge clk);
+    err_valid = 1'b1;
+    err_code  = 8'd2;
+    err_addr  = 32'h0000_3000;
+    @(negedge clk);
+    err_valid = 1'b0;
+    @(negedge clk);
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr  = ErrCode;
+    apb_req.pwdata = 32'h0;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    err_valid = 1'b1;
+    err_code = 8'd1;
+    err_addr = 32'h0000_4000;
+    @(negedge clk);
+    apb_req   = '0;
+    err_valid = 1'b0;
+    expect_read("ERR_CODE caught in the clear", ErrCode, 32'd1);
+    expect_read("ERR_ADDR caught in the clear", ErrAddr, 32'h0000_4000);
+
+    // unmapped offsets
+    expect_error(1'b0, 12'h03C);
+    expect_error(1'b1, 12'h03C);
+    expect_error(1'b0, 12'h048);
+    expect_error(1'b0, 12'h04C);
+    expect_error(1'b0, 12'h05C);
+    expect_error(1'b1, 12'h06C);
+    expect_error(1'b0, 12'h080);
+    expect_error(1'b0, 12'h400);
+    expect_error(1'b1, 12'hFFC);
+    expect_read("ID after unmapped writes", Id, 32'h5246_4452);
+
+    // reset in mid-traffic, then an access in the first cycle after it
+    write_ok(Ctrl, 32'h1);
+    write_ok(IrqEnable, 32'hFF);
+    pulse_event(IrqScanDone);
+    @(negedge clk);
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr  = SqTail;
+    apb_req.pwdata = 32'h0000_0055;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    #2;
+    rst_n = 1'b0;
+    #1;
+    check(!apb_rsp.pready, "PREADY high after reset assertion");
+    check(!irq, "irq_o high in reset");
+    apb_req = '0;
+    wait_cycles(3);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    apb_req.psel    = 1'b1;
+    apb_req.pwrite  = 1'b0;
+    apb_req.paddr   = SqTail;
+    @(posedge clk);
+    #1;
+    apb_req.penable = 1'b1;
+    #1;
+    check(apb_rsp.pready, "PREADY low in the first access after reset");
+    check(apb_rsp.prdata == 32'h0 && !apb_rsp.pslverr,
+          "SQ_TAIL not reset or mid-reset write landed");
+    @(posedge clk);
+    #1;
+    apb_req = '0;
+    check_reset_values();
+
+    // a write in the first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(2);
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    apb_req.psel    = 1'b1;
+    apb_req.pwrite  = 1'b1;
+    apb_req.paddr   = CqHead;
+    apb_req.pwdata  = 32'h0000_0777;
+    @(posedge clk);
+    #1;
+    apb_req.penable = 1'b1;
+    #1;
+    check(apb_rsp.pready && !apb_rsp.pslverr, "write in the first cycle after reset stalled");
+    @(posedge clk);
+    #1;
+    apb_req = '0;
+    expect_read("CQ_HEAD written right after reset", CqHead, 32'h0000_0777);
+
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+--timing
+--no-sched-zero-delay
+rtl/rfdr_pkg.sv
+rtl/rfdr_fifo.sv
+rtl/rfdr_rings.sv
+dv/unit/rings/tb_rfdr_rings.sv

@@ -1,0 +1,485 @@
+module tb_rfdr_rings;
+  import rfdr_pkg::*;
+
+  localparam int unsigned SqSizeLog2 = 4;
+  localparam int unsigned SqSize = 1 << SqSizeLog2;
+  localparam int unsigned CqSizeLog2 = 3;
+  localparam int unsigned CqSize = 1 << CqSizeLog2;
+  localparam int unsigned Sources = 4;
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam addr_t SqBase = 32'h4000_1000;
+  localparam addr_t CqBase = 32'h5000_0200;
+  localparam addr_t CqBaseMoved = 32'h5000_8000;
+
+  logic                       clk;
+  logic                       rst_n;
+  ring_cfg_t                  ring_cfg;
+  ring_sts_t                  ring_sts;
+  logic                       desc_rd_valid;
+  logic                       desc_rd_ready;
+  desc_rd_req_t               desc_rd;
+  logic                       desc_beat_valid;
+  logic                       desc_beat_ready;
+  rd_beat_t                   desc_beat;
+  logic                       desc_valid;
+  logic                       desc_ready;
+  desc_t                      desc;
+  logic         [Sources-1:0] cpl_valid;
+  logic         [Sources-1:0] cpl_ready;
+  cpl_req_t     [Sources-1:0] cpl;
+  logic                       cq_cmd_valid;
+  logic                       cq_cmd_ready;
+  wr_cmd_t                    cq_cmd;
+  logic                       cq_beat_valid;
+  logic                       cq_beat_ready;
+  wr_beat_t                   cq_beat;
+  logic                       cq_rsp_valid;
+  wr_rsp_t                    cq_rsp;
+  logic                       cpl_written;
+  logic                       desc_error;
+  addr_t                      desc_error_addr;
+
+  // test state
+  int                         errors;
+  int unsigned                cycle;
+  int unsigned                desc_total;
+  int unsigned                cpl_per_source;
+  int unsigned                desc_posted;
+  int unsigned                desc_seen;
+  desc_t                      posted          [     $];
+  desc_t                      sq_mem          [SqSize];
+  int unsigned                sq_tail;
+  int unsigned                error_injected;
+  int unsigned                error_reported;
+  logic                       error_pending;
+  addr_t                      error_addr;
+  int unsigned                restart_at;
+
+  typedef struct {
+    addr_t       addr;
+    int unsigned count;
+    int unsigned due;
+    int          error_beat;
+    desc_t       data[8];
+  } fetch_t;
+
+  fetch_t             fetches          [      $];
+  int unsigned        beat_index;
+  int unsigned        fetch_rate;
+  int unsigned        beat_rate;
+  int unsigned        accept_rate;
+
+  int unsigned        cpl_sent         [Sources];
+  logic               framer_was_valid;
+  cpl_req_t           accepted         [      $];
+  int unsigned        writes_done;
+  int unsigned        writes_expected;
+  addr_t              cq_cmd_addrs     [      $];
+  logic        [63:0] cq_first_beat;
+  logic               cq_second;
+  int unsigned        rsp_due          [      $];
+  int unsigned        rsp_sent;
+  int unsigned        written_pulses;
+  cpl_t               cq_mem           [ CqSize];
+  logic               cq_unread        [ CqSize];
+  int unsigned        cq_head;
+  logic               cq_head_phase;
+  int unsigned        consumer_rate;
+  int unsigned        consumed;
+  addr_t              cq_base;
+  int unsigned        lap_base;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  rfdr_rings u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .ring_cfg_i         (ring_cfg),
+      .ring_sts_o         (ring_sts),
+      .desc_rd_valid_o    (desc_rd_valid),
+      .desc_rd_ready_i    (desc_rd_ready),
+      .desc_rd_o          (desc_rd),
+      .desc_beat_valid_i  (desc_beat_valid),
+      .desc_beat_ready_o  (desc_beat_ready),
+      .desc_beat_i        (desc_beat),
+      .desc_valid_o       (desc_valid),
+      .desc_ready_i       (desc_ready),
+      .desc_o             (desc),
+      .seq_cpl_valid_i    (cpl_valid[0]),
+      .seq_cpl_ready_o    (cpl_ready[0]),
+      .seq_cpl_i          (cpl[0]),
+      .framer_cpl_valid_i (cpl_valid[1]),
+      .framer_cpl_ready_o (cpl_ready[1]),
+      .framer_cpl_i       (cpl[1]),
+      .barrier_cpl_valid_i(cpl_valid[2]),
+      .barrier_cpl_ready_o(cpl_ready[2]),
+      .barrier_cpl_i      (cpl[2]),
+      .scan_cpl_valid_i   (cpl_valid[3]),
+      .scan_cpl_ready_o   (cpl_ready[3]),
+      .scan_cpl_i         (cpl[3]),
+      .cq_cmd_valid_o     (cq_cmd_valid),
+      .cq_cmd_ready_i     (cq_cmd_ready),
+      .cq_cmd_o           (cq_cmd),
+      .cq_beat_valid_o    (cq_beat_valid),
+      .cq_beat_ready_i    (cq_beat_ready),
+      .cq_beat_o          (cq_beat),
+      .cq_rsp_valid_i     (cq_rsp_valid),
+      .cq_rsp_i           (cq_rsp),
+      .cpl_written_o      (cpl_written),
+      .desc_error_o       (desc_error),
+      .desc_error_addr_o  (desc_error_addr)
+  );
+
+  function automatic logic chance(input int unsigned percent);
+    return ($urandom_range(99, 0) < percent);
+  endfunction
+
+  function automatic desc_t random_desc(input int unsigned number);
+    desc_t value;
+    value = desc_t'({
+      $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+    });
+    value.tag = 16'(number);
+    return value;
+  endfunction
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endtask
+
+  // host software: posts descriptors, restarts the ring after a read error
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d (%0d of %0d descriptors, %0d of %0d writes)",
+               cycle, desc_seen, desc_total, writes_done, writes_expected);
+      $fatal(1);
+    end
+    if (rst_n) begin
+      if (desc_posted < desc_total && chance(
+              40
+          ) && ((sq_tail + 1) % SqSize) != int'(ring_sts.sq_head)) begin
+        sq_mem[sq_tail] = posted[desc_posted];
+        desc_posted++;
+        sq_tail = (sq_tail + 1) % SqSize;
+        ring_cfg.sq_tail <= 16'(sq_tail);
+      end
+      if (desc_error) begin
+        error_reported++;
+        if (!error_pending) fail("descriptor error without an injected fault");
+        if (desc_error_addr != error_addr) begin
+          fail($sformatf(
+               "descriptor error address 0x%08x, expected 0x%08x", desc_error_addr, error_addr));
+        end
+        restart_at = cycle + $urandom_range(40, 5);
+      end
+      if (restart_at != 0 && cycle == restart_at) begin
+        if (!ring_sts.sq_stopped) fail("submission ring not stopped after a read error");
+        ring_cfg.enable <= 1'b0;
+      end
+      if (restart_at != 0 && cycle == restart_at + 3) begin
+        if (!ring_sts.sq_stopped) fail("stop cleared by writing enable 0");
+        ring_cfg.enable <= 1'b1;
+        restart_at = 0;
+        error_pending = 1'b0;
+      end
+    end
+  end
+
+  // fetch dma stand-in: in-order batches after a random latency, with read errors
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_rd_ready   <= 1'b0;
+      desc_beat_valid <= 1'b0;
+      beat_index = 0;
+    end else begin
+      if (desc_rd_valid && desc_rd_ready) begin
+        fetch_t request;
+        int unsigned index;
+        request.addr = desc_rd.addr;
+        request.count = int'(desc_rd.count);
+        request.due = cycle + $urandom_range(40, 3);
+        request.error_beat = -1;
+        index = (desc_rd.addr - SqBase) / DescBytes;
+        if (desc_rd.addr < SqBase || index + request.count > SqSize || desc_rd.count == 0
+            || desc_rd.count > 8 || (desc_rd.addr - SqBase) % DescBytes != 0) begin
+          fail($sformatf("bad descriptor read addr 0x%08x count %0d", desc_rd.addr, desc_rd.count));
+        end
+        for (int i = 0; i < int'(desc_rd.count); i++) request.data[i] = sq_mem[(index+i)%SqSize];
+        if (!error_pending && error_injected < 6 && chance(6)) begin
+          request.error_beat = $urandom_range(desc_rd.count * 4 - 1, 0);
+          error_pending = 1'b1;
+          error_addr = desc_rd.addr;
+          error_injected++;
+        end
+        fetches.push_back(request);
+      end
+      desc_rd_ready <= chance(fetch_rate);
+
+      if (desc_beat_valid && desc_beat_ready) begin
+        beat_index++;
+        if (beat_index == fetches[0].count * 4) begin
+          void'(fetches.pop_front());
+          beat_index = 0;
+        end
+      end
+      if (!(desc_beat_valid && !desc_beat_ready)) begin
+        if (fetches.size() != 0 && cycle >= fetches[0].due && chance(beat_rate)) begin
+          logic [255:0] bits;
+          bits = fetches[0].data[beat_index/4];
+          desc_beat_valid <= 1'b1;
+          // a beat with a read error carries zeros, as the fetch dma returns it
+          desc_beat.err <= (int'(beat_index) == fetches[0].error_beat);
+          desc_beat.data <= (int'(beat_index) == fetches[0].error_beat) ? '0 :
+              bits[64*(beat_index%4)+:64];
+          desc_beat.last <= (beat_index == fetches[0].count * 4 - 1);
+        end else begin
+          desc_beat_valid <= 1'b0;
+          desc_beat       <= rd_beat_t'({$urandom, $urandom, $urandom});
+        end
+      end
+    end
+  end
+
+  // sequencer stand-in: descriptors must come in ring order, each exactly once
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      desc_ready <= 1'b0;
+    end else begin
+      if (desc_valid && desc_ready) begin
+        if (desc_seen >= desc_total) begin
+          fail("more descriptors than posted");
+        end else if (desc !== posted[desc_seen]) begin
+          fail($sformatf(
+               "descriptor %0d wrong: tag %0d, expected tag %0d",
+               desc_seen,
+               desc.tag,
+               posted[desc_seen].tag
+               ));
+        end
+        desc_seen++;
+      end
+      desc_ready <= chance(accept_rate);
+    end
+  end
+
+  // completion sources hold valid and payload until ready
+  for (genvar source = 0; source < Sources; source++) begin : g_source
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        cpl_valid[source] <= 1'b0;
+      end else begin
+        if (cpl_valid[source] && cpl_ready[source]) begin
+          if (source == 2 && framer_was_valid)
+            fail("barrier completion taken while the framer offered one");
+          accepted.push_back(cpl[source]);
+          cpl_valid[source] <= 1'b0;
+        end
+        if (!(cpl_valid[source] && !cpl_ready[source]) && cpl_sent[source] < cpl_per_source
+            && chance(
+                source == 1 ? 70 : 25
+            )) begin
+          cpl_req_t value;
+          value = cpl_req_t'({$urandom, $urandom, $urandom, $urandom});
+          value.result = {8'(source), 24'(cpl_sent[source])};
+          cpl[source] <= value;
+          cpl_valid[source] <= 1'b1;
+          cpl_sent[source]++;
+        end
+      end
+    end
+  end
+
+  // the barrier source may only win while the framer offers nothing
+  always @(posedge clk) framer_was_valid <= rst_n && cpl_valid[1];
+
+  // replay dma stand-in: command, two beats, then a response after a delay
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cq_cmd_ready  <= 1'b0;
+      cq_beat_ready <= 1'b0;
+      cq_rsp_valid  <= 1'b0;
+      cq_second = 1'b0;
+    end else begin
+      if (cq_cmd_valid && cq_cmd_ready) begin
+        if (cq_cmd.bytes != 17'd16) fail("completion write is not 16 bytes");
+        cq_cmd_addrs.push_back(cq_cmd.addr);
+      end
+      if (cq_beat_valid && cq_beat_ready) begin
+        if (cq_cmd_addrs.size() == 0) fail("completion beat before its command");
+        if (!cq_second) begin
+          if (cq_beat.last) fail("last on the first completion beat");
+          cq_first_beat = cq_beat.data;
+          cq_second = 1'b1;
+        end else begin
+          cpl_t entry;
+          cpl_t expected;
+          int unsigned slot;
+          addr_t addr;
+          if (!cq_beat.last) fail("no last on the second completion beat");
+          entry = cpl_t'({cq_beat.data, cq_first_beat});
+          addr  = cq_cmd_addrs.pop_front();
+          slot  = (writes_done - lap_base) % CqSize;
+          if (addr != cq_base + slot * CplBytes) begin
+            fail($sformatf(
+                 "completion %0d written at 0x%08x, expected 0x%08x",
+                 writes_done,
+                 addr,
+                 cq_base + slot * CplBytes
+                 ));
+          end
+          if (accepted.size() == 0) begin
+            fail("completion written that no source gave");
+          end else begin
+            cpl_req_t source_cpl;
+            source_cpl = accepted.pop_front();
+            expected = '0;
+            expected.result = source_cpl.result;
+            expected.tag = source_cpl.tag;
+            expected.status = source_cpl.status;
+            expected.opcode = source_cpl.opcode;
+            expected.w2 = source_cpl.w2;
+            expected.w3 = source_cpl.w3;
+            expected.phase = (((writes_done - lap_base) / CqSize) % 2) == 0;
+            if (entry !== expected) begin
+              fail($sformatf("completion %0d is %h, expected %h", writes_done, entry, expected));
+            end
+          end
+          if (cq_unread[slot]) fail($sformatf("completion slot %0d overwritten unread", slot));
+          cq_mem[slot] = entry;
+          cq_unread[slot] = 1'b1;
+          writes_done++;
+          cq_second = 1'b0;
+          rsp_due.push_back(cycle + $urandom_range(30, 2));
+        end
+      end
+      cq_cmd_ready  <= chance(60);
+      cq_beat_ready <= chance(70);
+      cq_rsp_valid  <= 1'b0;
+      if (rsp_due.size() != 0 && cycle >= rsp_due[0]) begin
+        void'(rsp_due.pop_front());
+        cq_rsp_valid <= 1'b1;
+        cq_rsp.err   <= chance(10);
+        rsp_sent++;
+      end
+      if (cpl_written) written_pulses++;
+    end
+  end
+
+  // completion consumer: reads an entry once its phase says it is new
+  always @(posedge clk) begin
+    if (rst_n && chance(consumer_rate)) begin
+      if (cq_unread[cq_head] && cq_mem[cq_head].phase == cq_head_phase) begin
+        cq_unread[cq_head] = 1'b0;
+        cq_head = (cq_head + 1) % CqSize;
+        if (cq_head == 0) cq_head_phase = !cq_head_phase;
+        ring_cfg.cq_head <= 16'(cq_head);
+        consumed++;
+      end
+    end
+  end
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    desc_total = 400;
+    cpl_per_source = 80;
+    desc_posted = 0;
+    desc_seen = 0;
+    sq_tail = 0;
+    error_injected = 0;
+    error_reported = 0;
+    error_pending = 1'b0;
+    restart_at = 0;
+    writes_done = 0;
+    rsp_sent = 0;
+    written_pulses = 0;
+    consumed = 0;
+    cq_head = 0;
+    cq_head_phase = 1'b1;
+    lap_base = 0;
+    cq_base = CqBase;
+    fetch_rate = 70;
+    beat_rate = 80;
+    accept_rate = 50;
+    consumer_rate = 30;
+    for (int i = 0; i < Sources; i++) cpl_sent[i] = 0;
+    for (int i = 0; i < CqSize; i++) cq_unread[i] = 1'b0;
+    for (int i = 0; i < int'(desc_total); i++) posted.push_back(random_desc(i));
+    writes_expected = Sources * cpl_per_source;
+
+    ring_cfg = '0;
+    cq_rsp = '0;
+    desc_beat = '0;
+    for (int i = 0; i < Sources; i++) cpl[i] = '0;
+
+    // nothing is accepted in reset
+    rst_n = 1'b0;
+    cpl_valid = '1;
+    repeat (3) @(negedge clk);
+    if (desc_beat_ready || desc_rd_valid || desc_valid || cpl_ready != '0 || cq_cmd_valid
+        || cq_beat_valid || cpl_written || desc_error) begin
+      fail("valid or ready output high in reset");
+    end
+    cpl_valid = '0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+
+    ring_cfg.sq_base = SqBase;
+    ring_cfg.sq_size_log2 = 5'(SqSizeLog2);
+    ring_cfg.cq_base = CqBase;
+    ring_cfg.cq_size_log2 = 5'(CqSizeLog2);
+    ring_cfg.enable = 1'b1;
+
+    // traffic with slow and fast consumers in turn
+    while (desc_seen < desc_total || writes_done < writes_expected || rsp_sent < writes_done) begin
+      repeat (500) @(negedge clk);
+      consumer_rate = chance(50) ? 5 : 90;
+      accept_rate   = chance(50) ? 10 : 100;
+    end
+    repeat (50) @(negedge clk);
+
+    if (ring_sts.sq_head != 16'(sq_tail)) fail("SQ_HEAD does not reach the tail");
+    if (ring_sts.cq_tail != 16'(writes_done % CqSize)) fail("CQ_TAIL wrong at the end");
+    if (error_reported != error_injected) begin
+      fail($sformatf("%0d read errors injected, %0d reported", error_injected, error_reported));
+    end
+    if (written_pulses != rsp_sent) begin
+      fail($sformatf("%0d write responses, %0d written pulses", rsp_sent, written_pulses));
+    end
+
+    // moving the completion ring starts a new first lap at slot 0
+    consumer_rate = 100;
+    repeat (50) @(negedge clk);
+    ring_cfg.cq_base = CqBaseMoved;
+    ring_cfg.cq_head = '0;
+    cq_base = CqBaseMoved;
+    lap_base = writes_done;
+    cq_head = 0;
+    cq_head_phase = 1'b1;
+    for (int i = 0; i < CqSize; i++) cq_unread[i] = 1'b0;
+    @(negedge clk);
+    if (ring_sts.cq_tail != '0) fail("CQ_TAIL not back to zero after the ring moved");
+    cpl_per_source += 5;
+    writes_expected += Sources * 5;
+    while (writes_done < writes_expected || rsp_sent < writes_done) @(negedge clk);
+    repeat (50) @(negedge clk);
+
+    $display("%0d descriptors, %0d completions, %0d read errors, %0d consumed", desc_seen,
+             writes_done, error_injected, consumed);
+    if (error_injected == 0) fail("no read error was injected");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

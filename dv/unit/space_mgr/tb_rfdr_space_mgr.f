@@ -1,0 +1,6 @@
+--timing
+--no-sched-zero-delay
+dv/unit/space_mgr/tb_rfdr_space_mgr.vlt
+rtl/rfdr_pkg.sv
+rtl/rfdr_space_mgr.sv
+dv/unit/space_mgr/tb_rfdr_space_mgr.sv

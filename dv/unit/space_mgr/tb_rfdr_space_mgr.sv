@@ -1,0 +1,815 @@
+module tb_rfdr_space_mgr;
+  import rfdr_pkg::*;
+
+  // small geometry: 20 log blocks of 4 pages, 4 spares, segments of 2 blocks at 32 KiB
+  localparam rfdr_cfg_t Cfg = '{
+      Lanes: 32'd4,
+      PagesPerBlock: 32'd4,
+      BlocksPerLane: 32'd24,
+      SpareBlocks: 32'd4,
+      BbtEntries: 32'd4,
+      StagingLines: 32'd2048,
+      BurstsInFlight: 32'd8,
+      BarrierSlots: 32'd16,
+      AddrWidth: 32'd32
+  };
+  localparam int LogBlocks = 20;
+  localparam int Pages = 4;
+  localparam int SegBlocks = 2;
+  localparam int Spares = 4;
+  localparam int Entries = 4;
+  localparam int WatchdogCycles = 400000;
+
+  logic                            clk;
+  logic                            rst_n;
+  mode_t                           mode;
+  logic                            mode_set;
+  mode_t                           mode_new;
+  logic                            loc_valid;
+  stripe_loc_t                     loc;
+  logic                            loc_take;
+  logic        [MaxLanes-1:0]      erase_valid;
+  logic        [MaxLanes-1:0]      erase_ready;
+  block_t      [MaxLanes-1:0]      erase_block;
+  logic        [MaxLanes-1:0]      erase_done_valid;
+  erase_done_t [MaxLanes-1:0]      erase_done;
+  logic        [MaxLanes-1:0]      map_req_valid;
+  map_req_t    [MaxLanes-1:0]      map_req;
+  logic        [MaxLanes-1:0]      map_rsp_valid;
+  block_t      [MaxLanes-1:0]      map_rsp_block;
+  logic        [MaxLanes-1:0]      spare_req_valid;
+  map_req_t    [MaxLanes-1:0]      spare_req;
+  logic        [MaxLanes-1:0]      spare_rsp_valid;
+  spare_rsp_t  [MaxLanes-1:0]      spare_rsp;
+  block_t      [MaxLanes-1:0][1:0] spare_next;
+  logic        [MaxLanes-1:0][1:0] spare_next_valid;
+  head_t                           head;
+  logic                            head_wr;
+  head_t                           head_wdata;
+  ckpt_t                           ckpt;
+  logic                            ckpt_wr;
+  ckpt_t                           ckpt_wdata;
+  logic                            ckpt_refused;
+  logic                            bbt_wr;
+  logic        [         1:0]      bbt_lane;
+  logic        [         3:0]      bbt_index;
+  bbt_entry_t                      bbt_wdata;
+  bbt_entry_t                      bbt_rdata;
+  logic                            bad_block;
+  logic                            log_full;
+  logic                            idle;
+
+  // reference state
+  bbt_entry_t                      ref_table        [MaxLanes] [         Entries];
+  logic                            erased           [MaxLanes] [       LogBlocks];
+  logic                            erase_fail_once  [MaxLanes] [LogBlocks+Spares];
+  int                              lane_step_block  [MaxLanes];
+  logic                            lane_failed      [MaxLanes];
+  int                              lane_erase_due   [MaxLanes];
+  logic                            lane_erase_busy  [MaxLanes];
+  block_t                          lane_erase_phys  [MaxLanes];
+  int                              active_lanes;
+  int                              step_block;
+  int                              step_lanes;
+  int                              expect_step;
+  head_t                           expect_head;
+  logic                            expect_gen_start;
+  logic                            live_empty;
+  int                              seg_blocks;
+  int                              errors;
+  int                              cycle;
+  int                              takes;
+  int                              steps;
+  int                              bad_block_pulses;
+  int                              refused_pulses;
+  logic                            take_enable;
+  int                              take_rate;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  rfdr_space_mgr #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .mode_i            (mode),
+      .mode_set_i        (mode_set),
+      .mode_new_i        (mode_new),
+      .loc_valid_o       (loc_valid),
+      .loc_o             (loc),
+      .loc_take_i        (loc_take),
+      .erase_valid_o     (erase_valid),
+      .erase_ready_i     (erase_ready),
+      .erase_block_o     (erase_block),
+      .erase_done_valid_i(erase_done_valid),
+      .erase_done_i      (erase_done),
+      .map_req_valid_i   (map_req_valid),
+      .map_req_i         (map_req),
+      .map_rsp_valid_o   (map_rsp_valid),
+      .map_rsp_block_o   (map_rsp_block),
+      .spare_req_valid_i (spare_req_valid),
+      .spare_req_i       (spare_req),
+      .spare_rsp_valid_o (spare_rsp_valid),
+      .spare_rsp_o       (spare_rsp),
+      .spare_next_o      (spare_next),
+      .spare_next_valid_o(spare_next_valid),
+      .head_o            (head),
+      .head_wr_i         (head_wr),
+      .head_wdata_i      (head_wdata),
+      .ckpt_o            (ckpt),
+      .ckpt_wr_i         (ckpt_wr),
+      .ckpt_wdata_i      (ckpt_wdata),
+      .ckpt_refused_o    (ckpt_refused),
+      .bbt_wr_i          (bbt_wr),
+      .bbt_lane_i        (bbt_lane),
+      .bbt_index_i       (bbt_index),
+      .bbt_wdata_i       (bbt_wdata),
+      .bbt_rdata_o       (bbt_rdata),
+      .bad_block_o       (bad_block),
+      .log_full_o        (log_full),
+      .idle_o            (idle)
+  );
+
+  function automatic logic chance(input int percent);
+    return ($urandom_range(99, 0) < percent);
+  endfunction
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, message);
+  endtask
+
+  function automatic int segment_of(input int block);
+    return block / seg_blocks;
+  endfunction
+
+  function automatic int next_segment_start(input int block);
+    int next;
+    next = (segment_of(block) + 1) * seg_blocks;
+    return (next >= LogBlocks) ? 0 : next;
+  endfunction
+
+  // ring distance from a forward to b
+  function automatic int distance(input int a, input int b);
+    return (b - a + LogBlocks) % LogBlocks;
+  endfunction
+
+  function automatic int live_span();
+    if (ckpt.block == head.block && !live_empty) return LogBlocks;
+    return distance(ckpt.block, head.block);
+  endfunction
+
+  // reference table: the latest matching entry wins
+  function automatic int ref_map(input int lane, input int block, input int page);
+    int result;
+    result = block;
+    for (int i = 0; i < Entries; i++) begin
+      if (ref_table[lane][i].valid && ref_table[lane][i].logical == block
+          && page >= ref_table[lane][i].first_page) begin
+        result = ref_table[lane][i].spare;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic int ref_entry(input int lane, input int block);
+    int result;
+    result = -1;
+    for (int i = 0; i < Entries; i++) begin
+      if (ref_table[lane][i].valid && ref_table[lane][i].logical == block) result = i;
+    end
+    return result;
+  endfunction
+
+  // the rank-th unused spare of a lane in allocation order, -1 when there is none
+  function automatic int ref_spare(input int lane, input int rank);
+    logic used  [Spares];
+    int   found;
+    for (int j = 0; j < Spares; j++) used[j] = 1'b0;
+    for (int i = 0; i < Entries; i++) begin
+      if (ref_table[lane][i].valid && ref_table[lane][i].spare >= LogBlocks
+          && ref_table[lane][i].spare < LogBlocks + Spares) begin
+        used[ref_table[lane][i].spare-LogBlocks] = 1'b1;
+      end
+    end
+    found = 0;
+    for (int j = 0; j < Spares; j++) begin
+      if (!used[j]) begin
+        if (found == rank) return LogBlocks + j;
+        found++;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int ref_free_spare(input int lane);
+    return ref_spare(lane, 0);
+  endfunction
+
+  function automatic int ref_append_index(input int lane);
+    int index;
+    index = 0;
+    for (int i = 0; i < Entries; i++) if (ref_table[lane][i].valid) index = i + 1;
+    return (index < Entries) ? index : -1;
+  endfunction
+
+  // lane engines and stripe writer stand-ins, with the reference checks on each transfer
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+    if (!rst_n) begin
+      erase_ready      <= '0;
+      erase_done_valid <= '0;
+      loc_take         <= 1'b0;
+    end else begin
+      if (bad_block) bad_block_pulses++;
+      if (ckpt_refused) refused_pulses++;
+
+      // erases: step order, live range, checkpoint segment, physical block
+      for (int lane = 0; lane < MaxLanes; lane++) begin
+        erase_done_valid[lane] <= 1'b0;
+        if (erase_valid[lane] && erase_ready[lane]) begin
+          int logical;
+          int expect_phys;
+          if (lane >= active_lanes) fail($sformatf("erase on inactive lane %0d", lane));
+          if (lane_failed[lane]) begin
+            logical = lane_step_block[lane];
+            expect_phys = ref_free_spare(lane);
+            if (int'(erase_block[lane]) != expect_phys) begin
+              fail($sformatf(
+                   "lane %0d replaces block %0d by %0d, expected spare %0d",
+                   lane,
+                   logical,
+                   erase_block[lane],
+                   expect_phys
+                   ));
+            end
+            ref_table[lane][ref_append_index(lane)] = '{valid: 1'b1, logical: 16'(logical),
+                                                        first_page: '0, spare: erase_block[lane]};
+            lane_failed[lane] = 1'b0;
+          end else begin
+            int entry;
+            if (step_lanes == 0) begin
+              step_block = (erase_block[lane] < LogBlocks) ? int'(erase_block[lane]) : -1;
+              for (int i = 0; i < Entries; i++) begin
+                if (ref_table[lane][i].valid && ref_table[lane][i].spare == erase_block[lane]) begin
+                  step_block = ref_table[lane][i].logical;
+                end
+              end
+              if (step_block != expect_step) begin
+                fail($sformatf("erase step of block %0d, expected %0d", step_block, expect_step));
+              end
+              expect_step = (step_block + 1) % LogBlocks;
+              steps++;
+              // live data runs from the checkpoint to the head, all of the ring when the
+              // checkpoint on the head block is from an earlier lap
+              if (step_block == int'(head.block)) begin
+                if (head.page != 0 || erased[0][step_block]) begin
+                  fail($sformatf("erase of the programmed head block %0d", step_block));
+                end else if (step_block == int'(ckpt.block) && !live_empty) begin
+                  fail($sformatf("erase of checkpoint block %0d a lap behind the head", step_block
+                       ));
+                end
+              end else if (distance(ckpt.block, step_block) < live_span()) begin
+                fail($sformatf(
+                     "erase of block %0d between checkpoint %0d and head %0d",
+                     step_block,
+                     ckpt.block,
+                     head.block
+                     ));
+              end
+              if (segment_of(
+                      step_block
+                  ) == segment_of(
+                      ckpt.block
+                  ) && segment_of(
+                      step_block
+                  ) != segment_of(
+                      head.block
+                  )) begin
+                fail($sformatf("erase of block %0d in the checkpoint's segment", step_block));
+              end
+            end
+            logical = step_block;
+            lane_step_block[lane] = logical;
+            step_lanes++;
+            entry = ref_entry(lane, logical);
+            expect_phys = (entry >= 0) ? int'(ref_table[lane][entry].spare) : logical;
+            if (int'(erase_block[lane]) != expect_phys) begin
+              fail($sformatf(
+                   "lane %0d erases %0d for block %0d, expected %0d",
+                   lane,
+                   erase_block[lane],
+                   logical,
+                   expect_phys
+                   ));
+            end
+            if (entry >= 0) ref_table[lane][entry].first_page = '0;
+          end
+          lane_erase_busy[lane] = 1'b1;
+          lane_erase_phys[lane] = erase_block[lane];
+          lane_erase_due[lane]  = cycle + $urandom_range(30, 4);
+        end
+        if (lane_erase_busy[lane] && cycle >= lane_erase_due[lane]) begin
+          logic fail_now;
+          fail_now = erase_fail_once[lane][lane_erase_phys[lane]];
+          erase_fail_once[lane][lane_erase_phys[lane]] = 1'b0;
+          erase_done_valid[lane] <= 1'b1;
+          erase_done[lane].fail  <= fail_now;
+          lane_erase_busy[lane] = 1'b0;
+          if (fail_now) begin
+            lane_failed[lane] = 1'b1;
+          end else begin
+            erased[lane][lane_step_block[lane]] = 1'b1;
+            step_lanes--;
+          end
+        end
+        erase_ready[lane] <= chance(50) && !lane_erase_busy[lane];
+      end
+
+      // stripe locations: expected head, erased first on every active lane
+      if (loc_take) begin
+        takes++;
+        if (loc.block != expect_head.block || loc.page != expect_head.page
+            || loc.epoch != expect_head.epoch || loc.gen_start != expect_gen_start
+            || loc.seg_log2 != 4'($clog2(
+                seg_blocks
+            ))) begin
+          fail($sformatf(
+               "location %0d/%0d epoch %0d gen %0d, expected %0d/%0d epoch %0d gen %0d",
+               loc.block,
+               loc.page,
+               loc.epoch,
+               loc.gen_start,
+               expect_head.block,
+               expect_head.page,
+               expect_head.epoch,
+               expect_gen_start
+               ));
+        end
+        if (loc.page == 0) begin
+          for (int lane = 0; lane < active_lanes; lane++) begin
+            if (!erased[lane][loc.block]) begin
+              fail($sformatf("block %0d programmed on lane %0d ahead of its erase", loc.block, lane
+                   ));
+            end
+          end
+        end
+        expect_gen_start = 1'b0;
+        if (expect_head.page == Pages - 1) begin
+          for (int lane = 0; lane < MaxLanes; lane++) erased[lane][expect_head.block] = 1'b0;
+          live_empty = 1'b0;
+          expect_head.page = 0;
+          if (expect_head.block == LogBlocks - 1) begin
+            expect_head.block = 0;
+            expect_head.epoch++;
+          end else begin
+            expect_head.block++;
+          end
+        end else begin
+          expect_head.page++;
+        end
+      end
+      loc_take <= !loc_take && loc_valid && take_enable && chance(take_rate);
+    end
+  end
+
+  task automatic cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic write_ckpt(input int block, input logic expect_accept);
+    int pulses_before;
+    ckpt_t old;
+    head_t head_then;
+    old = ckpt;
+    pulses_before = refused_pulses;
+    @(negedge clk);
+    ckpt_wr = 1'b1;
+    ckpt_wdata = '{block: 16'(block), lsn: $urandom, epoch: 16'($urandom)};
+    head_then = head;
+    @(negedge clk);
+    ckpt_wr = 1'b0;
+    if (expect_accept) live_empty = (block == int'(head_then.block)) && head == head_then;
+    cycles(2);
+    if (expect_accept) begin
+      if (ckpt != ckpt_wdata || refused_pulses != pulses_before) begin
+        fail($sformatf(
+             "checkpoint to block %0d refused (head %0d, checkpoint %0d)",
+             block,
+             head.block,
+             old.block
+             ));
+      end
+    end else begin
+      if (ckpt != old || refused_pulses != pulses_before + 1) begin
+        fail($sformatf(
+             "checkpoint to block %0d accepted (head %0d, checkpoint %0d)",
+             block,
+             head.block,
+             old.block
+             ));
+      end
+    end
+  endtask
+
+  task automatic write_bbt(input int lane, input int index, input bbt_entry_t entry);
+    @(negedge clk);
+    bbt_wr = 1'b1;
+    bbt_lane = 2'(lane);
+    bbt_index = 4'(index);
+    bbt_wdata = entry;
+    @(negedge clk);
+    bbt_wr = 1'b0;
+    ref_table[lane][index] = entry;
+  endtask
+
+  task automatic check_map(input int lane, input int block, input int page);
+    @(negedge clk);
+    map_req_valid[lane] = 1'b1;
+    map_req[lane] = '{block: 16'(block), page: 8'(page)};
+    @(negedge clk);
+    map_req_valid[lane] = 1'b0;
+    if (!map_rsp_valid[lane] || int'(map_rsp_block[lane]) != ref_map(lane, block, page)) begin
+      fail($sformatf(
+           "lane %0d maps %0d/%0d to %0d, expected %0d",
+           lane,
+           block,
+           page,
+           map_rsp_block[lane],
+           ref_map(
+               lane, block, page
+           )
+           ));
+    end
+  endtask
+
+  task automatic check_spare_next(input int lane);
+    int first;
+    int second;
+    first  = ref_spare(lane, 0);
+    second = ref_spare(lane, 1);
+    if (spare_next_valid[lane][0] != (first >= 0) || (first >= 0 && int'(spare_next[lane][0]) != first)
+        || spare_next_valid[lane][1] != (second >= 0)
+        || (second >= 0 && int'(spare_next[lane][1]) != second)) begin
+      fail($sformatf(
+           "lane %0d next spares %0d/%0d valid %b, expected %0d/%0d",
+           lane,
+           spare_next[lane][0],
+           spare_next[lane][1],
+           spare_next_valid[lane],
+           first,
+           second
+           ));
+    end
+  endtask
+
+  // program fail: the lane asks for a spare for block/page
+  task automatic program_fail(input int lane, input int block, input int page);
+    int expected;
+    int index;
+    int pulses_before;
+    wait_idle();
+    expected = ref_free_spare(lane);
+    index = ref_append_index(lane);
+    pulses_before = bad_block_pulses;
+    @(negedge clk);
+    spare_req_valid[lane] = 1'b1;
+    spare_req[lane] = '{block: 16'(block), page: 8'(page)};
+    @(negedge clk);
+    spare_req_valid[lane] = 1'b0;
+    if (!spare_rsp_valid[lane]) fail("no spare response");
+    if (expected < 0 || index < 0) begin
+      if (spare_rsp[lane].ok) fail($sformatf("lane %0d got a spare with none left", lane));
+    end else begin
+      if (!spare_rsp[lane].ok || int'(spare_rsp[lane].spare) != expected) begin
+        fail($sformatf(
+             "lane %0d spare %0d ok %b, expected %0d",
+             lane,
+             spare_rsp[lane].spare,
+             spare_rsp[lane].ok,
+             expected
+             ));
+      end
+      ref_table[lane][index] = '{
+          valid: 1'b1,
+          logical: 16'(block),
+          first_page: 8'(page),
+          spare: 16'(expected)
+      };
+    end
+    cycles(2);
+    if ((bad_block_pulses != pulses_before + 1) != (expected < 0 || index < 0)) begin
+      fail("bad-block pulse does not match the allocation");
+    end
+  endtask
+
+  // two allocations on one lane in consecutive cycles get different spares
+  task automatic program_fail_pair(input int lane, input int block);
+    int expected[2];
+    wait_idle();
+    for (int k = 0; k < 2; k++) begin
+      expected[k] = ref_free_spare(lane);
+      ref_table[lane][ref_append_index(lane)] = '{valid: 1'b1, logical: 16'(block),
+                                                  first_page: 8'(k + 1), spare: 16'(expected[k])};
+    end
+    @(negedge clk);
+    spare_req_valid[lane] = 1'b1;
+    spare_req[lane] = '{block: 16'(block), page: 8'd1};
+    @(negedge clk);
+    spare_req[lane] = '{block: 16'(block), page: 8'd2};
+    if (!spare_rsp_valid[lane] || !spare_rsp[lane].ok || int'(spare_rsp[lane].spare) != expected[0]) begin
+      fail($sformatf(
+           "first of two allocations gave %0d, expected %0d", spare_rsp[lane].spare, expected[0]));
+    end
+    @(negedge clk);
+    spare_req_valid[lane] = 1'b0;
+    if (!spare_rsp_valid[lane] || !spare_rsp[lane].ok || int'(spare_rsp[lane].spare) != expected[1]) begin
+      fail($sformatf(
+           "second of two allocations gave %0d, expected %0d", spare_rsp[lane].spare, expected[1]));
+    end
+    cycles(3);
+    check_map(lane, block, 0);
+    check_map(lane, block, 1);
+    check_map(lane, block, 2);
+    check_spare_next(lane);
+  endtask
+
+  // where a mode command starts a generation, on a boundary of the given segment size
+  function automatic int place(input int block, input int page, input int size);
+    int next;
+    if (page == 0 && block % size == 0) return block;
+    next = (block / size + 1) * size;
+    return (next >= LogBlocks) ? 0 : next;
+  endfunction
+
+  task automatic mode_command(input int lanes, input int epoch, input int expect_block,
+                              input int segment_blocks = SegBlocks);
+    @(negedge clk);
+    mode_set = 1'b1;
+    mode_new = '{
+        lanes: 3'(lanes),
+        segment_kib: 16'(segment_blocks * Pages * 4),
+        group_commit: '0,
+        epoch: 16'(epoch)
+    };
+    @(negedge clk);
+    mode_set = 1'b0;
+    mode = mode_new;
+    seg_blocks = segment_blocks;
+    active_lanes = lanes;
+    live_empty = int'(ckpt.block) == expect_block;
+    expect_head = '{block: 16'(expect_block), page: '0, epoch: 16'(epoch)};
+    expect_gen_start = 1'b1;
+    expect_step = expect_block;
+    step_lanes = 0;
+    for (int lane = 0; lane < MaxLanes; lane++) begin
+      for (int block = 0; block < LogBlocks; block++) erased[lane][block] = 1'b0;
+    end
+  endtask
+
+  task automatic head_write(input int block, input int page);
+    @(negedge clk);
+    head_wr = 1'b1;
+    head_wdata = '{block: 16'(block), page: 8'(page), epoch: head.epoch};
+    @(negedge clk);
+    head_wr = 1'b0;
+    live_empty = block == int'(ckpt.block);
+    cycles(1);
+    if (head.block != 16'(block) || head.page != 8'(page)) fail("head write not taken");
+    if (loc_valid) fail("location valid after a head write");
+  endtask
+
+  task automatic wait_idle();
+    int limit;
+    limit = 0;
+    while (!idle && limit < 5000) begin
+      cycles(1);
+      limit++;
+    end
+    if (!idle) fail("space manager never idle");
+  endtask
+
+  // advance the stripe writer by a number of stripes, moving the checkpoint behind the head
+  task automatic run_stripes(input int count, input logic move_ckpt);
+    int target;
+    int limit;
+    target = takes + count;
+    take_enable = 1'b1;
+    limit = 0;
+    while (takes < target && limit < 100000) begin
+      cycles(1);
+      limit++;
+      if (move_ckpt && chance(2) && head.block != ckpt.block) begin
+        take_enable = 1'b0;
+        cycles(2);
+        write_ckpt((ckpt.block + $urandom_range(distance(ckpt.block, head.block), 1)) % LogBlocks,
+                   1'b1);
+        take_enable = 1'b1;
+      end
+    end
+    take_enable = 1'b0;
+    cycles(3);
+    if (takes < target) fail($sformatf("only %0d of %0d stripes taken", takes, target));
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    takes = 0;
+    steps = 0;
+    bad_block_pulses = 0;
+    refused_pulses = 0;
+    take_enable = 1'b0;
+    take_rate = 50;
+    active_lanes = 1;
+    expect_step = -1;
+    step_lanes = 0;
+    expect_gen_start = 1'b0;
+    expect_head = '0;
+    live_empty = 1'b1;
+    seg_blocks = SegBlocks;
+    for (int lane = 0; lane < MaxLanes; lane++) begin
+      lane_failed[lane] = 1'b0;
+      lane_erase_busy[lane] = 1'b0;
+      lane_step_block[lane] = 0;
+      for (int i = 0; i < Entries; i++) ref_table[lane][i] = '0;
+      for (int block = 0; block < LogBlocks; block++) erased[lane][block] = 1'b0;
+      for (int block = 0; block < LogBlocks + Spares; block++) erase_fail_once[lane][block] = 1'b0;
+    end
+    mode = '{lanes: 3'd1, segment_kib: 16'd256, group_commit: '0, epoch: '0};
+    mode_set = 1'b0;
+    mode_new = '0;
+    map_req_valid = '0;
+    map_req = '0;
+    spare_req_valid = '0;
+    spare_req = '0;
+    head_wr = 1'b0;
+    head_wdata = '0;
+    ckpt_wr = 1'b0;
+    ckpt_wdata = '0;
+    bbt_wr = 1'b0;
+    bbt_lane = '0;
+    bbt_index = '0;
+    bbt_wdata = '0;
+    erase_done = '0;
+
+    rst_n = 1'b0;
+    cycles(3);
+    if (loc_valid || erase_valid != '0 || map_rsp_valid != '0 || spare_rsp_valid != '0
+        || bad_block || ckpt_refused) begin
+      fail("valid output high in reset");
+    end
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    cycles(3);
+
+    // no generation pulses_before a mode command
+    if (loc_valid || erase_valid != '0) fail("location or erase pulses_before a mode command");
+    if (!idle) fail("not idle after reset");
+    if (head != '0 || ckpt != '0) fail("head or checkpoint not zero after reset");
+
+    // firmware table entry, map lookups and the spare list
+    write_bbt(1, 0, '{valid: 1'b1, logical: 16'd7, first_page: 8'd2, spare: 16'd20});
+    @(negedge clk);
+    bbt_lane  = 2'd1;
+    bbt_index = 4'd0;
+    #1;
+    if (bbt_rdata != ref_table[1][0]) fail("table entry does not read back");
+    check_map(1, 7, 1);
+    check_map(1, 7, 2);
+    check_map(1, 7, 3);
+    check_map(0, 7, 3);
+    check_map(1, 8, 0);
+    for (int lane = 0; lane < MaxLanes; lane++) check_spare_next(lane);
+
+    // after reset the checkpoint sits on the empty head
+    write_ckpt(5, 1'b0);
+    write_ckpt(0, 1'b1);
+    write_ckpt(1, 1'b0);
+
+    // first generation at the empty head, where the checkpoint is
+    erase_fail_once[2][9] = 1'b1;
+    mode_command(3, 5, 0);
+    run_stripes(30, 1'b1);
+    check_spare_next(2);
+
+    // a program fail on lane 0, then laps with conversions and an erase fail
+    program_fail(0, head.block, 2);
+    check_map(0, head.block, 1);
+    check_map(0, head.block, 2);
+    check_map(0, head.block, 3);
+    for (int lane = 0; lane < MaxLanes; lane++) check_spare_next(lane);
+    run_stripes(200, 1'b1);
+    for (int lane = 0; lane < MaxLanes; lane++) begin
+      for (int block = 0; block < LogBlocks; block++) begin
+        for (int page = 0; page < Pages; page += 3) check_map(lane, block, page);
+      end
+    end
+    @(negedge clk);
+    bbt_lane  = 2'd1;
+    bbt_index = 4'd0;
+    #1;
+    if (bbt_rdata != ref_table[1][0]) fail("converted entry does not read back");
+
+    // log full: the checkpoint stops, the head stalls and the interrupt level rises
+    take_enable = 1'b1;
+    begin
+      int limit;
+      limit = 0;
+      while (!log_full && limit < 20000) begin
+        cycles(1);
+        limit++;
+      end
+    end
+    take_enable = 1'b0;
+    cycles(40);
+    if (!log_full) fail("log full never raised");
+    if (loc_valid) fail("location valid while the log is full");
+    if (!idle) fail("not idle with only a refused erase left");
+    if (head.page != 0 || head.block % SegBlocks != 0 || segment_of(
+            head.block
+        ) != segment_of(
+            ckpt.block
+        )) begin
+      fail($sformatf(
+           "log full with head %0d/%0d and checkpoint %0d", head.block, head.page, ckpt.block));
+    end
+    write_ckpt(ckpt.block + 1 == LogBlocks ? 0 : ckpt.block + 1, 1'b1);
+    cycles(3);
+    write_ckpt(head.block, 1'b1);
+    run_stripes(12, 1'b0);
+    if (log_full) fail("log full after the checkpoint moved");
+
+    // checkpoint refusals: backward and past the head
+    write_ckpt((ckpt.block + LogBlocks - 1) % LogBlocks, 1'b0);
+    write_ckpt((head.block + 1) % LogBlocks, 1'b0);
+    write_ckpt(LogBlocks + 1, 1'b0);
+
+    // head write in the middle of a segment, then a mode command starts at the next segment
+    wait_idle();
+    head_write(11, 2);
+    write_ckpt(11, 1'b1);
+    wait_idle();
+    mode_command(2, 9, 12);
+    run_stripes(40, 1'b1);
+
+    // head written back onto the checkpoint block: nothing is live, so a mode command may start
+    // in the checkpoint's segment
+    wait_idle();
+    write_ckpt(head.block, 1'b1);
+    head_write(ckpt.block, 0);
+    mode_command(2, 10, (ckpt.block % SegBlocks == 0) ? int'(ckpt.block) : next_segment_start(
+                 ckpt.block));
+    run_stripes(12, 1'b1);
+
+    // a smaller segment still starts on the old boundary, a larger one on its own
+    wait_idle();
+    mode_command(2, 12, place(head.block, head.page, SegBlocks), 1);
+    run_stripes(10, 1'b1);
+    wait_idle();
+    mode_command(3, 13, place(head.block, head.page, SegBlocks), SegBlocks);
+    run_stripes(10, 1'b1);
+
+    // mode command with the checkpoint in the candidate segment waits for the checkpoint
+    wait_idle();
+    write_ckpt(head.block, 1'b1);
+    head_write((head.block + LogBlocks - 2) % LogBlocks, 1);
+    mode_command(4, 11, next_segment_start(head.block));
+    cycles(200);
+    if (!log_full || loc_valid || erase_valid != '0)
+      fail("mode command did not wait for the checkpoint");
+    if (!idle) fail("not idle while a mode command waits for the checkpoint");
+    write_ckpt((ckpt.block + 2) % LogBlocks, 1'b1);
+    run_stripes(SegBlocks * Pages, 1'b0);
+    cycles(100);
+    if (!log_full || loc_valid) fail("head passed the checkpoint's segment");
+
+    program_fail_pair(2, 3);
+
+    // spare exhaustion on lane 3
+    for (int i = 0; i < Entries + 1; i++) begin
+      program_fail(3, 5, i);
+      check_spare_next(3);
+    end
+
+    $display("%0d stripes, %0d erase steps, %0d bad-block pulses, %0d refusals", takes, steps,
+             bad_block_pulses, refused_pulses);
+    if (steps < 3 * LogBlocks) fail("too few erase steps to cover the ring");
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+endmodule

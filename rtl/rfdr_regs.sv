@@ -1,0 +1,400 @@
+module rfdr_regs
+  import rfdr_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg,
+    parameter type apb_req_t = rfdr_pkg::apb_req_t,
+    parameter type apb_rsp_t = rfdr_pkg::apb_rsp_t,
+    localparam int unsigned IdleUnits = 9
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    // pprot and pstrb are ignored, every write stores the whole word
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  apb_req_t                   apb_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output apb_rsp_t                   apb_rsp_o,
+    output ring_cfg_t                  ring_cfg_o,
+    input  ring_sts_t                  ring_sts_i,
+    output mode_t                      mode_o,
+    input  logic                       mode_set_i,
+    input  mode_t                      mode_new_i,
+    input  lsn_t                       next_lsn_i,
+    output logic                       lsn_wr_o,
+    output lsn_t                       lsn_wdata_o,
+    input  head_t                      head_i,
+    output logic                       head_wr_o,
+    output head_t                      head_wdata_o,
+    input  ckpt_t                      ckpt_i,
+    output logic                       ckpt_wr_o,
+    output ckpt_t                      ckpt_wdata_o,
+    output logic                       bbt_wr_o,
+    output logic       [          1:0] bbt_lane_o,
+    output logic       [          3:0] bbt_index_o,
+    output bbt_entry_t                 bbt_wdata_o,
+    input  bbt_entry_t                 bbt_rdata_i,
+    input  logic       [IdleUnits-1:0] unit_idle_i,
+    input  logic                       media_fault_i,
+    input  logic                       log_full_i,
+    input  logic                       scanning_i,
+    output logic                       quiesced_o,
+    input  logic       [ IrqCount-1:0] irq_event_i,
+    input  logic                       err_valid_i,
+    input  logic       [          7:0] err_code_i,
+    input  addr_t                      err_addr_i,
+    output logic                       irq_o
+);
+
+  localparam int unsigned WordAddrWidth = 10;
+  localparam logic [31:0] IdValue = 32'h5246_4452;
+  localparam logic [4:0] MaxSizeLog2 = 5'd15;
+
+  // word offsets
+  localparam logic [WordAddrWidth-1:0] RegId = 10'h000;
+  localparam logic [WordAddrWidth-1:0] RegConfig = 10'h001;
+  localparam logic [WordAddrWidth-1:0] RegCtrl = 10'h002;
+  localparam logic [WordAddrWidth-1:0] RegStatus = 10'h003;
+  localparam logic [WordAddrWidth-1:0] RegSqBase = 10'h004;
+  localparam logic [WordAddrWidth-1:0] RegSqSize = 10'h005;
+  localparam logic [WordAddrWidth-1:0] RegSqTail = 10'h006;
+  localparam logic [WordAddrWidth-1:0] RegSqHead = 10'h007;
+  localparam logic [WordAddrWidth-1:0] RegCqBase = 10'h008;
+  localparam logic [WordAddrWidth-1:0] RegCqSize = 10'h009;
+  localparam logic [WordAddrWidth-1:0] RegCqHead = 10'h00A;
+  localparam logic [WordAddrWidth-1:0] RegCqTail = 10'h00B;
+  localparam logic [WordAddrWidth-1:0] RegMode = 10'h00C;
+  localparam logic [WordAddrWidth-1:0] RegGroupCommit = 10'h00D;
+  localparam logic [WordAddrWidth-1:0] RegEpoch = 10'h00E;
+  localparam logic [WordAddrWidth-1:0] RegNextLsn = 10'h010;
+  localparam logic [WordAddrWidth-1:0] RegHead = 10'h011;
+  localparam logic [WordAddrWidth-1:0] RegCkptBlock = 10'h014;
+  localparam logic [WordAddrWidth-1:0] RegCkptLsn = 10'h015;
+  localparam logic [WordAddrWidth-1:0] RegCkptEpoch = 10'h016;
+  localparam logic [WordAddrWidth-1:0] RegBbtIndex = 10'h018;
+  localparam logic [WordAddrWidth-1:0] RegBbtLogical = 10'h019;
+  localparam logic [WordAddrWidth-1:0] RegBbtSpare = 10'h01A;
+  localparam logic [WordAddrWidth-1:0] RegIrqStatus = 10'h01C;
+  localparam logic [WordAddrWidth-1:0] RegIrqEnable = 10'h01D;
+  localparam logic [WordAddrWidth-1:0] RegErrCode = 10'h01E;
+  localparam logic [WordAddrWidth-1:0] RegErrAddr = 10'h01F;
+
+  localparam mode_t ResetMode = '{
+      lanes: 3'd1,
+      segment_kib: 16'd256,
+      group_commit: 32'd0,
+      epoch: 16'd0
+  };
+
+  // interrupt causes that are levels and latch on their rising edge
+  localparam logic [IrqCount-1:0] LevelCauses = IrqCount'((1 << IrqLogFull) | (1 << IrqMediaFault));
+
+  logic                           ready_q;
+  logic                           access;
+  logic                           write;
+  logic       [WordAddrWidth-1:0] word_addr;
+  logic                           mapped;
+  logic                           guarded;
+  logic       [             31:0] read_data;
+  logic       [             31:0] wdata;
+
+  logic                           enable_q;
+  logic       [             31:5] sq_base_q;
+  logic       [              4:0] sq_size_q;
+  logic       [             15:0] sq_tail_q;
+  logic       [             31:4] cq_base_q;
+  logic       [              4:0] cq_size_q;
+  logic       [             15:0] cq_head_q;
+  logic       [              4:0] size_wdata;
+  mode_t                          mode_q;
+  logic                           quiesced_q;
+
+  lsn_t                           ckpt_lsn_q;
+  epoch_t                         ckpt_epoch_q;
+  logic       [              1:0] bbt_lane_q;
+  logic       [              3:0] bbt_index_q;
+  logic                           bbt_valid_q;
+  block_t                         bbt_logical_q;
+  page_t                          bbt_first_page_q;
+
+  logic                           lsn_wr_q;
+  lsn_t                           lsn_wdata_q;
+  logic                           head_wr_q;
+  head_t                          head_wdata_q;
+  logic                           ckpt_wr_q;
+  ckpt_t                          ckpt_wdata_q;
+  logic                           bbt_wr_q;
+  bbt_entry_t                     bbt_wdata_q;
+
+  logic       [     IrqCount-1:0] irq_status_q;
+  logic       [     IrqCount-1:0] irq_status_d;
+  logic       [     IrqCount-1:0] irq_enable_q;
+  logic       [     IrqCount-1:0] irq_enable_d;
+  logic       [     IrqCount-1:0] irq_level_q;
+  logic       [     IrqCount-1:0] irq_set;
+  logic       [     IrqCount-1:0] irq_clear;
+  logic                           irq_q;
+  logic       [              7:0] err_code_q;
+  addr_t                          err_addr_q;
+  logic                           err_clear;
+
+  // apb decode
+  assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
+  assign write = access && apb_req_i.pwrite;
+  assign word_addr = apb_req_i.paddr[11:2];
+  assign wdata = apb_req_i.pwdata;
+  assign guarded = (word_addr == RegNextLsn) || (word_addr == RegHead);
+
+  always_comb begin
+    case (word_addr)
+      RegId, RegConfig, RegCtrl, RegStatus, RegSqBase, RegSqSize, RegSqTail, RegSqHead,
+      RegCqBase, RegCqSize, RegCqHead, RegCqTail, RegMode, RegGroupCommit, RegEpoch,
+      RegNextLsn, RegHead, RegCkptBlock, RegCkptLsn, RegCkptEpoch, RegBbtIndex,
+      RegBbtLogical, RegBbtSpare, RegIrqStatus, RegIrqEnable, RegErrCode, RegErrAddr:
+      mapped = 1'b1;
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  // read mux
+  always_comb begin
+    read_data = '0;
+    case (word_addr)
+      RegId: read_data = IdValue;
+      RegConfig: begin
+        read_data[2:0]   = 3'(Cfg.Lanes);
+        read_data[15:8]  = 8'(Cfg.PagesPerBlock);
+        read_data[23:16] = 8'(Cfg.BarrierSlots);
+        read_data[31:24] = 8'(Cfg.BbtEntries);
+      end
+      RegCtrl: read_data[0] = enable_q;
+      RegStatus: begin
+        read_data[0] = quiesced_q;
+        read_data[1] = media_fault_i;
+        read_data[2] = log_full_i;
+        read_data[3] = scanning_i;
+        read_data[4] = ring_sts_i.sq_stopped;
+      end
+      RegSqBase: read_data[31:5] = sq_base_q;
+      RegSqSize: read_data[4:0] = sq_size_q;
+      RegSqTail: read_data[15:0] = sq_tail_q;
+      RegSqHead: read_data[15:0] = ring_sts_i.sq_head;
+      RegCqBase: read_data[31:4] = cq_base_q;
+      RegCqSize: read_data[4:0] = cq_size_q;
+      RegCqHead: read_data[15:0] = cq_head_q;
+      RegCqTail: read_data[15:0] = ring_sts_i.cq_tail;
+      RegMode: begin
+        read_data[2:0]   = mode_q.lanes;
+        read_data[31:16] = mode_q.segment_kib;
+      end
+      RegGroupCommit: read_data = mode_q.group_commit;
+      RegEpoch: read_data[15:0] = head_i.epoch;
+      RegNextLsn: read_data = next_lsn_i;
+      RegHead: begin
+        read_data[15:0]  = head_i.block;
+        read_data[23:16] = head_i.page;
+      end
+      RegCkptBlock: read_data[15:0] = ckpt_i.block;
+      RegCkptLsn: read_data = ckpt_i.lsn;
+      RegCkptEpoch: read_data[15:0] = ckpt_i.epoch;
+      RegBbtIndex: begin
+        read_data[3:0] = bbt_index_q;
+        read_data[9:8] = bbt_lane_q;
+      end
+      RegBbtLogical: begin
+        read_data[15:0]  = bbt_rdata_i.logical;
+        read_data[23:16] = bbt_rdata_i.first_page;
+        read_data[31]    = bbt_rdata_i.valid;
+      end
+      RegBbtSpare: read_data[15:0] = bbt_rdata_i.spare;
+      RegIrqStatus: read_data[IrqCount-1:0] = irq_status_q;
+      RegIrqEnable: read_data[IrqCount-1:0] = irq_enable_q;
+      RegErrCode: read_data[7:0] = err_code_q;
+      RegErrAddr: read_data = err_addr_q;
+      default: read_data = '0;
+    endcase
+  end
+
+  // apb response, the reset term holds pready low before the first clock edge applies reset
+  always_comb begin
+    apb_rsp_o         = '0;
+    apb_rsp_o.pready  = ready_q && rst_ni;
+    apb_rsp_o.prdata  = (access && !apb_req_i.pwrite) ? read_data : '0;
+    apb_rsp_o.pslverr = access && (!mapped || (apb_req_i.pwrite && guarded && !quiesced_q));
+  end
+
+  // ready comes up one cycle after reset, so a transfer started in reset waits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign size_wdata = (wdata[4:0] > MaxSizeLog2) ? MaxSizeLog2 : wdata[4:0];
+
+  // software registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q         <= 1'b0;
+      sq_base_q        <= '0;
+      sq_size_q        <= '0;
+      sq_tail_q        <= '0;
+      cq_base_q        <= '0;
+      cq_size_q        <= '0;
+      cq_head_q        <= '0;
+      ckpt_lsn_q       <= '0;
+      ckpt_epoch_q     <= '0;
+      bbt_lane_q       <= '0;
+      bbt_index_q      <= '0;
+      bbt_valid_q      <= 1'b0;
+      bbt_logical_q    <= '0;
+      bbt_first_page_q <= '0;
+      irq_enable_q     <= '0;
+    end else if (write) begin
+      case (word_addr)
+        RegCtrl:      enable_q <= wdata[0];
+        RegSqBase:    sq_base_q <= wdata[31:5];
+        RegSqSize:    sq_size_q <= size_wdata;
+        RegSqTail:    sq_tail_q <= wdata[15:0];
+        RegCqBase:    cq_base_q <= wdata[31:4];
+        RegCqSize:    cq_size_q <= size_wdata;
+        RegCqHead:    cq_head_q <= wdata[15:0];
+        RegCkptLsn:   ckpt_lsn_q <= wdata;
+        RegCkptEpoch: ckpt_epoch_q <= wdata[15:0];
+        RegBbtIndex: begin
+          bbt_index_q <= wdata[3:0];
+          bbt_lane_q  <= wdata[9:8];
+        end
+        RegBbtLogical: begin
+          bbt_logical_q    <= wdata[15:0];
+          bbt_first_page_q <= wdata[23:16];
+          bbt_valid_q      <= wdata[31];
+        end
+        RegIrqEnable: irq_enable_q <= wdata[IrqCount-1:0];
+        default:      ;
+      endcase
+    end
+  end
+
+  // mode and quiescence
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q     <= ResetMode;
+      quiesced_q <= 1'b0;
+    end else begin
+      if (mode_set_i) begin
+        mode_q <= mode_new_i;
+      end
+      quiesced_q <= media_fault_i || (&unit_idle_i);
+    end
+  end
+
+  // side-effect pulses
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsn_wr_q  <= 1'b0;
+      head_wr_q <= 1'b0;
+      ckpt_wr_q <= 1'b0;
+      bbt_wr_q  <= 1'b0;
+    end else begin
+      lsn_wr_q  <= write && (word_addr == RegNextLsn) && quiesced_q;
+      head_wr_q <= write && (word_addr == RegHead) && quiesced_q;
+      ckpt_wr_q <= write && (word_addr == RegCkptBlock);
+      bbt_wr_q  <= write && (word_addr == RegBbtSpare);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write) begin
+      lsn_wdata_q            <= wdata;
+      head_wdata_q.block     <= wdata[15:0];
+      head_wdata_q.page      <= wdata[23:16];
+      head_wdata_q.epoch     <= head_i.epoch;
+      ckpt_wdata_q.block     <= wdata[15:0];
+      ckpt_wdata_q.lsn       <= ckpt_lsn_q;
+      ckpt_wdata_q.epoch     <= ckpt_epoch_q;
+      bbt_wdata_q.valid      <= bbt_valid_q;
+      bbt_wdata_q.logical    <= bbt_logical_q;
+      bbt_wdata_q.first_page <= bbt_first_page_q;
+      bbt_wdata_q.spare      <= wdata[15:0];
+    end
+  end
+
+  // interrupts
+  assign irq_clear = (write && (word_addr == RegIrqStatus)) ? wdata[IrqCount-1:0] : '0;
+  assign irq_set = (irq_event_i & ~LevelCauses) | (irq_event_i & ~irq_level_q & LevelCauses);
+  assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
+  assign irq_enable_d = (write && (word_addr == RegIrqEnable)) ? wdata[IrqCount-1:0] : irq_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+      irq_level_q  <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      irq_status_q <= irq_status_d;
+      irq_level_q  <= irq_event_i & LevelCauses;
+      irq_q        <= |(irq_status_d & irq_enable_d);
+    end
+  end
+
+  // first error since cleared
+  assign err_clear = write && (word_addr == RegErrCode);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_code_q <= '0;
+      err_addr_q <= '0;
+    end else if (err_valid_i && (err_clear || (err_code_q == '0))) begin
+      err_code_q <= err_code_i;
+      err_addr_q <= err_addr_i;
+    end else if (err_clear) begin
+      err_code_q <= '0;
+      err_addr_q <= '0;
+    end
+  end
+
+  // outputs
+  always_comb begin
+    ring_cfg_o              = '0;
+    ring_cfg_o.enable       = enable_q;
+    ring_cfg_o.sq_base      = {sq_base_q, 5'd0};
+    ring_cfg_o.sq_size_log2 = sq_size_q;
+    ring_cfg_o.sq_tail      = sq_tail_q;
+    ring_cfg_o.cq_base      = {cq_base_q, 4'd0};
+    ring_cfg_o.cq_size_log2 = cq_size_q;
+    ring_cfg_o.cq_head      = cq_head_q;
+  end
+
+  assign mode_o       = mode_q;
+  assign quiesced_o   = quiesced_q;
+  assign lsn_wr_o     = lsn_wr_q;
+  assign lsn_wdata_o  = lsn_wdata_q;
+  assign head_wr_o    = head_wr_q;
+  assign head_wdata_o = head_wdata_q;
+  assign ckpt_wr_o    = ckpt_wr_q;
+  assign ckpt_wdata_o = ckpt_wdata_q;
+  assign bbt_wr_o     = bbt_wr_q;
+  assign bbt_lane_o   = bbt_lane_q;
+  assign bbt_index_o  = bbt_index_q;
+  assign bbt_wdata_o  = bbt_wdata_q;
+  assign irq_o        = irq_q;
+
+  // assertions
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_o.pready);
+  assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> apb_req_i.psel);
+  assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> $stable(apb_req_i.paddr));
+  assert property (lsn_wr_o |-> $past(quiesced_o));
+  assert property (head_wr_o |-> $past(quiesced_o));
+  assert property (lsn_wr_o |=> !lsn_wr_o);
+  assert property (ckpt_wr_o |=> !ckpt_wr_o);
+  assert property (bbt_wr_o |=> !bbt_wr_o);
+  assert property ((irq_status_q & ~$past(irq_status_q) & ~$past(irq_event_i)) == '0);
+  assert property (($past(irq_set) & ~irq_status_q) == '0);
+  assert property (err_code_q != '0 && !err_clear |=> $stable(err_code_q) && $stable(err_addr_q));
+
+endmodule

@@ -1,0 +1,555 @@
+module rfdr_rings
+  import rfdr_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
+) (
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  ring_cfg_t    ring_cfg_i,
+    output ring_sts_t    ring_sts_o,
+    output logic         desc_rd_valid_o,
+    input  logic         desc_rd_ready_i,
+    output desc_rd_req_t desc_rd_o,
+    input  logic         desc_beat_valid_i,
+    output logic         desc_beat_ready_o,
+    // batch ends are counted from the request, so the last flag is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rd_beat_t     desc_beat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         desc_valid_o,
+    input  logic         desc_ready_i,
+    output desc_t        desc_o,
+    input  logic         seq_cpl_valid_i,
+    output logic         seq_cpl_ready_o,
+    input  cpl_req_t     seq_cpl_i,
+    input  logic         framer_cpl_valid_i,
+    output logic         framer_cpl_ready_o,
+    input  cpl_req_t     framer_cpl_i,
+    input  logic         barrier_cpl_valid_i,
+    output logic         barrier_cpl_ready_o,
+    input  cpl_req_t     barrier_cpl_i,
+    input  logic         scan_cpl_valid_i,
+    output logic         scan_cpl_ready_o,
+    input  cpl_req_t     scan_cpl_i,
+    output logic         cq_cmd_valid_o,
+    input  logic         cq_cmd_ready_i,
+    output wr_cmd_t      cq_cmd_o,
+    output logic         cq_beat_valid_o,
+    input  logic         cq_beat_ready_i,
+    output wr_beat_t     cq_beat_o,
+    input  logic         cq_rsp_valid_i,
+    // a failed write is reported by the replay dma itself, so the error flag is not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wr_rsp_t      cq_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         cpl_written_o,
+    output logic         desc_error_o,
+    output addr_t        desc_error_addr_o
+);
+
+  localparam int unsigned IndexWidth = 16;
+  localparam int unsigned DescSlots = 8;
+  localparam int unsigned SlotWidth = $clog2(DescSlots);
+  localparam int unsigned CountWidth = $clog2(DescSlots + 1);
+  localparam int unsigned BatchMax = 8;
+  localparam int unsigned BatchMin = 4;
+  localparam int unsigned BeatsPerDesc = DescBytes / 8;
+  localparam int unsigned TrackDepth = 4;
+  localparam int unsigned Sources = 4;
+  localparam int unsigned SourceBarrier = 2;
+  localparam int unsigned CplDepth = 4;
+  localparam int unsigned CplCountWidth = $clog2(CplDepth + 1);
+  localparam int unsigned WriteDepth = 2;
+  localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);
+  localparam int unsigned CplWidth = $bits(cpl_t);
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [CountWidth-1:0] count_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [$clog2(TrackDepth+1)-1:0] track_count_t;
+
+  typedef struct packed {
+    addr_t      addr;
+    logic [3:0] count;
+  } batch_t;
+
+  typedef struct packed {
+    addr_t      base;
+    logic [4:0] size_log2;
+  } ring_geom_t;
+
+  // ring geometry
+  ring_geom_t                               sq_geom;
+  ring_geom_t                               sq_geom_q;
+  ring_geom_t                               cq_geom;
+  ring_geom_t                               cq_geom_q;
+  logic                                     sq_reconfig;
+  logic                                     cq_reconfig;
+  index_t                                   sq_mask;
+  index_t                                   cq_mask;
+
+  // submission fetch
+  index_t                                   sq_head_q;
+  index_t                                   fetch_index_q;
+  logic                                     sq_stopped_q;
+  logic                                     enable_q;
+  track_count_t                             stale_q;
+  logic                                     req_valid_q;
+  desc_rd_req_t                             req_q;
+  index_t                                   avail;
+  logic         [               16:0]       to_end;
+  count_t                                   want;
+  count_t                                   free_slots;
+  count_t                                   batch_count;
+  logic                                     issue;
+  count_t                                   used_q;
+  count_t                                   used_d;
+
+  // batch tracking
+  logic                                     track_ready;
+  track_count_t                             track_count;
+  logic                                     track_valid;
+  batch_t                                   track_push;
+  batch_t                                   track_head;
+  logic                                     beat_ready_q;
+  logic                                     beat_fire;
+  logic         [                1:0]       beat_q;
+  slot_t                                    desc_index_q;
+  logic                                     batch_error_q;
+  logic                                     batch_end;
+  logic                                     batch_stale;
+  logic                                     batch_fail;
+  logic                                     batch_commit;
+  logic                                     batch_drop;
+  logic                                     desc_error_q;
+  addr_t                                    desc_error_addr_q;
+
+  // descriptor slots
+  logic         [   BeatsPerDesc-1:0][63:0] slots_q           [DescSlots];
+  slot_t                                    start_ptr_q;
+  slot_t                                    read_ptr_q;
+  slot_t                                    write_slot;
+  count_t                                   stored_q;
+  count_t                                   stored_d;
+  logic                                     out_valid_q;
+  logic                                     out_pop;
+
+  // completion arbiter
+  logic         [        Sources-1:0]       source_valid;
+  logic         [        Sources-1:0]       grant_q;
+  logic         [        Sources-1:0]       grant_d;
+  logic         [        Sources-1:0]       candidates;
+  logic         [                1:0]       rr_q;
+  logic         [                1:0]       rr_d;
+  cpl_req_t     [        Sources-1:0]       source_cpl;
+  cpl_req_t                                 push_cpl;
+  logic                                     push;
+  logic                                     queue_ready;
+  logic                                     queue_valid;
+  logic                                     queue_pop;
+  cpl_req_t                                 queue_cpl;
+  logic         [  CplCountWidth-1:0]       queue_count;
+
+  // completion writes
+  index_t                                   cq_tail_q;
+  index_t                                   cq_tail_next;
+  logic                                     phase_q;
+  logic                                     room;
+  logic                                     cmd_valid_q;
+  addr_t                                    cmd_addr_q;
+  cpl_t                                     cmd_cpl_q;
+  cpl_t                                     load_cpl;
+  logic                                     cmd_fire;
+  logic                                     load;
+  logic                                     write_ready;
+  logic                                     write_valid;
+  logic         [       CplWidth-1:0]       write_data;
+  logic         [WriteCountWidth-1:0]       write_count;
+  logic                                     beat_sel_q;
+  logic                                     beat_out_fire;
+  logic                                     cpl_written_q;
+
+  // geometry changes restart the ring pointers
+  assign sq_geom = '{base: ring_cfg_i.sq_base, size_log2: ring_cfg_i.sq_size_log2};
+  assign cq_geom = '{base: ring_cfg_i.cq_base, size_log2: ring_cfg_i.cq_size_log2};
+  assign sq_reconfig = sq_geom != sq_geom_q;
+  assign cq_reconfig = cq_geom != cq_geom_q;
+  assign sq_mask = ~(index_t'('1) << ring_cfg_i.sq_size_log2);
+  assign cq_mask = ~(index_t'('1) << ring_cfg_i.cq_size_log2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_geom_q <= '0;
+      cq_geom_q <= '0;
+    end else begin
+      sq_geom_q <= sq_geom;
+      cq_geom_q <= cq_geom;
+    end
+  end
+
+  // batch size: up to the tail, the ring end, eight entries and the free slots
+  assign avail = ((ring_cfg_i.sq_tail & sq_mask) - fetch_index_q) & sq_mask;
+  assign to_end = {1'b0, sq_mask} + 17'd1 - {1'b0, fetch_index_q};
+  assign free_slots = count_t'(DescSlots) - used_q;
+
+  always_comb begin
+    want = count_t'(BatchMax);
+    if (avail < index_t'(want)) want = count_t'(avail);
+    if (to_end < 17'(want)) want = count_t'(to_end);
+    batch_count = (free_slots < want) ? free_slots : want;
+  end
+
+  // a partial batch waits until half the slots are free
+  assign issue = ring_cfg_i.enable && !sq_stopped_q && !sq_reconfig && (avail != '0)
+      && (32'(track_count) < TrackDepth) && (!req_valid_q || desc_rd_ready_i)
+      && (free_slots >= want || free_slots >= count_t'(BatchMin));
+
+  assign track_push = '{
+          addr: ring_cfg_i.sq_base + {11'd0, fetch_index_q, 5'd0},
+          count: 4'(batch_count)
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (issue) begin
+      req_valid_q <= 1'b1;
+    end else if (desc_rd_ready_i) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      req_q.addr  <= track_push.addr;
+      req_q.count <= track_push.count;
+    end
+  end
+
+  rfdr_fifo #(
+      .data_t(batch_t),
+      .Depth (TrackDepth)
+  ) u_track (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(issue),
+      .ready_o(track_ready),
+      .data_i (track_push),
+      .valid_o(track_valid),
+      .ready_i(batch_end),
+      .data_o (track_head),
+      .count_o(track_count)
+  );
+
+  // returning beats
+  assign beat_fire = desc_beat_valid_i && beat_ready_q;
+  assign batch_end = beat_fire && (beat_q == 2'(BeatsPerDesc - 1))
+      && ({1'b0, desc_index_q} == track_head.count - 4'd1);
+  assign batch_stale = stale_q != '0;
+  assign batch_fail = batch_end && !batch_stale && (batch_error_q || desc_beat_i.err);
+  assign batch_commit = batch_end && !batch_stale && !batch_error_q && !desc_beat_i.err;
+  assign batch_drop = batch_end && !batch_commit;
+  assign write_slot = start_ptr_q + desc_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_ready_q  <= 1'b0;
+      beat_q        <= '0;
+      desc_index_q  <= '0;
+      batch_error_q <= 1'b0;
+    end else begin
+      beat_ready_q <= 1'b1;
+      if (beat_fire) begin
+        beat_q <= beat_q + 2'd1;
+        if (batch_end) begin
+          desc_index_q  <= '0;
+          batch_error_q <= 1'b0;
+        end else begin
+          if (beat_q == 2'(BeatsPerDesc - 1)) begin
+            desc_index_q <= desc_index_q + 1'b1;
+          end
+          if (desc_beat_i.err) begin
+            batch_error_q <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_fire && !batch_stale) begin
+      slots_q[write_slot][beat_q] <= desc_beat_i.data;
+    end
+  end
+
+  // ring state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_head_q         <= '0;
+      fetch_index_q     <= '0;
+      sq_stopped_q      <= 1'b0;
+      enable_q          <= 1'b0;
+      stale_q           <= '0;
+      desc_error_q      <= 1'b0;
+      desc_error_addr_q <= '0;
+    end else begin
+      enable_q     <= ring_cfg_i.enable;
+      desc_error_q <= batch_fail;
+      if (batch_fail) begin
+        desc_error_addr_q <= track_head.addr;
+      end
+
+      if (batch_fail) begin
+        sq_stopped_q <= 1'b1;
+      end else if (ring_cfg_i.enable && !enable_q) begin
+        sq_stopped_q <= 1'b0;
+      end
+
+      // batches still in flight when a batch fails or the ring moves are dropped
+      if (batch_fail || sq_reconfig) begin
+        stale_q <= track_count + track_count_t'(issue) - track_count_t'(batch_end);
+      end else if (batch_end && batch_stale) begin
+        stale_q <= stale_q - 1'b1;
+      end
+
+      if (sq_reconfig) begin
+        sq_head_q     <= '0;
+        fetch_index_q <= '0;
+      end else begin
+        if (batch_commit) begin
+          sq_head_q <= (sq_head_q + index_t'(track_head.count)) & sq_mask;
+        end
+        if (sq_stopped_q) begin
+          fetch_index_q <= sq_head_q;
+        end else if (issue) begin
+          fetch_index_q <= (fetch_index_q + index_t'(batch_count)) & sq_mask;
+        end
+      end
+    end
+  end
+
+  // slot accounting
+  assign out_pop = out_valid_q && desc_ready_i;
+
+  always_comb begin
+    used_d = used_q;
+    if (issue) used_d = used_d + batch_count;
+    if (out_pop) used_d = used_d - count_t'(1);
+    if (batch_drop) used_d = used_d - count_t'(track_head.count);
+    stored_d = stored_q;
+    if (batch_commit) stored_d = stored_d + count_t'(track_head.count);
+    if (out_pop) stored_d = stored_d - count_t'(1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q      <= '0;
+      stored_q    <= '0;
+      out_valid_q <= 1'b0;
+      start_ptr_q <= '0;
+      read_ptr_q  <= '0;
+    end else begin
+      used_q      <= used_d;
+      stored_q    <= stored_d;
+      out_valid_q <= stored_d != '0;
+      if (batch_commit) begin
+        start_ptr_q <= start_ptr_q + slot_t'(track_head.count);
+      end
+      if (out_pop) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // completion sources, the grant is registered so no ready follows its own valid
+  assign source_valid = {
+    scan_cpl_valid_i, barrier_cpl_valid_i, framer_cpl_valid_i, seq_cpl_valid_i
+  };
+  assign source_cpl = {scan_cpl_i, barrier_cpl_i, framer_cpl_i, seq_cpl_i};
+  assign push = |(grant_q & source_valid);
+  // a durable barrier can be done before the rings take its cover's append completion, which
+  // then waits at the framer, so the barrier source is held while the framer offers one
+  always_comb begin
+    candidates = source_valid & ~grant_q;
+    if (framer_cpl_valid_i) candidates[SourceBarrier] = 1'b0;
+  end
+
+  always_comb begin
+    push_cpl = '0;
+    for (int unsigned i = 0; i < Sources; i++) begin
+      if (grant_q[i]) push_cpl = source_cpl[i];
+    end
+  end
+
+  always_comb begin
+    grant_d = '0;
+    rr_d    = rr_q;
+    if (32'(queue_count) + 32'(push) < CplDepth) begin
+      for (int unsigned k = 0; k < Sources; k++) begin
+        if (grant_d == '0 && candidates[rr_q+2'(k)]) begin
+          grant_d[rr_q+2'(k)] = 1'b1;
+          rr_d = rr_q + 2'(k) + 2'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= '0;
+      rr_q    <= '0;
+    end else begin
+      grant_q <= grant_d;
+      rr_q    <= rr_d;
+    end
+  end
+
+  rfdr_fifo #(
+      .data_t(cpl_req_t),
+      .Depth (CplDepth)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(push),
+      .ready_o(queue_ready),
+      .data_i (push_cpl),
+      .valid_o(queue_valid),
+      .ready_i(queue_pop),
+      .data_o (queue_cpl),
+      .count_o(queue_count)
+  );
+
+  // completion ring slot, one per entry, phase flips on each lap
+  assign cq_tail_next = (cq_tail_q + index_t'(1)) & cq_mask;
+  assign room = cq_tail_next != (ring_cfg_i.cq_head & cq_mask);
+  assign cmd_fire = cmd_valid_q && cq_cmd_ready_i;
+  assign load = queue_valid && room && !cq_reconfig && (!cmd_valid_q || cmd_fire)
+      && (32'(write_count) + 32'(cmd_valid_q) < WriteDepth);
+  assign queue_pop = load;
+
+  always_comb begin
+    load_cpl        = '0;
+    load_cpl.result = queue_cpl.result;
+    load_cpl.tag    = queue_cpl.tag;
+    load_cpl.status = queue_cpl.status;
+    load_cpl.opcode = queue_cpl.opcode;
+    load_cpl.phase  = phase_q;
+    load_cpl.w2     = queue_cpl.w2;
+    load_cpl.w3     = queue_cpl.w3;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cq_tail_q   <= '0;
+      phase_q     <= 1'b1;
+      cmd_valid_q <= 1'b0;
+    end else begin
+      if (cq_reconfig) begin
+        cq_tail_q <= '0;
+        phase_q   <= 1'b1;
+      end else if (load) begin
+        cq_tail_q <= cq_tail_next;
+        if (cq_tail_next == '0) begin
+          phase_q <= !phase_q;
+        end
+      end
+      if (load) begin
+        cmd_valid_q <= 1'b1;
+      end else if (cmd_fire) begin
+        cmd_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      cmd_addr_q <= ring_cfg_i.cq_base + {12'd0, cq_tail_q, 4'd0};
+      cmd_cpl_q  <= load_cpl;
+    end
+  end
+
+  // entry data waits here until its command is taken
+  rfdr_fifo #(
+      .data_t(logic [CplWidth-1:0]),
+      .Depth (WriteDepth)
+  ) u_write_data (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(cmd_fire),
+      .ready_o(write_ready),
+      .data_i (cmd_cpl_q),
+      .valid_o(write_valid),
+      .ready_i(beat_out_fire && beat_sel_q),
+      .data_o (write_data),
+      .count_o(write_count)
+  );
+
+  assign beat_out_fire = write_valid && cq_beat_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_sel_q    <= 1'b0;
+      cpl_written_q <= 1'b0;
+    end else begin
+      if (beat_out_fire) begin
+        beat_sel_q <= !beat_sel_q;
+      end
+      cpl_written_q <= cq_rsp_valid_i;
+    end
+  end
+
+  // outputs
+  assign desc_rd_valid_o = req_valid_q;
+  assign desc_rd_o = req_q;
+  assign desc_beat_ready_o = beat_ready_q;
+  assign desc_valid_o = out_valid_q;
+  assign desc_o = desc_t'(slots_q[read_ptr_q]);
+  assign desc_error_o = desc_error_q;
+  assign desc_error_addr_o = desc_error_addr_q;
+
+  assign {scan_cpl_ready_o, barrier_cpl_ready_o, framer_cpl_ready_o, seq_cpl_ready_o} = grant_q;
+
+  assign cq_cmd_valid_o = cmd_valid_q;
+  assign cq_cmd_o = '{addr: cmd_addr_q, bytes: 17'(CplBytes)};
+  assign cq_beat_valid_o = write_valid;
+  assign cq_beat_o = '{
+          data: beat_sel_q ? write_data[127:64] : write_data[63:0],
+          last: beat_sel_q
+      };
+  assign cpl_written_o = cpl_written_q;
+
+  assign ring_sts_o = '{sq_head: sq_head_q, cq_tail: cq_tail_q, sq_stopped: sq_stopped_q};
+
+  // assertions
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  if (Cfg.AddrWidth != $bits(addr_t)) begin : gen_addr_check
+    $error("rfdr_rings expects host addresses of %0d bits", $bits(addr_t));
+  end
+
+  assert property (issue |-> track_ready);
+  assert property (desc_rd_valid_o && !desc_rd_ready_i |=> desc_rd_valid_o && $stable(desc_rd_o));
+  assert property (desc_valid_o && !desc_ready_i |=> desc_valid_o && $stable(desc_o));
+  assert property (cq_cmd_valid_o && !cq_cmd_ready_i |=> cq_cmd_valid_o && $stable(cq_cmd_o));
+  assert property (cq_beat_valid_o && !cq_beat_ready_i |=> cq_beat_valid_o && $stable(cq_beat_o));
+  assert property (desc_rd_valid_o |-> desc_rd_o.count != '0 && desc_rd_o.count <= 4'(BatchMax));
+  assert property (beat_fire |-> track_valid);
+  assert property (stale_q <= track_count);
+  assert property (used_q <= count_t'(DescSlots) && stored_q <= used_q);
+  assert property (out_valid_q == (stored_q != '0));
+  assert property ($onehot0(grant_q));
+  assert property ((grant_q & ~source_valid) == '0);
+  assert property (barrier_cpl_ready_o |-> $past(!framer_cpl_valid_i));
+  assert property (push |-> queue_ready);
+  assert property (cmd_fire |-> write_ready);
+  assert property (load |-> room);
+  assert property (cq_beat_valid_o && cq_beat_ready_i && cq_beat_o.last |=> !beat_sel_q);
+  assert property (batch_commit |->
+                   sq_head_q == index_t'((track_head.addr - ring_cfg_i.sq_base) >> 5));
+
+endmodule

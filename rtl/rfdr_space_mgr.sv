@@ -1,0 +1,631 @@
+module rfdr_space_mgr
+  import rfdr_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // the mode is latched from mode_new_i when it is set, so the register copy is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mode_t                           mode_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            mode_set_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mode_t                           mode_new_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            loc_valid_o,
+    output stripe_loc_t                     loc_o,
+    input  logic                            loc_take_i,
+    output logic        [MaxLanes-1:0]      erase_valid_o,
+    input  logic        [MaxLanes-1:0]      erase_ready_i,
+    output block_t      [MaxLanes-1:0]      erase_block_o,
+    input  logic        [MaxLanes-1:0]      erase_done_valid_i,
+    input  erase_done_t [MaxLanes-1:0]      erase_done_i,
+    input  logic        [MaxLanes-1:0]      map_req_valid_i,
+    input  map_req_t    [MaxLanes-1:0]      map_req_i,
+    output logic        [MaxLanes-1:0]      map_rsp_valid_o,
+    output block_t      [MaxLanes-1:0]      map_rsp_block_o,
+    input  logic        [MaxLanes-1:0]      spare_req_valid_i,
+    input  map_req_t    [MaxLanes-1:0]      spare_req_i,
+    output logic        [MaxLanes-1:0]      spare_rsp_valid_o,
+    output spare_rsp_t  [MaxLanes-1:0]      spare_rsp_o,
+    output block_t      [MaxLanes-1:0][1:0] spare_next_o,
+    output logic        [MaxLanes-1:0][1:0] spare_next_valid_o,
+    output head_t                           head_o,
+    input  logic                            head_wr_i,
+    input  head_t                           head_wdata_i,
+    output ckpt_t                           ckpt_o,
+    input  logic                            ckpt_wr_i,
+    input  ckpt_t                           ckpt_wdata_i,
+    output logic                            ckpt_refused_o,
+    input  logic                            bbt_wr_i,
+    input  logic        [         1:0]      bbt_lane_i,
+    input  logic        [         3:0]      bbt_index_i,
+    input  bbt_entry_t                      bbt_wdata_i,
+    output bbt_entry_t                      bbt_rdata_o,
+    output logic                            bad_block_o,
+    output logic                            log_full_o,
+    output logic                            idle_o
+);
+
+  localparam int unsigned Lanes = Cfg.Lanes;
+  localparam int unsigned Entries = Cfg.BbtEntries;
+  localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned Spares = Cfg.SpareBlocks;
+  localparam int unsigned LogBlocks = Cfg.BlocksPerLane - Cfg.SpareBlocks;
+  localparam block_t LastLogBlock = block_t'(LogBlocks - 1);
+  localparam page_t LastPage = page_t'(Cfg.PagesPerBlock - 1);
+  localparam int unsigned BlockKibLog2 = $clog2(Cfg.PagesPerBlock * PageBytes / 1024);
+  localparam logic [1:0] SegmentsAhead = 2'd2;
+
+  typedef enum logic [2:0] {
+    ModeIdle,
+    ModeDrain,
+    ModePlace,
+    ModeCheck,
+    ModeArm
+  } mode_state_e;
+
+  typedef enum logic [1:0] {
+    LaneIdle,
+    LaneRequest,
+    LaneWait,
+    LaneAlloc
+  } lane_state_e;
+
+  // run-time geometry
+  logic        [      2:0]                 lanes_q;
+  logic        [      3:0]                 seg_log2_q;
+  logic        [      3:0]                 seg_log2_new;
+  logic        [      3:0]                 place_log2_q;
+  logic        [      3:0]                 armed_log2_q;
+  logic                                    armed_q;
+  block_t                                  place_mask;
+  epoch_t                                  epoch_new_q;
+  block_t                                  seg_mask;
+
+  // head and generation
+  head_t                                   head_q;
+  head_t                                   head_d;
+  logic                                    gen_active_q;
+  logic                                    gen_active_d;
+  logic                                    gen_first_q;
+  logic                                    gen_first_d;
+  logic                                    loc_valid_q;
+  logic                                    take;
+  logic                                    leave_block;
+  block_t                                  take_block;
+  logic                                    enter_segment;
+  logic                                    head_write;
+
+  // mode command placement
+  mode_state_e                             mode_state_q;
+  mode_state_e                             mode_state_d;
+  block_t                                  cand_q;
+  block_t                                  cand_d;
+  logic                                    at_segment_start;
+  logic                                    cand_free;
+  logic                                    mode_blocked;
+
+  // erase-ahead
+  block_t                                  erase_ptr_q;
+  block_t                                  erase_ptr_d;
+  block_t                                  erase_next;
+  logic        [      1:0]                 todo_q;
+  logic        [      1:0]                 todo_d;
+  block_t                                  ready_q;
+  block_t                                  ready_d;
+  logic                                    step_active_q;
+  logic                                    step_start;
+  logic                                    step_done;
+  logic                                    refused;
+  logic                                    lanes_idle;
+  lane_state_e [Lanes-1:0]                 lane_state_q;
+  logic        [Lanes-1:0]                 lane_active;
+  logic        [Lanes-1:0]                 erase_valid_q;
+  block_t      [Lanes-1:0]                 erase_block_q;
+  logic                                    log_full_q;
+  logic                                    idle_q;
+
+  // checkpoint
+  ckpt_t                                   ckpt_q;
+  logic                                    ckpt_accept;
+  logic                                    ckpt_current_q;
+  logic                                    erase_in_ckpt_segment;
+  logic                                    erase_in_head_segment;
+  logic                                    ckpt_in_head_segment;
+  logic                                    ckpt_behind_head;
+  logic                                    ckpt_refused_q;
+
+  // bad-block table
+  bbt_entry_t                              table_q               [Lanes][Entries];
+  block_t      [Lanes-1:0]                 map_block;
+  logic        [Lanes-1:0]                 map_rsp_valid_q;
+  block_t      [Lanes-1:0]                 map_rsp_block_q;
+  block_t      [Lanes-1:0]                 erase_phys;
+  logic        [Lanes-1:0]                 erase_hit;
+  logic        [Lanes-1:0][EntryWidth-1:0] erase_hit_index;
+  logic        [Lanes-1:0]                 convert;
+  logic        [Lanes-1:0][EntryWidth-1:0] append_index;
+  logic        [Lanes-1:0]                 table_full;
+  logic        [Lanes-1:0][    Spares-1:0] spare_used;
+  block_t      [Lanes-1:0][           1:0] spare_next_d;
+  logic        [Lanes-1:0][           1:0] spare_next_valid_d;
+  block_t      [Lanes-1:0][           1:0] spare_next_q;
+  logic        [Lanes-1:0][           1:0] spare_next_valid_q;
+  logic        [Lanes-1:0]                 alloc;
+  logic        [Lanes-1:0]                 alloc_ok;
+  logic        [Lanes-1:0]                 alloc_erase;
+  logic        [Lanes-1:0]                 alloc_done_q;
+  block_t      [Lanes-1:0]                 alloc_spare;
+  block_t      [Lanes-1:0]                 alloc_logical;
+  page_t       [Lanes-1:0]                 alloc_page;
+  logic        [Lanes-1:0]                 spare_rsp_valid_q;
+  spare_rsp_t  [Lanes-1:0]                 spare_rsp_q;
+  logic                                    bad_block_q;
+
+  // segment arithmetic, a segment is 2^seg_log2 blocks and the last one may be short
+  function automatic block_t next_segment(input block_t block, input block_t mask);
+    logic [16:0] sum;
+    sum = {1'b0, block | mask} + 17'd1;
+    return (sum >= 17'(LogBlocks)) ? '0 : block_t'(sum);
+  endfunction
+
+  function automatic block_t next_block(input block_t block);
+    return (block == LastLogBlock) ? '0 : block + 16'd1;
+  endfunction
+
+  function automatic logic same_segment(input block_t a, input block_t b, input block_t mask);
+    return ((a ^ b) & ~mask) == '0;
+  endfunction
+
+  assign seg_mask   = ~(block_t'('1) << seg_log2_q);
+  assign place_mask = ~(block_t'('1) << place_log2_q);
+
+  // segment size from segment_kib, a power of two checked by the sequencer
+  always_comb begin
+    seg_log2_new = '0;
+    for (int unsigned i = BlockKibLog2; i < 16; i++) begin
+      if (mode_new_i.segment_kib[i]) seg_log2_new = 4'(i - BlockKibLog2);
+    end
+  end
+
+  // the scan looks for a new generation at the next segment of the one it ends, so the start
+  // is placed on a boundary of both sizes when the mode changes the segment size
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_q      <= 3'd1;
+      seg_log2_q   <= '0;
+      place_log2_q <= '0;
+      epoch_new_q  <= '0;
+      armed_log2_q <= '0;
+      armed_q      <= 1'b0;
+    end else begin
+      if (mode_set_i) begin
+        lanes_q      <= mode_new_i.lanes;
+        seg_log2_q   <= seg_log2_new;
+        place_log2_q <= (armed_q && (armed_log2_q > seg_log2_new)) ? armed_log2_q : seg_log2_new;
+        epoch_new_q  <= mode_new_i.epoch;
+      end
+      if (mode_state_q == ModeArm) begin
+        armed_log2_q <= seg_log2_q;
+        armed_q      <= 1'b1;
+      end
+    end
+  end
+
+  // the erase at the pointer is refused while the checkpoint's segment holds it, except for
+  // the rest of the head's own segment when the checkpoint is behind the head in this lap
+  assign erase_in_ckpt_segment = same_segment(erase_ptr_q, ckpt_q.block, seg_mask);
+  assign erase_in_head_segment = same_segment(erase_ptr_q, head_q.block, seg_mask);
+  assign ckpt_in_head_segment = same_segment(ckpt_q.block, head_q.block, seg_mask);
+  assign ckpt_behind_head = (ckpt_q.block < head_q.block)
+      || ((ckpt_q.block == head_q.block) && ckpt_current_q);
+  assign refused = erase_in_ckpt_segment
+      && !(erase_in_head_segment && ckpt_in_head_segment && ckpt_behind_head);
+
+  assign lanes_idle = lane_state_q == {Lanes{LaneIdle}};
+  assign step_start = (mode_state_q == ModeIdle) && gen_active_q && (todo_q != '0) && !refused
+      && !step_active_q;
+  assign step_done = step_active_q && lanes_idle;
+  assign erase_next = next_block(erase_ptr_q);
+
+  // head advance
+  assign take = loc_take_i && loc_valid_q;
+  assign leave_block = take && (head_q.page == LastPage);
+  assign take_block = next_block(head_q.block);
+  assign enter_segment = leave_block && ((take_block & seg_mask) == '0);
+  assign head_write = head_wr_i && (head_wdata_i.block <= LastLogBlock)
+      && (head_wdata_i.page <= LastPage);
+
+  // mode placement: the segment at the head if nothing of it is written, else the next one.
+  // the checkpoint's segment waits for a checkpoint write unless the checkpoint is this lap's and
+  // on the empty head block, as after reset, where nothing in it is live
+  assign at_segment_start = (head_q.page == '0) && ((head_q.block & place_mask) == '0);
+  assign cand_free = !same_segment(
+      cand_q, ckpt_q.block, seg_mask
+  ) || ((cand_q == ckpt_q.block) && (ckpt_q.block == head_q.block) && ckpt_current_q);
+  assign mode_blocked = (mode_state_q == ModeCheck) && !cand_free;
+
+  always_comb begin
+    mode_state_d = mode_state_q;
+    cand_d       = cand_q;
+    head_d       = head_q;
+    gen_active_d = gen_active_q;
+    gen_first_d  = gen_first_q;
+    erase_ptr_d  = erase_ptr_q;
+    todo_d       = todo_q;
+    ready_d      = ready_q;
+
+    // erase steps and head moves
+    if (step_done && (todo_q != '0)) begin
+      erase_ptr_d = erase_next;
+      ready_d     = ready_d + 16'd1;
+      if ((erase_next & seg_mask) == '0) todo_d = todo_d - 2'd1;
+    end
+    if (take) begin
+      gen_first_d = 1'b0;
+      if (leave_block) begin
+        head_d.page  = '0;
+        head_d.block = take_block;
+        ready_d      = ready_d - 16'd1;
+        if (head_q.block == LastLogBlock) head_d.epoch = head_q.epoch + 16'd1;
+        if (enter_segment) todo_d = todo_d + 2'd1;
+      end else begin
+        head_d.page = head_q.page + 8'd1;
+      end
+    end
+
+    // mode command
+    case (mode_state_q)
+      ModeIdle: ;
+      ModeDrain: begin
+        if (!step_active_q && lanes_idle) mode_state_d = ModePlace;
+      end
+      ModePlace: begin
+        cand_d       = at_segment_start ? head_q.block : next_segment(head_q.block, place_mask);
+        mode_state_d = ModeCheck;
+      end
+      ModeCheck: begin
+        if (cand_free) mode_state_d = ModeArm;
+      end
+      ModeArm: begin
+        head_d       = '{block: cand_q, page: '0, epoch: epoch_new_q};
+        gen_active_d = 1'b1;
+        gen_first_d  = 1'b1;
+        erase_ptr_d  = cand_q;
+        todo_d       = SegmentsAhead;
+        ready_d      = '0;
+        mode_state_d = ModeIdle;
+      end
+      default:  mode_state_d = ModeIdle;
+    endcase
+
+    if (head_write) begin
+      head_d       = head_wdata_i;
+      gen_active_d = 1'b0;
+      gen_first_d  = 1'b0;
+      erase_ptr_d  = head_wdata_i.block;
+      todo_d       = '0;
+      ready_d      = '0;
+      if (mode_state_q != ModeIdle) mode_state_d = ModeDrain;
+    end
+    if (mode_set_i) begin
+      gen_active_d = 1'b0;
+      gen_first_d  = 1'b0;
+      todo_d       = '0;
+      mode_state_d = ModeDrain;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_state_q  <= ModeIdle;
+      cand_q        <= '0;
+      head_q        <= '0;
+      gen_active_q  <= 1'b0;
+      gen_first_q   <= 1'b0;
+      erase_ptr_q   <= '0;
+      todo_q        <= '0;
+      ready_q       <= '0;
+      loc_valid_q   <= 1'b0;
+      step_active_q <= 1'b0;
+      log_full_q    <= 1'b0;
+      idle_q        <= 1'b0;
+    end else begin
+      mode_state_q <= mode_state_d;
+      cand_q       <= cand_d;
+      head_q       <= head_d;
+      gen_active_q <= gen_active_d;
+      gen_first_q  <= gen_first_d;
+      erase_ptr_q  <= erase_ptr_d;
+      todo_q       <= todo_d;
+      ready_q      <= ready_d;
+      loc_valid_q  <= gen_active_d && (mode_state_d == ModeIdle) && (ready_d != '0);
+      if (step_start) begin
+        step_active_q <= 1'b1;
+      end else if (step_done) begin
+        step_active_q <= 1'b0;
+      end
+      log_full_q <= (gen_active_q && (ready_q == '0) && (todo_q != '0) && refused) || mode_blocked;
+      idle_q <= !step_active_q && lanes_idle && ((todo_q == '0) || refused)
+          && ((mode_state_q == ModeIdle) || mode_blocked);
+    end
+  end
+
+  // checkpoint moves forward in ring order and never past the head. a checkpoint on the head
+  // block from an earlier lap spans the whole ring, so any block is forward
+  always_comb begin
+    if ((ckpt_q.block == head_q.block) && !ckpt_current_q) begin
+      ckpt_accept = 1'b1;
+    end else if (ckpt_q.block <= head_q.block) begin
+      ckpt_accept = (ckpt_wdata_i.block >= ckpt_q.block) && (ckpt_wdata_i.block <= head_q.block);
+    end else begin
+      ckpt_accept = (ckpt_wdata_i.block >= ckpt_q.block) || (ckpt_wdata_i.block <= head_q.block);
+    end
+    if (ckpt_wdata_i.block > LastLogBlock) ckpt_accept = 1'b0;
+  end
+
+  // a checkpoint on the head block counts as this lap's, so nothing is live, from reset on and
+  // after the head is written onto it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_q         <= '0;
+      ckpt_current_q <= 1'b1;
+      ckpt_refused_q <= 1'b0;
+    end else begin
+      ckpt_refused_q <= ckpt_wr_i && !ckpt_accept;
+      if (ckpt_wr_i && ckpt_accept) begin
+        ckpt_q         <= ckpt_wdata_i;
+        ckpt_current_q <= ckpt_wdata_i.block == head_d.block;
+      end else if (mode_state_q == ModeArm) begin
+        ckpt_current_q <= cand_q == ckpt_q.block;
+      end else if (head_write) begin
+        ckpt_current_q <= head_wdata_i.block == ckpt_q.block;
+      end else if (leave_block) begin
+        ckpt_current_q <= 1'b0;
+      end
+    end
+  end
+
+  // table lookups, the highest matching index is the latest remap
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      map_block[lane]       = map_req_i[lane].block;
+      erase_phys[lane]      = erase_ptr_q;
+      erase_hit[lane]       = 1'b0;
+      erase_hit_index[lane] = '0;
+      append_index[lane]    = '0;
+      table_full[lane]      = table_q[lane][Entries-1].valid;
+      spare_used[lane]      = '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        if (table_q[lane][i].valid) begin
+          if ((table_q[lane][i].logical == map_req_i[lane].block)
+              && (map_req_i[lane].page >= table_q[lane][i].first_page)) begin
+            map_block[lane] = table_q[lane][i].spare;
+          end
+          if (table_q[lane][i].logical == erase_ptr_q) begin
+            erase_phys[lane]      = table_q[lane][i].spare;
+            erase_hit[lane]       = 1'b1;
+            erase_hit_index[lane] = EntryWidth'(i);
+          end
+          append_index[lane] = EntryWidth'(i + 1);
+          for (int unsigned j = 0; j < Spares; j++) begin
+            if (table_q[lane][i].spare == block_t'(LogBlocks + j)) spare_used[lane][j] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // next two unused spares of each lane, lowest block first
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      spare_next_d[lane]       = '0;
+      spare_next_valid_d[lane] = '0;
+      for (int unsigned j = 0; j < Spares; j++) begin
+        if (!spare_used[lane][j]) begin
+          if (!spare_next_valid_d[lane][0]) begin
+            spare_next_d[lane][0]       = block_t'(LogBlocks + j);
+            spare_next_valid_d[lane][0] = 1'b1;
+          end else if (!spare_next_valid_d[lane][1]) begin
+            spare_next_d[lane][1]       = block_t'(LogBlocks + j);
+            spare_next_valid_d[lane][1] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // the spare list lags an allocation by a cycle, so the one after it uses the second spare
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      alloc_erase[lane] = (lane_state_q[lane] == LaneAlloc) && !spare_req_valid_i[lane];
+      alloc[lane] = spare_req_valid_i[lane] || alloc_erase[lane];
+      alloc_spare[lane] = alloc_done_q[lane] ? spare_next_q[lane][1] : spare_next_q[lane][0];
+      alloc_ok[lane]      = !table_full[lane]
+          && (alloc_done_q[lane] ? spare_next_valid_q[lane][1] : spare_next_valid_q[lane][0]);
+      alloc_logical[lane] = spare_req_valid_i[lane] ? spare_req_i[lane].block : erase_ptr_q;
+      alloc_page[lane] = spare_req_valid_i[lane] ? spare_req_i[lane].page : '0;
+      lane_active[lane] = 3'(lane) < lanes_q;
+      convert[lane]       = step_start && lane_active[lane] && erase_hit[lane]
+          && (table_q[lane][erase_hit_index[lane]].first_page != '0);
+    end
+  end
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+
+    // table entries: allocation, then whole-block conversion, then firmware
+    for (genvar i = 0; i < Entries; i++) begin : g_entry
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          table_q[lane][i] <= '0;
+        end else if (alloc[lane] && alloc_ok[lane] && (append_index[lane] == EntryWidth'(i))) begin
+          table_q[lane][i] <= '{
+              valid: 1'b1,
+              logical: alloc_logical[lane],
+              first_page: alloc_page[lane],
+              spare: alloc_spare[lane]
+          };
+        end else if (convert[lane] && (erase_hit_index[lane] == EntryWidth'(i))) begin
+          table_q[lane][i].first_page <= '0;
+        end else if (bbt_wr_i && (bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i))) begin
+          table_q[lane][i] <= bbt_wdata_i;
+        end
+      end
+    end
+
+    // erase of one block, and of each spare that replaces it after a failed erase
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_state_q[lane]  <= LaneIdle;
+        erase_valid_q[lane] <= 1'b0;
+        erase_block_q[lane] <= '0;
+      end else begin
+        unique case (lane_state_q[lane])
+          LaneIdle: begin
+            if (step_start && lane_active[lane]) begin
+              lane_state_q[lane]  <= LaneRequest;
+              erase_valid_q[lane] <= 1'b1;
+              erase_block_q[lane] <= erase_phys[lane];
+            end
+          end
+          LaneRequest: begin
+            if (erase_ready_i[lane]) begin
+              lane_state_q[lane]  <= LaneWait;
+              erase_valid_q[lane] <= 1'b0;
+            end
+          end
+          LaneWait: begin
+            if (erase_done_valid_i[lane]) begin
+              lane_state_q[lane] <= erase_done_i[lane].fail ? LaneAlloc : LaneIdle;
+            end
+          end
+          LaneAlloc: begin
+            if (alloc_erase[lane]) begin
+              if (alloc_ok[lane]) begin
+                lane_state_q[lane]  <= LaneRequest;
+                erase_valid_q[lane] <= 1'b1;
+                erase_block_q[lane] <= alloc_spare[lane];
+              end else begin
+                lane_state_q[lane] <= LaneIdle;
+              end
+            end
+          end
+        endcase
+      end
+    end
+
+    // map, spare responses and the spare list
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        map_rsp_valid_q[lane]    <= 1'b0;
+        spare_rsp_valid_q[lane]  <= 1'b0;
+        spare_next_valid_q[lane] <= '0;
+        alloc_done_q[lane]       <= 1'b0;
+      end else begin
+        map_rsp_valid_q[lane]    <= map_req_valid_i[lane];
+        spare_rsp_valid_q[lane]  <= spare_req_valid_i[lane];
+        spare_next_valid_q[lane] <= spare_next_valid_d[lane];
+        alloc_done_q[lane]       <= alloc[lane] && alloc_ok[lane];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      map_rsp_block_q[lane] <= map_block[lane];
+      spare_next_q[lane] <= spare_next_d[lane];
+      spare_rsp_q[lane] <= '{ok: alloc_ok[lane], spare: alloc_ok[lane] ? alloc_spare[lane] : '0};
+    end
+
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_block_q <= 1'b0;
+    end else begin
+      bad_block_q <= |(alloc & alloc_ok) || |convert;
+    end
+  end
+
+  // outputs
+  always_comb begin
+    erase_valid_o      = '0;
+    erase_block_o      = '0;
+    map_rsp_valid_o    = '0;
+    map_rsp_block_o    = '0;
+    spare_rsp_valid_o  = '0;
+    spare_rsp_o        = '0;
+    spare_next_o       = '0;
+    spare_next_valid_o = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      erase_valid_o[lane]      = erase_valid_q[lane];
+      erase_block_o[lane]      = erase_block_q[lane];
+      map_rsp_valid_o[lane]    = map_rsp_valid_q[lane];
+      map_rsp_block_o[lane]    = map_rsp_block_q[lane];
+      spare_rsp_valid_o[lane]  = spare_rsp_valid_q[lane];
+      spare_rsp_o[lane]        = spare_rsp_q[lane];
+      spare_next_o[lane]       = spare_next_q[lane];
+      spare_next_valid_o[lane] = spare_next_valid_q[lane];
+    end
+  end
+
+  always_comb begin
+    bbt_rdata_o = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        if ((bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i))) bbt_rdata_o = table_q[lane][i];
+      end
+    end
+  end
+
+  assign loc_valid_o = loc_valid_q;
+  assign loc_o = '{
+          block: head_q.block,
+          page: head_q.page,
+          epoch: head_q.epoch,
+          gen_start: gen_first_q,
+          seg_log2: seg_log2_q
+      };
+  assign head_o = head_q;
+  assign ckpt_o = ckpt_q;
+  assign ckpt_refused_o = ckpt_refused_q;
+  assign bad_block_o = bad_block_q;
+  assign log_full_o = log_full_q;
+  assign idle_o = idle_q;
+
+  // assertions
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  if (Lanes < 1 || Lanes > MaxLanes) begin : gen_lanes_check
+    $error("rfdr_space_mgr supports one to %0d lanes", MaxLanes);
+  end
+  if (Entries < 1 || Entries > 16) begin : gen_entries_check
+    $error("rfdr_space_mgr supports one to sixteen bad-block entries per lane");
+  end
+  if (Cfg.SpareBlocks >= Cfg.BlocksPerLane || Cfg.PagesPerBlock > 256) begin : gen_geometry_check
+    $error("rfdr_space_mgr geometry out of range");
+  end
+
+  assert property (loc_take_i |-> loc_valid_o);
+  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_wr_i |=>
+                   loc_valid_o && $stable(
+      loc_o
+  ));
+  assert property (todo_q <= SegmentsAhead);
+  assert property (ready_q <= block_t'(LogBlocks));
+  assert property (loc_valid_o |-> gen_active_q && ready_q != '0);
+  assert property (step_start |-> lanes_idle);
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_assert
+    assert property (erase_valid_o[lane] && !erase_ready_i[lane] |=> erase_valid_o[lane] && $stable(
+        erase_block_o[lane]
+    ));
+    assert property (erase_done_valid_i[lane] |-> lane_state_q[lane] == LaneWait);
+    assert property (erase_valid_o[lane] == (lane_state_q[lane] == LaneRequest));
+    assert property (map_req_valid_i[lane] |=> map_rsp_valid_o[lane]);
+    assert property (spare_req_valid_i[lane] |=> spare_rsp_valid_o[lane]);
+  end
+
+endmodule

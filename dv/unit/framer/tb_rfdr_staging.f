@@ -1,0 +1,5 @@
+--timing
+rtl/rfdr_pkg.sv
+rtl/rfdr_ram_1p.sv
+rtl/rfdr_staging.sv
+dv/unit/framer/tb_rfdr_staging.sv

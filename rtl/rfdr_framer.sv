@@ -1,0 +1,705 @@
+module rfdr_framer
+  import rfdr_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       rec_valid_i,
+    output logic       rec_ready_o,
+    input  rec_cmd_t   rec_i,
+    input  logic       pay_valid_i,
+    output logic       pay_ready_o,
+    input  rd_beat_t   pay_i,
+    input  pos_t       admit_pos_i,
+    output logic       stg_valid_o,
+    input  logic       stg_ready_i,
+    output stg_req_t   stg_o,
+    output logic       rpt_valid_o,
+    input  logic       rpt_ready_i,
+    output rec_rpt_t   rpt_o,
+    output pos_t       wr_pos_o,
+    output pos_t       staged_pos_o,
+    output logic       cpl_valid_o,
+    input  logic       cpl_ready_i,
+    output cpl_req_t   cpl_o,
+    output logic       abort_valid_o,
+    input  logic       abort_ready_i,
+    output abort_req_t abort_o,
+    output logic       idle_o
+);
+
+  localparam int unsigned RecordDepth = 2;
+  localparam int unsigned WordDepth = 4;
+  localparam int unsigned ReportDepth = 4;
+  localparam int unsigned RetireDepth = 4;
+  localparam int unsigned WordBytes = 8;
+  localparam int unsigned CountWidth = $clog2(WordBytes + 1);
+  localparam int unsigned SizeWidth = 17;
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  typedef enum logic [1:0] {
+    PhaseHeader,
+    PhaseWords,
+    PhaseCrc
+  } phase_e;
+
+  // record as queued for the segment mux
+  typedef struct packed {
+    rec_cmd_t             cmd;
+    pos_t                 hdr_end;
+    logic [SizeWidth-1:0] size;
+    logic                 host;
+    logic                 marker;
+    logic                 has_words;
+  } rec_entry_t;
+
+  // record as queued for the word builder
+  typedef struct packed {
+    logic        marker;
+    logic [15:0] len;
+    logic [2:0]  addr_lo;
+    logic [31:0] aux;
+  } word_cmd_t;
+
+  typedef struct packed {
+    rec_rpt_t rpt;
+    pos_t     hdr_end;
+  } rpt_entry_t;
+
+  typedef struct packed {
+    pos_t        tail_end;
+    lsn_t        lsn;
+    logic [15:0] tag;
+    logic [3:0]  stream;
+    logic        host;
+    logic        err;
+  } retire_entry_t;
+
+  // record and word queues
+  rec_entry_t           rec_entry;
+  word_cmd_t            word_cmd;
+  logic                 rec_queue_ready;
+  logic                 rec_queue_valid;
+  logic                 rec_queue_pop;
+  rec_entry_t           rec_queue_head;
+  logic                 word_queue_ready;
+  logic                 word_queue_valid;
+  logic                 word_queue_pop;
+  word_cmd_t            word_queue_head;
+
+  // payload beats
+  logic                 beat_valid;
+  logic                 beat_take;
+  rd_beat_t             beat;
+  logic          [63:0] beat_data;
+
+  // word builder
+  logic                 held_valid_q;
+  logic          [63:0] held_q;
+  logic                 started_q;
+  logic          [15:0] remain_q;
+  logic                 err_q;
+  logic          [15:0] remain;
+  logic          [ 2:0] shift;
+  logic                 need_beat;
+  logic                 fits_first;
+  logic                 from_beat;
+  logic                 built_valid;
+  logic                 built_final;
+  logic                 beat_final;
+  logic          [63:0] low_beat;
+  logic          [63:0] aligned;
+  logic          [63:0] built_data;
+  count_t               built_count;
+
+  // word register
+  logic                 word_valid_q;
+  logic          [63:0] word_data_q;
+  count_t               word_count_q;
+  logic                 word_first_q;
+  logic                 word_last_q;
+  logic                 word_err_q;
+  logic                 word_take;
+
+  // word after the crc
+  logic                 crc_word_valid_q;
+  logic          [63:0] crc_word_data_q;
+  count_t               crc_word_count_q;
+  logic                 crc_word_last_q;
+  logic                 crc_word_err_q;
+  logic                 crc_take;
+  logic          [31:0] crc_value;
+
+  // next record
+  logic                 next_valid_q;
+  rec_entry_t           next_entry_q;
+  logic          [63:0] next_header_q;
+  pos_t                 next_tail_end_q;
+  logic                 next_hdr_ok_q;
+  logic                 next_tail_ok_q;
+  logic                 next_load;
+  logic          [55:0] hdr_fields;
+
+  // segment mux
+  logic                 current_valid_q;
+  phase_e               current_phase_q;
+  rec_entry_t           current_entry_q;
+  logic          [63:0] current_header_q;
+  pos_t                 current_tail_end_q;
+  pos_t                 current_pos_q;
+  logic                 current_hdr_ok_q;
+  logic                 current_tail_ok_q;
+  logic          [31:0] crc_hold_q;
+  logic                 current_err_q;
+  logic                 current_load;
+  logic                 emit_crc;
+  logic                 emit_header;
+  logic                 emit_word;
+  logic                 hdr_admitted;
+  logic                 tail_admitted;
+
+  // segment register
+  logic                 seg_valid_q;
+  logic          [63:0] seg_data_q;
+  count_t               seg_count_q;
+  pos_t                 seg_pos_q;
+  logic                 seg_end_q;
+  logic                 seg_take;
+  logic                 seg_load;
+  logic          [63:0] seg_data_d;
+  count_t               seg_count_d;
+  pos_t                 seg_pos_d;
+  logic                 seg_end_d;
+
+  // reports and retirement
+  logic                 rpt_queue_ready;
+  logic                 rpt_queue_valid;
+  logic                 rpt_queue_pop;
+  rpt_entry_t           rpt_queue_head;
+  rpt_entry_t           rpt_entry;
+  logic                 rpt_valid_q;
+  rec_rpt_t             rpt_q;
+  logic                 retire_queue_ready;
+  logic                 retire_queue_valid;
+  logic                 retire_queue_pop;
+  retire_entry_t        retire_queue_head;
+  retire_entry_t        retire_entry;
+  logic                 retire_written;
+  logic                 cpl_valid_q;
+  cpl_req_t             cpl_q;
+  pos_t                 cpl_end_q;
+  logic                 abort_valid_q;
+  abort_req_t           abort_q;
+  pos_t                 staged_pos_q;
+
+  // packer
+  logic                 pack_ready;
+  pos_t                 wr_pos;
+  logic                 pack_idle;
+
+  // queue occupancy is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+
+  // record intake
+  always_comb begin
+    rec_entry           = '0;
+    rec_entry.cmd       = rec_i;
+    rec_entry.hdr_end   = rec_i.pos + pos_t'(HeaderBytes);
+    rec_entry.size      = SizeWidth'(rec_i.len) + SizeWidth'(RecOverhead);
+    rec_entry.host      = rec_i.rtype < RecCommit;
+    rec_entry.marker    = rec_i.rtype == RecAbort;
+    rec_entry.has_words = (rec_entry.host && rec_i.len != '0) || rec_entry.marker;
+
+    word_cmd            = '0;
+    word_cmd.marker     = rec_entry.marker;
+    word_cmd.len        = rec_i.len;
+    word_cmd.addr_lo    = rec_i.addr_lo;
+    word_cmd.aux        = rec_i.aux;
+  end
+
+  assign rec_ready_o = rec_queue_ready && word_queue_ready;
+
+  rfdr_fifo #(
+      .data_t(rec_entry_t),
+      .Depth (RecordDepth)
+  ) u_rec_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(rec_valid_i && word_queue_ready),
+      .ready_o(rec_queue_ready),
+      .data_i (rec_entry),
+      .valid_o(rec_queue_valid),
+      .ready_i(rec_queue_pop),
+      .data_o (rec_queue_head),
+      .count_o()
+  );
+
+  rfdr_fifo #(
+      .data_t(word_cmd_t),
+      .Depth (WordDepth)
+  ) u_word_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(rec_valid_i && rec_queue_ready && rec_entry.has_words),
+      .ready_o(word_queue_ready),
+      .data_i (word_cmd),
+      .valid_o(word_queue_valid),
+      .ready_i(word_queue_pop),
+      .data_o (word_queue_head),
+      .count_o()
+  );
+
+  rfdr_skid #(
+      .data_t(rd_beat_t)
+  ) u_pay_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(pay_valid_i),
+      .ready_o(pay_ready_o),
+      .data_i (pay_i),
+      .valid_o(beat_valid),
+      .ready_i(beat_take),
+      .data_o (beat)
+  );
+
+  // word builder
+  // Host beats hold bytes from addr_lo upward. Each payload word takes the upper bytes of the
+  // held beat and the lower bytes of the next one, so a record that is not 8-byte aligned in
+  // host memory costs one cycle while its first beat is held.
+  assign beat_data = beat.err ? '0 : beat.data;
+  assign remain = started_q ? remain_q : word_queue_head.len;
+  assign shift = word_queue_head.addr_lo;
+  assign need_beat = !held_valid_q || (remain > 16'(WordBytes - shift));
+  assign fits_first = word_queue_head.len <= 16'(WordBytes - shift);
+  assign from_beat = held_valid_q || shift == '0 || fits_first;
+  assign low_beat = held_valid_q ? held_q : beat_data;
+  assign aligned = 64'({beat_data, low_beat} >> (8 * shift));
+  assign built_data = word_queue_head.marker ? 64'(word_queue_head.aux) : aligned;
+  assign built_count = word_queue_head.marker ? count_t'(CrcBytes) :
+                      (remain >= 16'(WordBytes)) ? count_t'(WordBytes) : count_t'(remain);
+  assign built_final = word_queue_head.marker || remain <= 16'(WordBytes);
+  assign beat_final = fits_first && !held_valid_q ||
+                      (shift == '0 ? remain <= 16'(WordBytes) :
+                       held_valid_q && 17'(remain) + 17'(shift) <= 17'(2 * WordBytes));
+
+  always_comb begin
+    built_valid = 1'b0;
+    beat_take   = 1'b0;
+    if (word_queue_valid && word_take) begin
+      if (word_queue_head.marker) begin
+        built_valid = 1'b1;
+      end else if (!need_beat) begin
+        built_valid = 1'b1;
+      end else if (beat_valid) begin
+        beat_take   = 1'b1;
+        built_valid = from_beat;
+      end
+    end
+  end
+
+  assign word_queue_pop = built_valid && built_final;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      started_q    <= 1'b0;
+      remain_q     <= '0;
+      err_q        <= 1'b0;
+    end else begin
+      if (word_queue_pop) begin
+        held_valid_q <= 1'b0;
+        started_q    <= 1'b0;
+        err_q        <= 1'b0;
+      end else begin
+        if (beat_take) begin
+          held_valid_q <= shift != '0;
+          err_q        <= err_q || beat.err;
+        end
+        if (built_valid) begin
+          started_q <= 1'b1;
+          remain_q  <= remain - 16'(WordBytes);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take) held_q <= beat_data;
+  end
+
+  // word register
+  assign word_take = !word_valid_q || crc_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q <= 1'b0;
+    end else if (word_take) begin
+      word_valid_q <= built_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (word_take && built_valid) begin
+      word_data_q  <= built_data;
+      word_count_q <= built_count;
+      word_first_q <= !started_q;
+      word_last_q  <= built_final;
+      word_err_q   <= err_q || (beat_take && beat.err);
+    end
+  end
+
+  // payload crc
+  assign crc_take = word_valid_q && (!crc_word_valid_q || emit_word);
+
+  rfdr_crc32 #(
+      .Bytes(WordBytes)
+  ) u_crc32 (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .init_i  (crc_take && word_first_q),
+      .valid_i (crc_take),
+      .data_i  (word_data_q),
+      .nbytes_i(word_count_q),
+      .crc_o   (crc_value)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_word_valid_q <= 1'b0;
+    end else if (crc_take) begin
+      crc_word_valid_q <= 1'b1;
+    end else if (emit_word) begin
+      crc_word_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (crc_take) begin
+      crc_word_data_q  <= word_data_q;
+      crc_word_count_q <= word_count_q;
+      crc_word_last_q  <= word_last_q;
+      crc_word_err_q   <= word_err_q;
+    end
+  end
+
+  // next record, header and admission limits
+  // The limits are compared one cycle late, which is safe because admit_pos only moves forward.
+  assign hdr_fields = {
+    rec_queue_head.cmd.lsn,
+    rec_queue_head.cmd.len,
+    rec_queue_head.cmd.stream,
+    rec_queue_head.cmd.rtype
+  };
+  assign next_load = rec_queue_valid && (!next_valid_q || current_load);
+  assign rec_queue_pop = next_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q   <= 1'b0;
+      next_hdr_ok_q  <= 1'b0;
+      next_tail_ok_q <= 1'b0;
+    end else begin
+      if (next_load) begin
+        next_valid_q <= 1'b1;
+      end else if (current_load) begin
+        next_valid_q <= 1'b0;
+      end
+      if (next_load) begin
+        next_hdr_ok_q  <= 1'b0;
+        next_tail_ok_q <= 1'b0;
+      end else begin
+        next_hdr_ok_q  <= next_hdr_ok_q || $signed(next_entry_q.hdr_end - admit_pos_i) <= 0;
+        next_tail_ok_q <= next_tail_ok_q || $signed(next_tail_end_q - admit_pos_i) <= 0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (next_load) begin
+      next_entry_q    <= rec_queue_head;
+      next_header_q   <= {secded_check(hdr_fields), hdr_fields};
+      next_tail_end_q <= rec_queue_head.cmd.pos + pos_t'(rec_queue_head.size);
+    end
+  end
+
+  // segment mux: header, payload words, crc
+  assign hdr_admitted  = !current_entry_q.host && !current_entry_q.marker ||
+                         (current_entry_q.marker ? current_tail_ok_q : current_hdr_ok_q);
+  assign tail_admitted = !current_entry_q.host && !current_entry_q.marker || current_tail_ok_q;
+
+  assign emit_header = current_valid_q && current_phase_q == PhaseHeader && seg_take && rpt_queue_ready &&
+                    hdr_admitted;
+  assign emit_word = current_valid_q && current_phase_q == PhaseWords && crc_word_valid_q && seg_take;
+  assign emit_crc = current_valid_q && current_phase_q == PhaseCrc && seg_take && retire_queue_ready &&
+                  tail_admitted;
+  assign current_load = next_valid_q && (!current_valid_q || emit_crc);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_valid_q   <= 1'b0;
+      current_phase_q   <= PhaseHeader;
+      current_hdr_ok_q  <= 1'b0;
+      current_tail_ok_q <= 1'b0;
+    end else begin
+      if (current_load) begin
+        current_valid_q <= 1'b1;
+      end else if (emit_crc) begin
+        current_valid_q <= 1'b0;
+      end
+
+      if (current_load) begin
+        current_phase_q <= PhaseHeader;
+      end else if (emit_header) begin
+        current_phase_q <= current_entry_q.has_words ? PhaseWords : PhaseCrc;
+      end else if (emit_word && crc_word_last_q) begin
+        current_phase_q <= PhaseCrc;
+      end
+
+      if (current_load) begin
+        current_hdr_ok_q  <= next_hdr_ok_q;
+        current_tail_ok_q <= next_tail_ok_q;
+      end else begin
+        current_hdr_ok_q <= current_hdr_ok_q || $signed(current_entry_q.hdr_end - admit_pos_i) <= 0;
+        current_tail_ok_q <= current_tail_ok_q || $signed(current_tail_end_q - admit_pos_i) <= 0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (current_load) begin
+      current_entry_q    <= next_entry_q;
+      current_header_q   <= next_header_q;
+      current_tail_end_q <= next_tail_end_q;
+      current_err_q      <= 1'b0;
+    end
+    if (emit_header) begin
+      current_pos_q <= current_entry_q.hdr_end;
+    end else if (emit_word) begin
+      current_pos_q <= current_pos_q + pos_t'(crc_word_count_q);
+    end
+    if (emit_word && crc_word_last_q) begin
+      crc_hold_q <= crc_value;
+      current_err_q    <= crc_word_err_q;
+    end
+  end
+
+  always_comb begin
+    seg_load    = emit_header || emit_word || emit_crc;
+    seg_data_d  = crc_word_data_q;
+    seg_count_d = crc_word_count_q;
+    seg_pos_d   = current_pos_q;
+    seg_end_d   = 1'b0;
+    if (emit_header) begin
+      seg_data_d  = current_header_q;
+      seg_count_d = count_t'(HeaderBytes);
+      seg_pos_d   = current_entry_q.cmd.pos;
+    end else if (emit_crc) begin
+      seg_data_d  = current_entry_q.has_words ? 64'(crc_hold_q) : '0;
+      seg_count_d = count_t'(CrcBytes);
+      seg_end_d   = 1'b1;
+    end
+  end
+
+  // segment register
+  assign seg_take = !seg_valid_q || pack_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_valid_q <= 1'b0;
+    end else if (seg_take) begin
+      seg_valid_q <= seg_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_take && seg_load) begin
+      seg_data_q  <= seg_data_d;
+      seg_count_q <= seg_count_d;
+      seg_pos_q   <= seg_pos_d;
+      seg_end_q   <= seg_end_d;
+    end
+  end
+
+  rfdr_framer_pack #(
+      .Cfg(Cfg)
+  ) u_pack (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .seg_valid_i(seg_valid_q),
+      .seg_ready_o(pack_ready),
+      .seg_data_i (seg_data_q),
+      .seg_count_i(seg_count_q),
+      .seg_pos_i  (seg_pos_q),
+      .seg_end_i  (seg_end_q),
+      .stg_valid_o(stg_valid_o),
+      .stg_ready_i(stg_ready_i),
+      .stg_o      (stg_o),
+      .wr_pos_o   (wr_pos),
+      .idle_o     (pack_idle)
+  );
+
+  assign wr_pos_o = wr_pos;
+
+  // reports, once the header is written
+  always_comb begin
+    rpt_entry           = '0;
+    rpt_entry.rpt.pos   = current_entry_q.cmd.pos;
+    rpt_entry.rpt.size  = current_entry_q.size;
+    rpt_entry.rpt.lsn   = current_entry_q.cmd.lsn;
+    rpt_entry.rpt.rtype = current_entry_q.cmd.rtype;
+    rpt_entry.hdr_end   = current_entry_q.hdr_end;
+  end
+
+  rfdr_fifo #(
+      .data_t(rpt_entry_t),
+      .Depth (ReportDepth)
+  ) u_rpt_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(emit_header),
+      .ready_o(rpt_queue_ready),
+      .data_i (rpt_entry),
+      .valid_o(rpt_queue_valid),
+      .ready_i(rpt_queue_pop),
+      .data_o (rpt_queue_head),
+      .count_o()
+  );
+
+  assign rpt_queue_pop = rpt_queue_valid && (!rpt_valid_q || rpt_ready_i) && $signed(
+      wr_pos - rpt_queue_head.hdr_end
+  ) >= 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_valid_q <= 1'b0;
+    end else if (rpt_queue_pop) begin
+      rpt_valid_q <= 1'b1;
+    end else if (rpt_ready_i) begin
+      rpt_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rpt_queue_pop) rpt_q <= rpt_queue_head.rpt;
+  end
+
+  assign rpt_valid_o = rpt_valid_q;
+  assign rpt_o       = rpt_q;
+
+  // retirement, once the crc is written
+  always_comb begin
+    retire_entry          = '0;
+    retire_entry.tail_end = current_tail_end_q;
+    retire_entry.lsn      = current_entry_q.cmd.lsn;
+    retire_entry.tag      = current_entry_q.cmd.tag;
+    retire_entry.stream   = current_entry_q.cmd.stream;
+    retire_entry.host     = current_entry_q.host;
+    retire_entry.err      = current_err_q;
+  end
+
+  rfdr_fifo #(
+      .data_t(retire_entry_t),
+      .Depth (RetireDepth)
+  ) u_retire_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(emit_crc),
+      .ready_o(retire_queue_ready),
+      .data_i (retire_entry),
+      .valid_o(retire_queue_valid),
+      .ready_i(retire_queue_pop),
+      .data_o (retire_queue_head),
+      .count_o()
+  );
+
+  // A host record leaves through the completion register and moves staged_pos when the rings
+  // take it. Other records move staged_pos directly, so they wait for that register to drain.
+  assign retire_written = retire_queue_valid && $signed(wr_pos - retire_queue_head.tail_end) >= 0;
+  assign retire_queue_pop = retire_written &&
+                            (retire_queue_head.host ?
+                             (!cpl_valid_q || cpl_ready_i) &&
+                             (!retire_queue_head.err || !abort_valid_q || abort_ready_i) :
+                             !cpl_valid_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q   <= 1'b0;
+      abort_valid_q <= 1'b0;
+      staged_pos_q  <= '0;
+    end else begin
+      if (retire_queue_pop && retire_queue_head.host) begin
+        cpl_valid_q <= 1'b1;
+      end else if (cpl_ready_i) begin
+        cpl_valid_q <= 1'b0;
+      end
+
+      if (retire_queue_pop && retire_queue_head.err) begin
+        abort_valid_q <= 1'b1;
+      end else if (abort_ready_i) begin
+        abort_valid_q <= 1'b0;
+      end
+
+      if (cpl_valid_q && cpl_ready_i) begin
+        staged_pos_q <= cpl_end_q;
+      end else if (retire_queue_pop && !retire_queue_head.host) begin
+        staged_pos_q <= retire_queue_head.tail_end;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (retire_queue_pop && retire_queue_head.host) begin
+      cpl_q        <= '0;
+      cpl_q.opcode <= OpAppend[3:0];
+      cpl_q.status <= retire_queue_head.err ? StsReadError : StsOk;
+      cpl_q.tag    <= retire_queue_head.tag;
+      cpl_q.result <= retire_queue_head.lsn;
+      cpl_end_q    <= retire_queue_head.tail_end;
+    end
+    if (retire_queue_pop && retire_queue_head.err) begin
+      abort_q.stream <= retire_queue_head.stream;
+      abort_q.lsn    <= retire_queue_head.lsn;
+    end
+  end
+
+  assign cpl_valid_o = cpl_valid_q;
+  assign cpl_o = cpl_q;
+  assign abort_valid_o = abort_valid_q;
+  assign abort_o = abort_q;
+  assign staged_pos_o = staged_pos_q;
+
+  assign idle_o = !(rec_queue_valid || word_queue_valid || beat_valid || started_q ||
+                    held_valid_q || word_valid_q || crc_word_valid_q || next_valid_q || current_valid_q ||
+                    seg_valid_q || !pack_idle || rpt_queue_valid || rpt_valid_q ||
+                    retire_queue_valid || cpl_valid_q || abort_valid_q);
+
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // assertions
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property (rec_valid_i |-> rec_i.rtype != RecReserved);
+  assert property (rec_valid_i && (rec_i.rtype == RecCommit || rec_i.rtype == RecEob) |->
+                   rec_i.len == '0);
+  assert property (rec_valid_i && rec_i.rtype == RecAbort |-> rec_i.len == 16'(CrcBytes));
+  assert property (beat_take |-> beat.last == beat_final);
+  assert property (emit_crc |-> current_pos_q == current_tail_end_q - pos_t'(CrcBytes));
+  assert property (emit_word |-> current_pos_q != current_tail_end_q - pos_t'(CrcBytes));
+  assert property ($signed(staged_pos_q - wr_pos) <= 0);
+  assert property ($signed($past(staged_pos_q) - staged_pos_q) <= 0);
+
+  assert property (rpt_valid_o && !rpt_ready_i |=> rpt_valid_o && $stable(rpt_o));
+  assert property (cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o));
+  assert property (abort_valid_o && !abort_ready_i |=> abort_valid_o && $stable(abort_o));
+  assert property (rec_valid_i && !rec_ready_o |=> rec_valid_i && $stable(rec_i));
+  assert property (pay_valid_i && !pay_ready_o |=> pay_valid_i && $stable(pay_i));
+
+endmodule

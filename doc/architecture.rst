@@ -104,8 +104,12 @@ runs ahead of the media. A host record byte at position p is written only when
 p is below ``admit_pos = prog_pos + min(2C, 65472)``, where C is the stripe
 capacity, so the media holds at most the stripe being programmed and the open
 one. A larger window (two stripes plus the bursts in flight) let a loaded
-barrier at one lane wait behind a third stripe, beyond two program times. The fetch DMA checks it for each burst before it issues the
-read, and the framer for headers and CRCs. Commit and end-of-burst records
+barrier at one lane wait behind a third stripe, beyond two program times. The fetch DMA issues a burst once the burst's first byte is
+below the limit, so the open stripe can fill to its end while the stripe
+before it is programmed. Payload may therefore run up to one burst past the
+limit, which the ring's free space absorbs. The framer writes a record's
+header and CRC only below the limit, so a record counts as staged only when it
+lies wholly below it. Commit and end-of-burst records
 skip the check, and the 64 bytes kept free make room for them.
 
 Because ``staged_pos`` moves only after the append's completion has been

@@ -59,7 +59,7 @@ module rfdr_fetch_dma
   typedef struct packed {
     addr_t                addr;
     logic [BeatWidth-1:0] beats_m1;
-    pos_t                 last_pos;
+    pos_t                 first_pos;
     logic                 rec_last;
   } burst_t;
 
@@ -185,10 +185,10 @@ module rfdr_fetch_dma
   assign split_end   = split_final ? split_last_q : {split_addr_q[31:8], 8'hFF};
 
   always_comb begin
-    split_burst.addr     = {split_addr_q, 3'b000};
-    split_burst.beats_m1 = split_end[7:3] - split_addr_q[7:3];
-    split_burst.last_pos = split_end + split_delta_q;
-    split_burst.rec_last = split_final;
+    split_burst.addr      = {split_addr_q, 3'b000};
+    split_burst.beats_m1  = split_end[7:3] - split_addr_q[7:3];
+    split_burst.first_pos = {split_addr_q, 3'b000} + split_delta_q;
+    split_burst.rec_last  = split_final;
   end
 
   assign split_advance = split_valid_q && (!cand_valid_q || grant_pay);
@@ -231,7 +231,9 @@ module rfdr_fetch_dma
     end
   end
 
-  assign cand_admitted   = cand_valid_q && ($signed(cand_q.last_pos - admit_pos_i) < 0);
+  // a burst goes once its first byte is admitted, so the open stripe can fill to its end; a
+  // record is still staged only below admit_pos, because the framer holds its crc back
+  assign cand_admitted   = cand_valid_q && ($signed(cand_q.first_pos - admit_pos_i) < 0);
 
   // descriptor read request
   assign desc_rd_ready_o = running_q && !desc_req_valid_q && (desc_pending_q != DescPendingMax);

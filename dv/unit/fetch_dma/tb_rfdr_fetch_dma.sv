@@ -28,6 +28,7 @@ module tb_rfdr_fetch_dma;
     addr_t       first_byte;
     addr_t       end_byte;
     pos_t        last_pos;
+    pos_t        first_pos;
     bit          rec_last;
   } exp_burst_t;
 
@@ -197,6 +198,7 @@ module tb_rfdr_fetch_dma;
       burst.first_byte = addr_t'(start);
       burst.end_byte = addr_t'(cut);
       burst.last_pos = command.pos + pos_t'(cut - 1 - longint'(command.addr));
+      burst.first_pos = command.pos + pos_t'((start & ~longint'(7)) - longint'(command.addr));
       burst.rec_last = (cut == stop);
       exp_pay_q.push_back(burst);
       start = cut;
@@ -316,9 +318,10 @@ module tb_rfdr_fetch_dma;
       if (ar_valid && ar.id != AxiIdDescRead && !ar_shown) begin
         if (exp_pay_q.size() == 0) begin
           error("payload burst with no payload outstanding");
-        end else if (!($signed(exp_pay_q[0].last_pos - admit_prev) < 0)) begin
+        end else if (!($signed(exp_pay_q[0].first_pos - admit_prev) < 0)) begin
           error($sformatf(
-                "burst ending at %h issued with admit_pos %h", exp_pay_q[0].last_pos, admit_prev));
+                "burst starting at %h issued with admit_pos %h", exp_pay_q[0].first_pos, admit_prev
+                ));
         end
       end
       ar_shown = ar_valid && !ar_ready;
@@ -492,7 +495,7 @@ module tb_rfdr_fetch_dma;
         error("no progress");
         last_progress = cycle;
       end
-      if (exp_pay_q.size() != 0 && !($signed(exp_pay_q[0].last_pos - admit_pos) < 0)) begin
+      if (exp_pay_q.size() != 0 && !($signed(exp_pay_q[0].first_pos - admit_pos) < 0)) begin
         admit_stalls++;
       end
 
@@ -575,10 +578,10 @@ module tb_rfdr_fetch_dma;
       if (pct(ph.admit_pct) != 0) begin
         pos_t target;
         target = drained_pos + pos_t'(ph.window);
-        // sometimes stop exactly on the last byte of the next burst, or one past it
+        // sometimes stop exactly on the first byte of the next burst, or one past it
         if (ph.admit_exact && exp_pay_q.size() != 0 && pct(50)) begin
-          target = exp_pay_q[0].last_pos + pos_t'(pct(30));
-          if (target == exp_pay_q[0].last_pos) admit_exact_hits++;
+          target = exp_pay_q[0].first_pos + pos_t'(pct(30));
+          if (target == exp_pay_q[0].first_pos) admit_exact_hits++;
         end
         if ($signed(target - admit_pos) > 0) admit_pos <= target;
       end

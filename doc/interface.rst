@@ -561,7 +561,10 @@ epoch and starts a new generation of the log. The new generation starts at
 the first multiple of 16 blocks (the largest segment) at or after the head
 that holds no programmed page, whatever the old and new segment sizes, so that
 a scan can find it without knowing either. Its first segment is erased
-first. The trailers
+first. The jump can pass over up to 15 blocks, so while the checkpoint lies
+between the head and the new generation's first segment, and does not equal
+the head, the mode command waits with STATUS.LOG_FULL set until a checkpoint
+write moves the checkpoint on. The trailers
 of the generation's first stripe carry the generation-start flag and the last
 LSN of the previous generation, which is NEXT_LSN minus one unless a media
 fault dropped staged records, and then the last LSN that was programmed.

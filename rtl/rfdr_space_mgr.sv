@@ -57,6 +57,8 @@ module rfdr_space_mgr
   localparam page_t LastPage = page_t'(Cfg.PagesPerBlock - 1);
   localparam int unsigned BlockKibLog2 = $clog2(Cfg.PagesPerBlock * PageBytes / 1024);
   localparam logic [1:0] SegmentsAhead = 2'd2;
+  localparam int unsigned MaxSegLog2 = 4;
+  localparam block_t GenerationMask = block_t'((1 << MaxSegLog2) - 1);
 
   typedef enum logic [2:0] {
     ModeIdle,
@@ -77,10 +79,6 @@ module rfdr_space_mgr
   logic        [      2:0]                 lanes_q;
   logic        [      3:0]                 seg_log2_q;
   logic        [      3:0]                 seg_log2_new;
-  logic        [      3:0]                 place_log2_q;
-  logic        [      3:0]                 armed_log2_q;
-  logic                                    armed_q;
-  block_t                                  place_mask;
   epoch_t                                  epoch_new_q;
   block_t                                  seg_mask;
 
@@ -103,7 +101,8 @@ module rfdr_space_mgr
   mode_state_e                             mode_state_d;
   block_t                                  cand_q;
   block_t                                  cand_d;
-  logic                                    at_segment_start;
+  logic                                    at_boundary;
+  logic                                    ckpt_skipped;
   logic                                    cand_free;
   logic                                    mode_blocked;
 
@@ -179,8 +178,7 @@ module rfdr_space_mgr
     return ((a ^ b) & ~mask) == '0;
   endfunction
 
-  assign seg_mask   = ~(block_t'('1) << seg_log2_q);
-  assign place_mask = ~(block_t'('1) << place_log2_q);
+  assign seg_mask = ~(block_t'('1) << seg_log2_q);
 
   // segment size from segment_kib, a power of two checked by the sequencer
   always_comb begin
@@ -190,27 +188,15 @@ module rfdr_space_mgr
     end
   end
 
-  // the scan looks for a new generation at the next segment of the one it ends, so the start
-  // is placed on a boundary of both sizes when the mode changes the segment size
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lanes_q      <= 3'd1;
-      seg_log2_q   <= '0;
-      place_log2_q <= '0;
-      epoch_new_q  <= '0;
-      armed_log2_q <= '0;
-      armed_q      <= 1'b0;
-    end else begin
-      if (mode_set_i) begin
-        lanes_q      <= mode_new_i.lanes;
-        seg_log2_q   <= seg_log2_new;
-        place_log2_q <= (armed_q && (armed_log2_q > seg_log2_new)) ? armed_log2_q : seg_log2_new;
-        epoch_new_q  <= mode_new_i.epoch;
-      end
-      if (mode_state_q == ModeArm) begin
-        armed_log2_q <= seg_log2_q;
-        armed_q      <= 1'b1;
-      end
+      lanes_q     <= 3'd1;
+      seg_log2_q  <= '0;
+      epoch_new_q <= '0;
+    end else if (mode_set_i) begin
+      lanes_q     <= mode_new_i.lanes;
+      seg_log2_q  <= seg_log2_new;
+      epoch_new_q <= mode_new_i.epoch;
     end
   end
 
@@ -238,13 +224,30 @@ module rfdr_space_mgr
   assign head_write = head_wr_i && (head_wdata_i.block <= LastLogBlock)
       && (head_wdata_i.page <= LastPage);
 
-  // mode placement: the segment at the head if nothing of it is written, else the next one.
-  // the checkpoint's segment waits for a checkpoint write unless the checkpoint is this lap's and
-  // on the empty head block, as after reset, where nothing in it is live
-  assign at_segment_start = (head_q.page == '0) && ((head_q.block & place_mask) == '0);
-  assign cand_free = !same_segment(
+  // mode placement: a scan knows neither segment size, so a generation starts on a boundary of
+  // the largest segment, at the head if nothing there is written, else at the next one. the
+  // checkpoint's segment waits for a checkpoint write unless the checkpoint is this lap's and on
+  // the empty head block, as after reset, where nothing in it is live
+  assign at_boundary = (head_q.page == '0) && ((head_q.block & GenerationMask) == '0);
+
+  // the jump to the boundary can pass a checkpoint from the last lap that the erase-ahead kept the
+  // head away from, so the start also waits while the checkpoint lies between the head and it
+  always_comb begin
+    if (cand_q > head_q.block) begin
+      ckpt_skipped = (ckpt_q.block > head_q.block) && (ckpt_q.block < cand_q);
+    end else if (cand_q < head_q.block) begin
+      ckpt_skipped = (ckpt_q.block > head_q.block) || (ckpt_q.block < cand_q);
+    end else begin
+      ckpt_skipped = 1'b0;
+    end
+    if ((ckpt_q.block == head_q.block) && !ckpt_current_q && (cand_q != head_q.block)) begin
+      ckpt_skipped = 1'b1;
+    end
+  end
+
+  assign cand_free = !ckpt_skipped && (!same_segment(
       cand_q, ckpt_q.block, seg_mask
-  ) || ((cand_q == ckpt_q.block) && (ckpt_q.block == head_q.block) && ckpt_current_q);
+  ) || ((cand_q == ckpt_q.block) && (ckpt_q.block == head_q.block) && ckpt_current_q));
   assign mode_blocked = (mode_state_q == ModeCheck) && !cand_free;
 
   always_comb begin
@@ -283,7 +286,7 @@ module rfdr_space_mgr
         if (!step_active_q && lanes_idle) mode_state_d = ModePlace;
       end
       ModePlace: begin
-        cand_d       = at_segment_start ? head_q.block : next_segment(head_q.block, place_mask);
+        cand_d       = at_boundary ? head_q.block : next_segment(head_q.block, GenerationMask);
         mode_state_d = ModeCheck;
       end
       ModeCheck: begin
@@ -617,6 +620,7 @@ module rfdr_space_mgr
   assert property (ready_q <= block_t'(LogBlocks));
   assert property (loc_valid_o |-> gen_active_q && ready_q != '0);
   assert property (step_start |-> lanes_idle);
+  assert property (mode_state_q == ModeArm |-> (cand_q & GenerationMask) == '0);
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_assert
     assert property (erase_valid_o[lane] && !erase_ready_i[lane] |=> erase_valid_o[lane] && $stable(

@@ -16,6 +16,7 @@ module tb_rfdr_space_mgr;
   localparam int LogBlocks = 20;
   localparam int Pages = 4;
   localparam int SegBlocks = 2;
+  localparam int GenerationBlocks = 16;
   localparam int Spares = 4;
   localparam int Entries = 4;
   localparam int WatchdogCycles = 400000;
@@ -144,12 +145,6 @@ module tb_rfdr_space_mgr;
 
   function automatic int segment_of(input int block);
     return block / seg_blocks;
-  endfunction
-
-  function automatic int next_segment_start(input int block);
-    int next;
-    next = (segment_of(block) + 1) * seg_blocks;
-    return (next >= LogBlocks) ? 0 : next;
   endfunction
 
   // ring distance from a forward to b
@@ -541,11 +536,12 @@ module tb_rfdr_space_mgr;
     check_spare_next(lane);
   endtask
 
-  // where a mode command starts a generation, on a boundary of the given segment size
-  function automatic int place(input int block, input int page, input int size);
+  // where a mode command starts a generation: the first multiple of 16 blocks at or after the head
+  // that holds no programmed page, wrapping to block 0 past the last log block
+  function automatic int place(input int block, input int page);
     int next;
-    if (page == 0 && block % size == 0) return block;
-    next = (block / size + 1) * size;
+    if (page == 0 && block % GenerationBlocks == 0) return block;
+    next = (block / GenerationBlocks + 1) * GenerationBlocks;
     return (next >= LogBlocks) ? 0 : next;
   endfunction
 
@@ -753,36 +749,75 @@ module tb_rfdr_space_mgr;
     write_ckpt((head.block + 1) % LogBlocks, 1'b0);
     write_ckpt(LogBlocks + 1, 1'b0);
 
-    // head write in the middle of a segment, then a mode command starts at the next segment
+    // head write in the middle of a segment, then a mode command starts at block 16
     wait_idle();
     head_write(11, 2);
     write_ckpt(11, 1'b1);
     wait_idle();
-    mode_command(2, 9, 12);
+    mode_command(2, 9, 16);
     run_stripes(40, 1'b1);
 
-    // head written back onto the checkpoint block: nothing is live, so a mode command may start
-    // in the checkpoint's segment
+    // an empty segment start that is not a multiple of 16 blocks is passed over
     wait_idle();
-    write_ckpt(head.block, 1'b1);
-    head_write(ckpt.block, 0);
-    mode_command(2, 10, (ckpt.block % SegBlocks == 0) ? int'(ckpt.block) : next_segment_start(
-                 ckpt.block));
+    head_write(2, 0);
+    write_ckpt(2, 1'b1);
+    mode_command(2, 14, 16);
+    run_stripes(10, 1'b1);
+
+    // the next multiple of 16 after block 16 is past the ring, so the start wraps to block 0
+    wait_idle();
+    head_write(LogBlocks - 3, 3);
+    write_ckpt(LogBlocks - 3, 1'b1);
+    mode_command(1, 15, 0);
+    run_stripes(10, 1'b1);
+
+    // head and checkpoint on the same block at a multiple of 16: nothing is live, so a mode
+    // command starts in the checkpoint's segment
+    wait_idle();
+    head_write(GenerationBlocks, 0);
+    write_ckpt(GenerationBlocks, 1'b1);
+    mode_command(2, 10, GenerationBlocks);
     run_stripes(12, 1'b1);
 
-    // a smaller segment still starts on the old boundary, a larger one on its own
+    // segments smaller and larger than the last one start on the same boundaries
     wait_idle();
-    mode_command(2, 12, place(head.block, head.page, SegBlocks), 1);
+    mode_command(2, 12, place(head.block, head.page), 1);
     run_stripes(10, 1'b1);
     wait_idle();
-    mode_command(3, 13, place(head.block, head.page, SegBlocks), SegBlocks);
+    mode_command(3, 13, place(head.block, head.page), 4);
+    run_stripes(14, 1'b1);
+    wait_idle();
+    mode_command(3, 16, place(head.block, head.page), SegBlocks);
+    run_stripes(10, 1'b1);
+
+    // a checkpoint of the last lap between the head and the boundary holds the mode command until
+    // it moves past the boundary's segment
+    wait_idle();
+    head_write(5, 0);
+    write_ckpt(5, 1'b1);
+    head_write(3, 2);
+    mode_command(2, 17, GenerationBlocks);
+    cycles(200);
+    if (!log_full || loc_valid || erase_valid != '0)
+      fail("mode command jumped over the checkpoint");
+    write_ckpt(10, 1'b1);
+    cycles(200);
+    if (!log_full || loc_valid || erase_valid != '0)
+      fail("mode command jumped over the checkpoint");
+    write_ckpt(GenerationBlocks + 1, 1'b1);
+    cycles(200);
+    if (!log_full || loc_valid || erase_valid != '0)
+      fail("mode command did not wait for the checkpoint in its segment");
+    if (!idle) fail("not idle while a mode command waits for the checkpoint");
+    write_ckpt(LogBlocks - 1, 1'b1);
     run_stripes(10, 1'b1);
 
     // mode command with the checkpoint in the candidate segment waits for the checkpoint
     wait_idle();
-    write_ckpt(head.block, 1'b1);
-    head_write((head.block + LogBlocks - 2) % LogBlocks, 1);
-    mode_command(4, 11, next_segment_start(head.block));
+    head_write(0, 0);
+    write_ckpt(0, 1'b1);
+    head_write(LogBlocks - 2, 1);
+    mode_command(4, 11, 0);
     cycles(200);
     if (!log_full || loc_valid || erase_valid != '0)
       fail("mode command did not wait for the checkpoint");

@@ -6,3 +6,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_ni'*"
 
 // the synchronizer output is the reset of the block, so it meets the same disable iff clauses
 lint_off -rule SYNCASYNCNET -file "*/rfdr_reset_sync.sv" -match "*.sync_q'*"
+
+// the package's format constants are shared with the testbench and the register header, so some
+// have no user in the RTL
+lint_off -rule UNUSEDPARAM -file "*/rfdr_pkg.sv"

@@ -71,10 +71,11 @@ module rfdr_fetch_dma
   // burst splitter
   logic                                split_valid_q;
   logic         [                31:3] split_addr_q;
-  addr_t                               split_last_q;
+  logic         [                31:3] split_last_q;
+  logic         [                31:3] prep_last;
   pos_t                                split_delta_q;
   logic                                split_final;
-  addr_t                               split_end;
+  logic         [                 7:3] split_end;
   logic                                split_advance;
   burst_t                              split_burst;
 
@@ -181,12 +182,13 @@ module rfdr_fetch_dma
   end
 
   // burst splitter, cutting at every 256-byte host boundary
+  assign prep_last   = 29'((prep_q.addr + addr_t'(prep_q.len_m1)) >> 3);
   assign split_final = split_last_q[31:8] == split_addr_q[31:8];
-  assign split_end   = split_final ? split_last_q : {split_addr_q[31:8], 8'hFF};
+  assign split_end   = split_final ? split_last_q[7:3] : 5'h1F;
 
   always_comb begin
     split_burst.addr      = {split_addr_q, 3'b000};
-    split_burst.beats_m1  = split_end[7:3] - split_addr_q[7:3];
+    split_burst.beats_m1  = split_end - split_addr_q[7:3];
     split_burst.first_pos = {split_addr_q, 3'b000} + split_delta_q;
     split_burst.rec_last  = split_final;
   end
@@ -207,7 +209,7 @@ module rfdr_fetch_dma
   always_ff @(posedge clk_i) begin
     if (prep_advance) begin
       split_addr_q  <= prep_q.addr[31:3];
-      split_last_q  <= prep_q.addr + addr_t'(prep_q.len_m1);
+      split_last_q  <= prep_last;
       split_delta_q <= prep_q.delta;
     end else if (split_advance) begin
       split_addr_q <= {split_addr_q[31:8] + 24'd1, 5'd0};

@@ -15,9 +15,6 @@ VERILATOR_FLAGS = [
     "--assert",
     "--x-assign", "unique",
     "--x-initial", "unique",
-    # a reset net that powers up low has no falling edge in simulation; the
-    # initial edge lets asynchronous-reset flops start in reset as in silicon
-    "--x-initial-edge",
     "-j", "2",
 ]
 ERROR_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed|TEST FAILED")
@@ -126,22 +123,28 @@ def run(test, binary, build_dir, timeout):
 
 
 def run_all(root, tests, build_dir, jobs, timeout, flags=()):
-    """Build each distinct testbench once and run its tests; return {name: (passed, reason, log)}."""
-    testbenches = sorted({test.testbench for test in tests})
-    with concurrent.futures.ThreadPoolExecutor(max(1, jobs // 2)) as pool:
-        built = pool.map(lambda testbench: build(root, testbench, build_dir, flags), testbenches)
-        builds = dict(zip(testbenches, built))
+    """Build each distinct testbench once and run its tests as soon as it is built.
 
+    Return {name: (passed, reason, log)}.
+    """
+    testbenches = sorted({test.testbench for test in tests})
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, jobs)) as pool:
-        futures = {}
-        for test in tests:
-            binary, build_log = builds[test.testbench]
-            if binary is None:
-                results[test.name] = (False, f"build of {test.testbench} failed", build_log)
-            else:
-                futures[test.name] = pool.submit(run, test, binary, build_dir, timeout)
-        for name, future in futures.items():
+    runs = {}
+    with concurrent.futures.ThreadPoolExecutor(max(1, jobs // 2)) as builders, \
+            concurrent.futures.ThreadPoolExecutor(max(1, jobs)) as runners:
+        builds = {builders.submit(build, root, testbench, build_dir, flags): testbench
+                  for testbench in testbenches}
+        for future in concurrent.futures.as_completed(builds):
+            testbench = builds[future]
+            binary, build_log = future.result()
+            for test in tests:
+                if test.testbench != testbench:
+                    continue
+                if binary is None:
+                    results[test.name] = (False, f"build of {testbench} failed", build_log)
+                else:
+                    runs[test.name] = runners.submit(run, test, binary, build_dir, timeout)
+        for name, future in runs.items():
             results[name] = future.result()
     return results
 

@@ -1,0 +1,253 @@
+module rfdr_stripe_book
+  import rfdr_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg,
+    localparam int unsigned LineWidth = $clog2(Cfg.StagingLines)
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic     [         15:0] capacity_i,
+    input  logic                     restart_i,
+    input  pos_t                     restart_pos_i,
+    input  logic                     drop_i,
+    input  logic                     lsn_load_i,
+    input  lsn_t                     lsn_load_value_i,
+    input  logic                     rpt_valid_i,
+    output logic                     rpt_ready_o,
+    input  rec_rpt_t                 rpt_i,
+    output logic                     seal_valid_o,
+    input  logic                     seal_ready_i,
+    output logic     [LineWidth-1:0] seal_line_o,
+    output pos_t                     seal_end_o,
+    output pos_t                     seal_next_o,
+    output logic     [         15:0] seal_valid_bytes_o,
+    output logic                     seal_eob_o,
+    output lsn_t                     seal_first_lsn_o,
+    output lsn_t                     seal_last_lsn_o,
+    output lsn_t                     seal_end_lsn_o,
+    output logic     [         15:0] seal_first_hdr_o,
+    output pos_t                     eob_end_o
+);
+
+  localparam int unsigned SealDepth = 2;
+  localparam logic [1:0] SettleCycles = 2'd3;
+  localparam pos_t LineMask = ~pos_t'(LineBytes - 1);
+
+  typedef struct packed {
+    logic [LineWidth-1:0] line;
+    pos_t                 stop;
+    pos_t                 next;
+    logic [15:0]          valid_bytes;
+    logic                 eob;
+    lsn_t                 first_lsn;
+    lsn_t                 last_lsn;
+    lsn_t                 end_lsn;
+    logic [15:0]          first_hdr;
+  } seal_t;
+
+  // report input
+  rec_rpt_t                           rpt;
+  logic                               rpt_valid;
+  logic                               rpt_take;
+
+  // record under bookkeeping
+  logic                               rec_valid_q;
+  pos_t                               rec_pos_q;
+  pos_t                               rec_end_q;
+  pos_t                               rec_aligned_q;
+  lsn_t                               rec_lsn_q;
+  logic                               rec_eob_q;
+  logic                               rec_pop;
+
+  // open stripe
+  pos_t                               start_q;
+  pos_t                               stop_q;
+  logic     [                    1:0] settle_q;
+  logic                               has_bytes_q;
+  lsn_t                               first_lsn_q;
+  logic     [                   15:0] first_hdr_q;
+  lsn_t                               run_end_lsn_q;
+  pos_t                               expect_q;
+  pos_t                               eob_end_q;
+
+  // step decode
+  logic     [                   15:0] hdr_offset;
+  pos_t                               end_diff;
+  logic                               hdr_in;
+  logic                               past;
+  logic                               closes;
+  logic                               eob_close;
+  logic                               step;
+  lsn_t                               first_lsn_merged;
+  logic     [                   15:0] first_hdr_merged;
+  lsn_t                               end_lsn_merged;
+  logic     [                   15:0] eob_bytes;
+  seal_t                              seal_in;
+  seal_t                              seal_out;
+  logic                               seal_push;
+  logic                               seal_fifo_ready;
+  logic     [$clog2(SealDepth+1)-1:0] seal_count;
+
+  rfdr_skid #(
+      .data_t(rec_rpt_t)
+  ) u_rpt_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rpt_valid_i),
+      .ready_o(rpt_ready_o),
+      .data_i (rpt_i),
+      .valid_o(rpt_valid),
+      .ready_i(rpt_take),
+      .data_o (rpt)
+  );
+
+  assign rpt_take = !rec_valid_q || rec_pop;
+
+  // record extent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+    end else if (rpt_take) begin
+      rec_valid_q <= rpt_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rpt_take && rpt_valid) begin
+      rec_pos_q     <= rpt.pos;
+      rec_end_q     <= rpt.pos + pos_t'(rpt.size);
+      rec_aligned_q <= (rpt.pos + pos_t'(rpt.size) + pos_t'(LineBytes - 1)) & LineMask;
+      rec_lsn_q     <= rpt.lsn;
+      rec_eob_q     <= rpt.rtype == RecEob;
+    end
+  end
+
+  // step decode
+  assign hdr_offset = rec_pos_q[15:0] - start_q[15:0];
+  assign end_diff = rec_end_q - stop_q;
+  assign hdr_in = $signed(rec_pos_q - start_q) >= 0;
+  assign past = !end_diff[31] && (end_diff != '0);
+  assign eob_close = rec_eob_q && !past;
+  assign closes = past || eob_close || (end_diff == '0);
+  assign eob_bytes = rec_end_q[15:0] - start_q[15:0];
+
+  assign first_lsn_merged = has_bytes_q ? first_lsn_q : rec_lsn_q;
+  assign first_hdr_merged = (first_hdr_q == NoHeader && hdr_in) ? hdr_offset : first_hdr_q;
+  assign end_lsn_merged = past ? run_end_lsn_q : rec_lsn_q;
+
+  // a record that runs past the stripe end stays for the next stripe
+  assign step = rec_valid_q && !drop_i && !restart_i && (settle_q == '0) &&
+      (!closes || seal_fifo_ready);
+  assign rec_pop = (rec_valid_q && drop_i) || (step && !past);
+  assign seal_push = step && closes;
+
+  always_comb begin
+    seal_in.line        = start_q[LineWidth+4:5];
+    seal_in.stop        = eob_close ? rec_end_q : stop_q;
+    seal_in.next        = eob_close ? rec_aligned_q : stop_q;
+    seal_in.valid_bytes = eob_close ? eob_bytes : capacity_i;
+    seal_in.eob         = eob_close;
+    seal_in.first_lsn   = first_lsn_merged;
+    seal_in.last_lsn    = rec_lsn_q;
+    seal_in.end_lsn     = end_lsn_merged;
+    seal_in.first_hdr   = first_hdr_merged;
+  end
+
+  // open stripe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q       <= '0;
+      stop_q        <= '0;
+      settle_q      <= SettleCycles;
+      has_bytes_q   <= 1'b0;
+      first_lsn_q   <= '0;
+      first_hdr_q   <= NoHeader;
+      run_end_lsn_q <= '1;
+      expect_q      <= '0;
+      eob_end_q     <= '0;
+    end else begin
+      if (restart_i) begin
+        start_q     <= restart_pos_i;
+        settle_q    <= SettleCycles;
+        has_bytes_q <= 1'b0;
+        first_hdr_q <= NoHeader;
+      end else if (settle_q != '0) begin
+        // the capacity may follow the mode register a cycle or two after a restart
+        stop_q   <= start_q + pos_t'(capacity_i);
+        settle_q <= settle_q - 1'b1;
+      end else if (step) begin
+        if (closes) begin
+          start_q <= seal_in.next;
+          stop_q <= eob_close ? rec_aligned_q + pos_t'(capacity_i) : stop_q + pos_t'(capacity_i);
+          has_bytes_q <= 1'b0;
+          first_hdr_q <= NoHeader;
+        end else begin
+          has_bytes_q <= 1'b1;
+          first_lsn_q <= first_lsn_merged;
+          first_hdr_q <= first_hdr_merged;
+        end
+      end
+
+      if (lsn_load_i) begin
+        run_end_lsn_q <= lsn_load_value_i;
+      end else if (step) begin
+        run_end_lsn_q <= end_lsn_merged;
+      end
+
+      if (restart_i) begin
+        expect_q <= restart_pos_i;
+      end else if (rec_pop) begin
+        expect_q <= rec_eob_q ? rec_aligned_q : rec_end_q;
+      end
+
+      if (rec_pop && rec_eob_q) begin
+        eob_end_q <= rec_end_q;
+      end
+    end
+  end
+
+  // sealed stripes
+  rfdr_fifo #(
+      .data_t(seal_t),
+      .Depth (SealDepth)
+  ) u_seal_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(drop_i || restart_i),
+      .valid_i(seal_push),
+      .ready_o(seal_fifo_ready),
+      .data_i (seal_in),
+      .valid_o(seal_valid_o),
+      .ready_i(seal_ready_i),
+      .data_o (seal_out),
+      .count_o(seal_count)
+  );
+
+  assign seal_line_o        = seal_out.line;
+  assign seal_end_o         = seal_out.stop;
+  assign seal_next_o        = seal_out.next;
+  assign seal_valid_bytes_o = seal_out.valid_bytes;
+  assign seal_eob_o         = seal_out.eob;
+  assign seal_first_lsn_o   = seal_out.first_lsn;
+  assign seal_last_lsn_o    = seal_out.last_lsn;
+  assign seal_end_lsn_o     = seal_out.end_lsn;
+  assign seal_first_hdr_o   = seal_out.first_hdr;
+  assign eob_end_o          = eob_end_q;
+
+  // assertions
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // records arrive packed, and the one after an end-of-burst starts on the next line
+  assert property (rec_valid_q && !drop_i |-> rec_pos_q == expect_q);
+  assert property (rec_valid_q && !drop_i && settle_q == '0 |-> !hdr_in || $signed(
+      rec_pos_q - stop_q
+  ) < 0);
+  assert property (start_q[4:0] == '0);
+  assert property (seal_push |-> seal_in.valid_bytes != '0 && seal_in.valid_bytes <= capacity_i);
+  assert property (seal_push |-> seal_fifo_ready);
+  assert property (seal_count <= 2'(SealDepth));
+  assert property (settle_q == '0 |-> stop_q == start_q + pos_t'(capacity_i));
+
+endmodule

@@ -1,0 +1,333 @@
+module rfdr_stripe_deal
+  import rfdr_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg,
+    parameter int unsigned LaneDepth = 16,
+    parameter int unsigned Prefill = 8,
+    parameter int unsigned ReadBurst = 8,
+    localparam int unsigned LineWidth = $clog2(Cfg.StagingLines)
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             start_i,
+    input  logic     [   MaxLanes-1:0]       mask_i,
+    input  logic     [            2:0]       lanes_i,
+    input  logic     [  LineWidth-1:0]       line_i,
+    input  logic     [           15:0]       valid_bytes_i,
+    input  logic     [            9:0]       groups_i,
+    input  logic     [            9:0]       lines_i,
+    output logic                             stg_valid_o,
+    input  logic                             stg_ready_i,
+    output stg_req_t                         stg_o,
+    input  logic                             stg_rvalid_i,
+    input  logic     [8*LineBytes-1:0]       stg_rdata_i,
+    output logic     [   MaxLanes-1:0]       wdata_valid_o,
+    input  logic     [   MaxLanes-1:0]       wdata_ready_i,
+    output logic     [   MaxLanes-1:0][31:0] wdata_o,
+    output logic                             busy_o
+);
+
+  localparam int unsigned LineDepth = 6;
+  localparam int unsigned LineWords = LineBytes / 4;
+  localparam int unsigned GroupBytes = 4 * MaxLanes;
+  localparam int unsigned OwedWidth = $clog2(LineDepth + 1);
+  localparam int unsigned TokenWidth = $clog2(ReadBurst + 1);
+  localparam int unsigned LaneCountWidth = $clog2(LaneDepth + 1);
+  localparam int unsigned LineCountWidth = $clog2(LineDepth + 1);
+
+  typedef logic [8*LineBytes-1:0] line_t;
+  typedef logic [31:0] beat_t;
+
+  // pass
+  logic                                           active_q;
+  logic  [      MaxLanes-1:0]                     mask_q;
+  logic  [               2:0]                     lanes_q;
+  logic  [               9:0]                     groups_left_q;
+  logic  [              15:0]                     remain_q;
+
+  // staging reads
+  logic                                           stg_valid_q;
+  logic  [     LineWidth-1:0]                     stg_line_q;
+  logic  [     LineWidth-1:0]                     next_line_q;
+  logic  [               9:0]                     lines_left_q;
+  logic  [     OwedWidth-1:0]                     owed_q;
+  logic  [    TokenWidth-1:0]                     tokens_q;
+  logic                                           tick_q;
+  logic                                           raise;
+  logic                                           read_left;
+  logic  [     LineWidth-1:0]                     read_line;
+
+  // line queue and window
+  line_t                                          line_head;
+  logic                                           line_valid;
+  logic                                           line_ready;
+  logic                                           line_pop;
+  logic                                           line_push;
+  logic                                           fill_valid;
+  logic                                           fill_take;
+  line_t                                          fill_data;
+  logic  [LineCountWidth-1:0]                     line_count;
+  line_t                                          win_a_q;
+  line_t                                          win_b_q;
+  logic                                           a_valid_q;
+  logic                                           b_valid_q;
+  logic  [               2:0]                     word_q;
+
+  // extraction
+  logic  [               3:0]                     word_sum;
+  logic                                           need_b;
+  logic                                           shift;
+  logic                                           extract;
+  logic                                           last_group;
+  logic  [      MaxLanes-1:0]                     lane_ready;
+  logic  [      MaxLanes-1:0][LaneCountWidth-1:0] lane_count;
+  logic  [      MaxLanes-1:0]                     lane_valid;
+  logic  [      MaxLanes-1:0]                     gate_q;
+  logic  [   2*LineWords-1:0][              31:0] window_words;
+  logic  [      MaxLanes-1:0][              31:0] group_words;
+  logic  [    GroupBytes-1:0][               7:0] group_bytes;
+  logic  [      MaxLanes-1:0][              31:0] lane_beat;
+  logic  [               4:0]                     group_size;
+
+  // staging reads are paced at one line every two cycles, and up to ReadBurst lines withheld by
+  // the port arbiter may follow back to back to catch up (one keeps the spacing strict)
+  // the first read goes out in the cycle the pass starts
+  assign read_left = start_i ? (lines_i != '0) : (active_q && lines_left_q != '0);
+  assign read_line = start_i ? line_i : next_line_q;
+  assign raise = read_left && (owed_q < OwedWidth'(LineDepth)) && (tokens_q != '0) &&
+      (!stg_valid_q || stg_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stg_valid_q  <= 1'b0;
+      stg_line_q   <= '0;
+      next_line_q  <= '0;
+      lines_left_q <= '0;
+      owed_q       <= '0;
+      tokens_q     <= '0;
+      tick_q       <= 1'b0;
+    end else begin
+      tick_q <= !tick_q;
+      if (tick_q && !raise && tokens_q != TokenWidth'(ReadBurst)) begin
+        tokens_q <= tokens_q + 1'b1;
+      end else if (raise && !(tick_q && tokens_q != TokenWidth'(ReadBurst))) begin
+        tokens_q <= tokens_q - 1'b1;
+      end
+
+      if (stg_ready_i || !stg_valid_q) begin
+        stg_valid_q <= raise;
+      end
+      if (raise) begin
+        stg_line_q <= read_line;
+      end
+      if (start_i || raise) begin
+        next_line_q  <= read_line + LineWidth'(raise);
+        lines_left_q <= (start_i ? lines_i : lines_left_q) - 10'(raise);
+      end
+      owed_q <= owed_q + OwedWidth'(raise) - OwedWidth'(fill_take);
+    end
+  end
+
+  always_comb begin
+    stg_o       = '0;
+    stg_o.we    = 1'b0;
+    stg_o.line  = 16'(stg_line_q);
+    stg_o.wdata = '0;
+    stg_o.wmask = '0;
+  end
+
+  assign stg_valid_o = stg_valid_q;
+
+  // read data comes back without backpressure, the owed count keeps room for it
+  rfdr_fifo #(
+      .data_t(line_t),
+      .Depth (LineDepth)
+  ) u_line_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(line_push),
+      .ready_o(line_ready),
+      .data_i (stg_rdata_i),
+      .valid_o(line_valid),
+      .ready_i(line_pop),
+      .data_o (line_head),
+      .count_o(line_count)
+  );
+
+  // group position in the window
+  assign word_sum = {1'b0, word_q} + {1'b0, lanes_q};
+  assign need_b = word_sum > 4'(LineWords);
+  assign shift = word_sum >= 4'(LineWords);
+  assign last_group = groups_left_q == 10'd1;
+  assign extract = active_q && (groups_left_q != '0) && a_valid_q && (!need_b || b_valid_q) &&
+      ((lane_ready | ~mask_q) == '1);
+
+  // gather one group of 4N stream bytes, pad bytes past the valid count
+  assign window_words = {win_b_q, win_a_q};
+
+  always_comb begin
+    for (int unsigned k = 0; k < MaxLanes; k++) begin
+      group_words[k] = window_words[4'(word_q)+4'(k)];
+      for (int unsigned b = 0; b < 4; b++) begin
+        group_bytes[4*k+b] = (remain_q > 16'(4 * k + b)) ? group_words[k][8*b+:8] : PadByte;
+      end
+    end
+  end
+
+  // byte m of lane l's beat is group byte N*m + l
+  always_comb begin
+    lane_beat = '0;
+    for (int unsigned l = 0; l < MaxLanes; l++) begin
+      for (int unsigned m = 0; m < 4; m++) begin
+        case (lanes_q)
+          3'd1: lane_beat[l][8*m+:8] = group_bytes[m+l];
+          3'd2: lane_beat[l][8*m+:8] = group_bytes[2*m+l];
+          3'd3: lane_beat[l][8*m+:8] = group_bytes[3*m+l];
+          default: lane_beat[l][8*m+:8] = group_bytes[4*m+l];
+        endcase
+      end
+    end
+  end
+
+  assign group_size = {lanes_q, 2'b00};
+
+  // pass control and window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q      <= 1'b0;
+      mask_q        <= '0;
+      lanes_q       <= 3'd1;
+      groups_left_q <= '0;
+      remain_q      <= '0;
+      a_valid_q     <= 1'b0;
+      b_valid_q     <= 1'b0;
+      word_q        <= '0;
+    end else begin
+      if (start_i) begin
+        active_q      <= groups_i != '0;
+        mask_q        <= mask_i;
+        lanes_q       <= lanes_i;
+        groups_left_q <= groups_i;
+        remain_q      <= valid_bytes_i;
+        word_q        <= '0;
+      end else if (extract) begin
+        groups_left_q <= groups_left_q - 1'b1;
+        remain_q      <= (remain_q > 16'(group_size)) ? remain_q - 16'(group_size) : '0;
+        word_q        <= shift ? 3'(word_sum - 4'(LineWords)) : word_q + lanes_q;
+        if (last_group) begin
+          active_q <= 1'b0;
+        end
+      end
+
+      if (start_i || (extract && last_group)) begin
+        a_valid_q <= 1'b0;
+        b_valid_q <= 1'b0;
+      end else if (extract && shift) begin
+        a_valid_q <= b_valid_q || fill_valid;
+        b_valid_q <= b_valid_q && fill_valid;
+      end else if (fill_take) begin
+        a_valid_q <= 1'b1;
+        b_valid_q <= a_valid_q;
+      end
+    end
+  end
+
+  // read data skips the line queue when the queue is empty and the window has room
+  assign fill_valid = line_valid || stg_rvalid_i;
+  assign fill_data  = line_valid ? line_head : stg_rdata_i;
+  assign line_pop   = fill_take && line_valid;
+  assign line_push  = stg_rvalid_i && !(fill_take && !line_valid);
+
+  always_comb begin
+    fill_take = 1'b0;
+    if (active_q && !(extract && last_group)) begin
+      if (extract && shift) begin
+        fill_take = fill_valid;
+      end else begin
+        fill_take = fill_valid && !b_valid_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (extract && shift) begin
+      win_a_q <= b_valid_q ? win_b_q : fill_data;
+      if (b_valid_q) begin
+        win_b_q <= fill_data;
+      end
+    end else if (fill_take) begin
+      if (a_valid_q) begin
+        win_b_q <= fill_data;
+      end else begin
+        win_a_q <= fill_data;
+      end
+    end
+  end
+
+  // lane queues, held back until the prefill is in so a lane never waits once it starts
+  for (genvar l = 0; l < MaxLanes; l++) begin : g_lane
+    rfdr_fifo #(
+        .data_t(beat_t),
+        .Depth (LaneDepth)
+    ) u_lane_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(1'b0),
+        .valid_i(extract && mask_q[l]),
+        .ready_o(lane_ready[l]),
+        .data_i (lane_beat[l]),
+        .valid_o(lane_valid[l]),
+        .ready_i(wdata_ready_i[l] && gate_q[l]),
+        .data_o (wdata_o[l]),
+        .count_o(lane_count[l])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        gate_q[l] <= 1'b0;
+      end else if (start_i && mask_i[l]) begin
+        gate_q[l] <= 1'b0;
+      end else if (lane_count[l] + LaneCountWidth'(extract && mask_q[l]) >=
+                   LaneCountWidth'(Prefill) || (extract && last_group) ||
+                   !(active_q && mask_q[l])) begin
+        gate_q[l] <= 1'b1;
+      end
+    end
+
+    assign wdata_valid_o[l] = lane_valid[l] && gate_q[l];
+  end
+
+  assign busy_o = active_q;
+
+  // assertions
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  if (Prefill > LaneDepth || Prefill == 0) begin : gen_prefill_check
+    $error("rfdr_stripe_deal needs a prefill between one and the lane queue depth");
+  end
+  if (ReadBurst == 0) begin : gen_burst_check
+    $error("rfdr_stripe_deal needs at least one read token");
+  end
+
+  assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_o));
+  assert property (line_push |-> line_ready);
+  assert property (owed_q <= OwedWidth'(LineDepth));
+  assert property (tokens_q <= TokenWidth'(ReadBurst));
+  assert property (start_i |-> !active_q && owed_q == '0 && !stg_valid_q);
+  assert property (start_i |-> groups_i != '0 && lines_i != '0);
+  assert property (start_i |-> lanes_i >= 3'd1 && lanes_i <= 3'(MaxLanes));
+  assert property (start_i |-> (mask_i & ~((MaxLanes)'((1 << lanes_i) - 1))) == '0);
+  assert property (extract |-> (lane_ready | ~mask_q) == '1);
+  assert property (extract && last_group |-> line_count == '0 && !fill_take && owed_q == '0 &&
+                   lines_left_q == '0 && !stg_rvalid_i);
+  for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
+    assert property (start_i && mask_i[l] |-> !lane_valid[l]);
+    assert property (wdata_valid_o[l] && !wdata_ready_i[l] |=> wdata_valid_o[l] && $stable(
+        wdata_o[l]
+    ));
+  end
+
+endmodule

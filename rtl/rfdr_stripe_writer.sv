@@ -1,0 +1,426 @@
+module rfdr_stripe_writer
+  import rfdr_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // only the lane count of the mode is used here
+    // verilator lint_off UNUSEDSIGNAL
+    input  mode_t                            mode_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                             mode_set_i,
+    input  lsn_t                             next_lsn_i,
+    input  logic                             lsn_wr_i,
+    input  logic                             rpt_valid_i,
+    output logic                             rpt_ready_o,
+    input  rec_rpt_t                         rpt_i,
+    input  pos_t                             wr_pos_i,
+    output logic                             stg_valid_o,
+    input  logic                             stg_ready_i,
+    output stg_req_t                         stg_o,
+    input  logic                             stg_rvalid_i,
+    input  logic        [       255:0]       stg_rdata_i,
+    input  logic                             loc_valid_i,
+    input  stripe_loc_t                      loc_i,
+    output logic                             loc_take_o,
+    output logic        [MaxLanes-1:0]       prog_valid_o,
+    input  logic        [MaxLanes-1:0]       prog_ready_i,
+    output prog_cmd_t   [MaxLanes-1:0]       prog_o,
+    output logic        [MaxLanes-1:0]       wdata_valid_o,
+    input  logic        [MaxLanes-1:0]       wdata_ready_i,
+    output logic        [MaxLanes-1:0][31:0] wdata_o,
+    input  logic        [MaxLanes-1:0]       done_valid_i,
+    input  prog_done_t  [MaxLanes-1:0]       done_i,
+    input  logic        [MaxLanes-1:0]       replay_req_i,
+    output pos_t                             prog_pos_o,
+    output logic                             media_fault_o,
+    output logic                             idle_o
+);
+
+  localparam int unsigned LineWidth = $clog2(Cfg.StagingLines);
+  localparam pos_t LineMask = ~pos_t'(LineBytes - 1);
+
+  // three lanes divide by a reciprocal: (V + 2) / 3 and (V + 11) / 12 share the product V * 21846,
+  // exact for every valid count of a three-lane stripe
+  localparam logic [15:0] ThirdScale = 16'd21846;
+  localparam logic [31:0] ThirdBodyRound = 32'd43692;
+  localparam logic [31:0] ThirdGroupRound = 32'd240306;
+
+  typedef enum logic [1:0] {
+    StIdle,
+    StCalc,
+    StWait,
+    StRun
+  } state_e;
+
+  // mode and positions
+  logic      [          2:0] lanes_q;
+  logic      [         15:0] capacity_q;
+  logic      [ MaxLanes-1:0] lane_mask_q;
+  pos_t                      wr_pos_q;
+  pos_t                      wr_pos_aligned_q;
+  pos_t                      prog_pos_q;
+  pos_t                      fault_pos;
+  logic                      lsn_wr_q;
+  lsn_t                      lsn_loaded;
+  lsn_t                      last_prog_lsn_q;
+  logic                      gen_pending_q;
+  logic                      fault_q;
+  logic                      idle_q;
+
+  // sealed stripes from the bookkeeping
+  logic                      seal_valid;
+  logic                      seal_ready;
+  logic      [LineWidth-1:0] seal_line;
+  pos_t                      seal_end;
+  pos_t                      seal_next;
+  logic      [         15:0] seal_valid_bytes;
+  logic                      seal_eob;
+  lsn_t                      seal_first_lsn;
+  lsn_t                      seal_last_lsn;
+  lsn_t                      seal_end_lsn;
+  logic      [         15:0] seal_first_hdr;
+  pos_t                      eob_end;
+
+  // stripe being programmed
+  state_e                    state_q;
+  logic      [LineWidth-1:0] cur_line_q;
+  pos_t                      cur_end_q;
+  pos_t                      cur_next_q;
+  logic      [         15:0] cur_valid_bytes_q;
+  logic                      cur_eob_q;
+  lsn_t                      cur_first_lsn_q;
+  lsn_t                      cur_last_lsn_q;
+  lsn_t                      cur_end_lsn_q;
+  logic      [         15:0] cur_first_hdr_q;
+  logic      [         12:0] body_bytes_q;
+  logic      [          9:0] groups_q;
+  logic      [          9:0] lines_q;
+  logic      [         31:0] third_product;
+  logic                      data_ready;
+  logic                      lanes_free;
+  logic                      launch;
+  logic                      release_now;
+
+  // lanes
+  logic      [ MaxLanes-1:0] active_q;
+  logic      [ MaxLanes-1:0] prog_valid_q;
+  prog_cmd_t                 prog_q;
+  logic      [ MaxLanes-1:0] done_mask_q;
+  logic                      fail_q;
+  logic      [ MaxLanes-1:0] replay_pending_q;
+  logic      [ MaxLanes-1:0] replay_pick;
+  logic                      loc_take_q;
+
+  // dealing
+  logic                      deal_start;
+  logic      [ MaxLanes-1:0] deal_mask;
+  logic                      replay_go;
+  logic                      pop;
+  logic                      deal_busy;
+
+  // mode and stream positions
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_q          <= 3'd1;
+      capacity_q       <= 16'(UnitBodyBytes);
+      lane_mask_q      <= 4'b0001;
+      wr_pos_q         <= '0;
+      wr_pos_aligned_q <= '0;
+      lsn_wr_q         <= 1'b0;
+    end else begin
+      case (mode_i.lanes)
+        3'd2: begin
+          lanes_q     <= 3'd2;
+          capacity_q  <= 16'(2 * UnitBodyBytes);
+          lane_mask_q <= 4'b0011;
+        end
+        3'd3: begin
+          lanes_q     <= 3'd3;
+          capacity_q  <= 16'(3 * UnitBodyBytes);
+          lane_mask_q <= 4'b0111;
+        end
+        3'd4: begin
+          lanes_q     <= 3'd4;
+          capacity_q  <= 16'(4 * UnitBodyBytes);
+          lane_mask_q <= 4'b1111;
+        end
+        default: begin
+          lanes_q     <= 3'd1;
+          capacity_q  <= 16'(UnitBodyBytes);
+          lane_mask_q <= 4'b0001;
+        end
+      endcase
+      wr_pos_q         <= wr_pos_i;
+      wr_pos_aligned_q <= (wr_pos_i + pos_t'(LineBytes - 1)) & LineMask;
+      lsn_wr_q         <= lsn_wr_i;
+    end
+  end
+
+  // the next-lsn register shows a written value the cycle after the write strobe
+  assign lsn_loaded = next_lsn_i - 1'b1;
+
+  rfdr_stripe_book #(
+      .Cfg(Cfg)
+  ) u_book (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .capacity_i        (capacity_q),
+      .restart_i         (mode_set_i),
+      .restart_pos_i     (wr_pos_aligned_q),
+      .drop_i            (fault_q),
+      .lsn_load_i        (lsn_wr_q),
+      .lsn_load_value_i  (lsn_loaded),
+      .rpt_valid_i       (rpt_valid_i),
+      .rpt_ready_o       (rpt_ready_o),
+      .rpt_i             (rpt_i),
+      .seal_valid_o      (seal_valid),
+      .seal_ready_i      (seal_ready),
+      .seal_line_o       (seal_line),
+      .seal_end_o        (seal_end),
+      .seal_next_o       (seal_next),
+      .seal_valid_bytes_o(seal_valid_bytes),
+      .seal_eob_o        (seal_eob),
+      .seal_first_lsn_o  (seal_first_lsn),
+      .seal_last_lsn_o   (seal_last_lsn),
+      .seal_end_lsn_o    (seal_end_lsn),
+      .seal_first_hdr_o  (seal_first_hdr),
+      .eob_end_o         (eob_end)
+  );
+
+  assign third_product = 32'(seal_valid_bytes) * 32'(ThirdScale);
+
+  assign seal_ready = (state_q == StIdle) && !fault_q && !mode_set_i;
+
+  // program start
+  assign data_ready = $signed(wr_pos_q - cur_end_q) >= 0;
+  assign lanes_free = (prog_ready_i | ~lane_mask_q) == '1;
+  assign launch = (state_q == StWait) && data_ready && loc_valid_i && lanes_free && !deal_busy;
+  assign release_now = (state_q == StRun) && (done_mask_q == active_q) &&
+      (replay_pending_q == '0) && !deal_busy && (prog_valid_q == '0);
+
+  // lowest lane waiting for a replay
+  assign replay_pick = replay_pending_q & (~replay_pending_q + 1'b1);
+  assign replay_go = (state_q == StRun) && !deal_busy && (replay_pending_q != '0);
+
+  // a pass starts in the cycle of the decision
+  assign deal_start = launch || replay_go;
+  assign deal_mask = launch ? lane_mask_q : replay_pick;
+  assign pop = (state_q == StIdle) && seal_valid && seal_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q          <= StIdle;
+      active_q         <= '0;
+      prog_valid_q     <= '0;
+      done_mask_q      <= '0;
+      fail_q           <= 1'b0;
+      replay_pending_q <= '0;
+      loc_take_q       <= 1'b0;
+      cur_end_q        <= '0;
+    end else begin
+      loc_take_q   <= 1'b0;
+      prog_valid_q <= prog_valid_q & ~prog_ready_i;
+      case (state_q)
+        StIdle: begin
+          if (pop) begin
+            state_q   <= StCalc;
+            cur_end_q <= seal_end;
+          end
+        end
+        StCalc: begin
+          state_q <= StWait;
+        end
+        StWait: begin
+          if (launch) begin
+            state_q          <= StRun;
+            loc_take_q       <= 1'b1;
+            active_q         <= lane_mask_q;
+            prog_valid_q     <= lane_mask_q;
+            done_mask_q      <= '0;
+            fail_q           <= 1'b0;
+            replay_pending_q <= '0;
+          end
+        end
+        StRun: begin
+          done_mask_q <= done_mask_q | (done_valid_i & active_q);
+          for (int unsigned l = 0; l < MaxLanes; l++) begin
+            if (done_valid_i[l] && active_q[l] && done_i[l].fail) begin
+              fail_q <= 1'b1;
+            end
+          end
+          if (replay_go) begin
+            replay_pending_q <= (replay_pending_q & ~replay_pick) | (replay_req_i & active_q);
+          end else begin
+            replay_pending_q <= replay_pending_q | (replay_req_i & active_q);
+          end
+          if (release_now) begin
+            state_q  <= StIdle;
+            active_q <= '0;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+      if (mode_set_i) begin
+        state_q <= StIdle;
+      end
+    end
+  end
+
+  // stripe fields and unit sizes
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      cur_line_q        <= seal_line;
+      cur_next_q        <= seal_next;
+      cur_valid_bytes_q <= seal_valid_bytes;
+      cur_eob_q         <= seal_eob;
+      cur_first_lsn_q   <= seal_first_lsn;
+      cur_last_lsn_q    <= seal_last_lsn;
+      cur_end_lsn_q     <= seal_end_lsn;
+      cur_first_hdr_q   <= seal_first_hdr;
+    end
+
+    // per lane body bytes ceil(V / N), groups of 4N bytes, and staging lines to read
+    if (pop) begin
+      case (lanes_q)
+        3'd2: begin
+          body_bytes_q <= 13'((seal_valid_bytes + 16'd1) >> 1);
+          groups_q     <= 10'((seal_valid_bytes + 16'd7) >> 3);
+        end
+        3'd3: begin
+          body_bytes_q <= 13'((third_product + ThirdBodyRound) >> 16);
+          groups_q     <= 10'((third_product + ThirdGroupRound) >> 18);
+        end
+        3'd4: begin
+          body_bytes_q <= 13'((seal_valid_bytes + 16'd3) >> 2);
+          groups_q     <= 10'((seal_valid_bytes + 16'd15) >> 4);
+        end
+        default: begin
+          body_bytes_q <= 13'(seal_valid_bytes);
+          groups_q     <= 10'((seal_valid_bytes + 16'd3) >> 2);
+        end
+      endcase
+      lines_q <= 10'((seal_valid_bytes + 16'd31) >> 5);
+    end
+    if (state_q == StCalc && lanes_q == 3'd3) begin
+      lines_q <= 10'(({2'b00, groups_q, 1'b0} + {3'b000, groups_q} + 13'd7) >> 3);
+    end
+
+    if (launch) begin
+      prog_q                         <= '0;
+      prog_q.body_bytes              <= body_bytes_q;
+      prog_q.trailer.first_lsn       <= cur_first_lsn_q;
+      prog_q.trailer.last_lsn        <= cur_last_lsn_q;
+      prog_q.trailer.epoch           <= loc_i.epoch;
+      prog_q.trailer.block           <= loc_i.block;
+      prog_q.trailer.page            <= loc_i.page;
+      prog_q.trailer.lane_count_m1   <= 2'(lanes_q - 1'b1);
+      prog_q.trailer.first_hdr       <= cur_first_hdr_q;
+      prog_q.trailer.valid_bytes     <= cur_valid_bytes_q;
+      prog_q.trailer.flags.eob       <= cur_eob_q;
+      prog_q.trailer.flags.gen_start <= gen_pending_q || loc_i.gen_start;
+      prog_q.trailer.prev_last_lsn   <= (gen_pending_q || loc_i.gen_start) ? last_prog_lsn_q : '0;
+      prog_q.trailer.seg_log2        <= loc_i.seg_log2;
+    end
+  end
+
+  rfdr_stripe_deal #(
+      .Cfg(Cfg)
+  ) u_deal (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (deal_start),
+      .mask_i       (deal_mask),
+      .lanes_i      (lanes_q),
+      .line_i       (cur_line_q),
+      .valid_bytes_i(cur_valid_bytes_q),
+      .groups_i     (groups_q),
+      .lines_i      (lines_q),
+      .stg_valid_o  (stg_valid_o),
+      .stg_ready_i  (stg_ready_i),
+      .stg_o        (stg_o),
+      .stg_rvalid_i (stg_rvalid_i),
+      .stg_rdata_i  (stg_rdata_i),
+      .wdata_valid_o(wdata_valid_o),
+      .wdata_ready_i(wdata_ready_i),
+      .wdata_o      (wdata_o),
+      .busy_o       (deal_busy)
+  );
+
+  // release, fault and generation
+  assign fault_pos = (wr_pos_q == eob_end) ? wr_pos_aligned_q : wr_pos_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prog_pos_q      <= '0;
+      last_prog_lsn_q <= '1;
+      gen_pending_q   <= 1'b0;
+      fault_q         <= 1'b0;
+      idle_q          <= 1'b1;
+    end else begin
+      if (mode_set_i) begin
+        prog_pos_q <= wr_pos_aligned_q;
+      end else if (fault_q) begin
+        if ($signed(fault_pos - prog_pos_q) > 0) begin
+          prog_pos_q <= fault_pos;
+        end
+      end else if (release_now && !fail_q) begin
+        prog_pos_q <= cur_next_q;
+      end
+
+      if (lsn_wr_q) begin
+        last_prog_lsn_q <= lsn_loaded;
+      end else if (release_now && !fail_q) begin
+        last_prog_lsn_q <= cur_end_lsn_q;
+      end
+
+      if (mode_set_i) begin
+        gen_pending_q <= 1'b1;
+      end else if (loc_take_q) begin
+        gen_pending_q <= 1'b0;
+      end
+
+      if (mode_set_i) begin
+        fault_q <= 1'b0;
+      end else if (release_now && fail_q) begin
+        fault_q <= 1'b1;
+      end
+
+      idle_q <= (state_q == StIdle) && (fault_q || !seal_valid) && !deal_busy;
+    end
+  end
+
+  // lane commands carry their own lane index
+  always_comb begin
+    for (int unsigned l = 0; l < MaxLanes; l++) begin
+      prog_o[l]              = prog_q;
+      prog_o[l].trailer.lane = 2'(l);
+    end
+  end
+
+  assign prog_valid_o  = prog_valid_q;
+  assign loc_take_o    = loc_take_q;
+  assign prog_pos_o    = prog_pos_q;
+  assign media_fault_o = fault_q;
+  assign idle_o        = idle_q;
+
+  // assertions
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
+    assert property (prog_valid_o[l] && !prog_ready_i[l] |=> prog_valid_o[l] && $stable(prog_o[l]));
+    assert property (done_valid_i[l] |-> state_q == StRun && active_q[l] && !done_mask_q[l] &&
+                     !prog_valid_q[l]);
+    assert property (replay_req_i[l] |-> state_q == StRun && active_q[l] && !done_mask_q[l]);
+  end
+  assert property (loc_take_o |-> $past(loc_valid_i));
+  assert property (launch |-> !$isunknown({loc_i, body_bytes_q, groups_q, lines_q}));
+  assert property (launch |-> body_bytes_q != '0 && body_bytes_q <= 13'(UnitBodyBytes));
+  assert property (mode_set_i |-> (state_q == StIdle && !seal_valid) || fault_q);
+  assert property (mode_i.lanes >= 3'd1 && mode_i.lanes <= 3'(Cfg.Lanes));
+  assert property ($signed(prog_pos_q - wr_pos_aligned_q) <= 0);
+
+endmodule

@@ -3,43 +3,88 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
+import random
 import re
 import shutil
 import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 import run_tests
 
-COLUMNS = ["id", "file", "line", "old", "new", "test", "waiver"]
+COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 HEADER = "#" + "\t".join(COLUMNS)
+PREAMBLE = """\
+# Deliberate test bugs. Each row is planted only in a copy of rtl/ under the build folder, never in
+# the product, and must make its test fail. A row leaves the table only if it does not build or its
+# line is gone, and later draws only add rows.
+"""
 MAX_WAIVERS = 2
 
-# fixed operator list, tried in this order on the code part of a drawn line
+# unit test that should catch a fault in each file, by file name after rfdr_
+UNIT_TESTS = [
+    (r"fifo|skid|reset_sync", "common_stream"),
+    (r"ram_", "common_ram_dense"),
+    (r"crc32|framer", "framer_random"),
+    (r"staging", "staging_random"),
+    (r"regs", "regs_map"),
+    (r"rings", "rings_traffic"),
+    (r"fetch_dma", "fetch_dma"),
+    (r"replay_dma", "replay_dma"),
+    (r"sequencer|barrier_tracker", "sequencer_tracker"),
+    (r"stripe_|lane_engine", "stripe_writer_mixed"),
+    (r"space_mgr", "space_mgr_ring"),
+    (r"scan", "scanner"),
+    (r"top", "top_appends_sizes"),
+]
+
+
+def off_by_one(match):
+    width, base = int(match[1]), match[2]
+    value = int(match[3].replace("_", ""), 16 if base == "h" else 10)
+    value = value + 1 if value + 1 < 2**width else value - 1
+    return f"{width}'{base}{value:X}" if base == "h" else f"{width}'d{value}"
+
+
+# fixed operator list; a drawn line takes one of those that apply, chosen from the seed
 OPERATORS = [
-    (r" == ", " != "),
-    (r" != ", " == "),
-    (r" && ", " || "),
-    (r" \|\| ", " && "),
-    (r" < ", " <= "),
-    (r" > ", " >= "),
-    (r" \+ ", " - "),
-    (r" - ", " + "),
-    (r"!(?=[A-Za-z_(])", ""),
-    (r"1'b1", "1'b0"),
-    (r"1'b0", "1'b1"),
-    (r"'0\b", "'1"),
+    ("invert condition", r"\bif \((.*)\)( begin)?$", r"if (!(\1))\2"),
+    ("== to !=", r" == ", " != "),
+    ("!= to ==", r" != ", " == "),
+    ("&& to ||", r" && ", " || "),
+    ("|| to &&", r" \|\| ", " && "),
+    ("< to <=", r" < ", " <= "),
+    ("> to >=", r" > ", " >= "),
+    ("+ to -", r" \+ ", " - "),
+    ("- to +", r" - ", " + "),
+    ("off by one", r"(?<=[ ({,])(\d+)'([dh])([0-9A-Fa-f_]+)\b", off_by_one),
+    ("drop a term", r" (&&|\|\|) !?[\w.]+(\[[^\]]*\])?(?=[;)])", ""),
+    ("drop negation", r"!(?=[A-Za-z_(])", ""),
+    ("stuck 1'b1", r"1'b1", "1'b0"),
+    ("stuck 1'b0", r"1'b0", "1'b1"),
+    ("'0 to '1", r"'0\b", "'1"),
+    ("stuck at zero", r"^((?:assign )?[\w.]+(?:\[[^\]]*\])*\s+<?=\s+)(?!(\d*'[bdh])?'?0+;)(.+);$",
+     r"\1'0;"),
 ]
 SKIPPED_LINE = re.compile(
-    r"^\s*($|//|`|module\b|endmodule\b|input\b|output\b|parameter\b|localparam\b|logic\b|"
-    r"typedef\b|import\b|assert\b|assume\b|cover\b|default\b|end\b|begin\b|else\b)")
+    r"^\s*($|//|`|\$|module\b|endmodule\b|input\b|output\b|parameter\b|localparam\b|logic\b|"
+    r"typedef\b|import\b|assert\b|assume\b|cover\b|default\b|end\b|begin\b|else\b|for\b|"
+    r"function\b|endfunction\b)|begin\s*:\s*g")
+ASSIGNMENT = re.compile(
+    r"^(?:assign\s+)?([\w.]+(?:\[[^\]]*\])*)\s+<?=\s+(.*)$|^\.(\w+)\s*\((.*)\),?$")
+CONTROL_NAME = re.compile(
+    r"state|phase|valid|ready|busy|idle|done|running|stall|advance|grant|ack|push|pop|full|empty|"
+    r"count|cnt|used|pending|credit|ptr|pointer|wrap|wait|flight|left|remain|_en\b", re.I)
+COMPARE = re.compile(r" (==|!=|<|>|<=|>=) ")
 
 
 class Mutant:
     def __init__(self, fields, number):
         fields = fields + [""] * (len(COLUMNS) - len(fields))
-        self.id, self.file, line, self.old, self.new, self.test, self.waiver = fields[:7]
+        self.id, self.file, line, self.kind, self.old, self.new, self.test, self.waiver = fields[:8]
         self.line = int(line)
         self.number = number
 
@@ -50,7 +95,7 @@ def read_table(path):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) < 6:
+        if len(fields) < 7:
             sys.exit(f"{path}:{number}: expected {', '.join(COLUMNS)} separated by tabs")
         mutants.append(Mutant(fields, number))
     return mutants
@@ -89,6 +134,8 @@ def check(mutant, tests, build, timeout):
     if binary is None:
         return False, f"does not build, see {log}"
     passed, reason, log = run_tests.run(test, binary, work / "build", timeout)
+    if reason.startswith("time-out"):
+        return False, f"survives, {reason} is no kill, see {log}"
     if not passed:
         return True, f"caught ({reason})"
     if mutant.waiver:
@@ -126,9 +173,13 @@ def run(args):
         if mutant.test in baseline and not baseline[mutant.test][0]:
             problems[mutant.id] = f"test {mutant.test} fails without the mutant"
 
+    # a mutant that hangs stops at ten times its test's own run time, and a time-out is no kill
+    timeouts = {name: min(args.timeout, 60 + 10 * float(reason.split()[0]))
+                for name, (passed, reason, _) in baseline.items() if passed}
+
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-        futures = {m.id: pool.submit(check, m, tests, Path(args.build).resolve(), args.timeout)
+        futures = {m.id: pool.submit(check, m, tests, Path(args.build).resolve(), timeouts[m.test])
                    for m in mutants if m.id not in problems}
         for mutant in mutants:
             if mutant.id in problems:
@@ -147,38 +198,100 @@ def run(args):
     return 1 if failed else 0
 
 
-def mutate(text):
-    """Apply the first operator that matches the code part of a line."""
+def enum_names(text):
+    """Names declared with an enum type, which cannot take a plain '0."""
+    types = re.findall(r"typedef enum\b[^}]*\}\s*(\w+);", text)
+    return {name for kind in types for name in re.findall(rf"\b{kind}\s+(?:\[[^\]]*\]\s*)*(\w+)", text)}
+
+
+def target(text):
+    return re.findall(r"\w+", re.sub(r"\[[^\]]*\]", "", text))[-1]
+
+
+def operators(text, enums):
+    """Indices of the operators that apply to the code part of a line."""
+    code = text.partition("//")[0].rstrip()
+    found = []
+    for index, (name, pattern, _) in enumerate(OPERATORS):
+        match = re.search(pattern, code)
+        if match and not (name == "stuck at zero" and target(match[1]) in enums):
+            found.append(index)
+    return found
+
+
+def mutate(text, index):
     code, marker, comment = text.partition("//")
-    for pattern, replacement in OPERATORS:
-        new_code, count = re.subn(pattern, replacement, code, count=1)
-        if count:
-            return new_code + marker + comment
-    return None
+    _, pattern, replacement = OPERATORS[index]
+    new_code = re.sub(pattern, replacement, code.rstrip(), count=1)
+    return new_code + code[len(code.rstrip()):] + marker + comment
+
+
+def kind(text):
+    """Control for conditions, compares and handshake, state, counter or pointer targets."""
+    code = re.sub(r"^[\w']+\s*:\s*", "", text.partition("//")[0].strip())
+    if re.match(r"(end\s+)?(else\s+)?(if|case|unique case|priority case)\b", code):
+        return "control"
+    match = ASSIGNMENT.match(code)
+    name, value = (match[1] or match[3], match[2] or match[4]) if match else ("", code)
+    counter = name and re.search(rf"\b{re.escape(name)}\s+[-+]", value)
+    control = CONTROL_NAME.search(name) or COMPARE.search(value) or counter
+    return "control" if control else "datapath"
+
+
+def random_source(seed, name):
+    """Bytes for shuf --random-source, fixed by the seed so that a draw can be repeated."""
+    handle = tempfile.NamedTemporaryFile(prefix="mutants-", delete=False)
+    handle.write(hashlib.shake_256(f"{seed}:{name}".encode()).digest(1 << 20))
+    handle.close()
+    return handle.name
 
 
 def draw(args):
     table = Path(args.table)
     rows = read_table(table) if table.exists() else []
-    candidates = []
+    taken = {(row.file, row.old) for row in rows}
+    shared = "".join(Path(name).read_text() for name in Path(args.file_list).read_text().split()
+                     if name.endswith("_pkg.sv"))
+    candidates = {"control": [], "datapath": []}
+    enums = {}
     for name in args.files:
-        for number, text in enumerate(Path(name).read_text().splitlines(), 1):
-            if not SKIPPED_LINE.match(text) and mutate(text.strip()) is not None:
-                candidates.append(f"{name}\t{number}")
-    if not candidates:
-        sys.exit("no line of these files takes a mutation operator")
-    picked = subprocess.run(["shuf", "-n", str(args.count)], input="\n".join(candidates),
-                            capture_output=True, text=True, check=True).stdout.split("\n")
+        text = Path(name).read_text()
+        enums[name] = enum_names(shared + text)
+        for number, line in enumerate(text.splitlines(), 1):
+            # assertions close every module and are not mutated
+            if re.match(r"\s*// assertions", line):
+                break
+            # the reset test of every flop is left out, because any test catches it
+            if not SKIPPED_LINE.match(line) and "rst_ni" not in line \
+                    and operators(line.strip(), enums[name]) and (name, line.strip()) not in taken:
+                candidates[kind(line)].append(f"{name}\t{number}")
+    picked = []
+    for group, lines in candidates.items():
+        source = random_source(args.seed, group)
+        command = ["shuf", "-n", str(args.count // 2), f"--random-source={source}"]
+        try:
+            picked += subprocess.run(command, input="\n".join(lines), capture_output=True,
+                                     text=True, check=True).stdout.split()
+        finally:
+            os.unlink(source)
+
     next_number = 1 + max((int(row.id.lstrip("M")) for row in rows), default=0)
-    new_table = not table.exists() or table.stat().st_size == 0
-    with open(table, "a") as handle:
-        if new_table:
-            handle.write(HEADER + "\n")
-        for entry in filter(None, picked):
-            name, number = entry.split("\t")
+    previous = table.read_text() if table.exists() else ""
+    with open(table, "w" if not rows else "a") as handle:
+        if not rows:
+            handle.write(PREAMBLE + HEADER + "\n")
+        handle.write(f"# draw {1 + previous.count('# draw ')}: seed {args.seed}, "
+                     f"{args.count // 2} of {len(candidates['control'])} control and "
+                     f"{args.count // 2} of {len(candidates['datapath'])} datapath lines, "
+                     f"shuf --random-source of SHAKE-256 of the seed and group\n")
+        for name, number in zip(picked[::2], picked[1::2]):
             old = Path(name).read_text().splitlines()[int(number) - 1].strip()
-            handle.write("\t".join([f"M{next_number:02d}", name, number, old, mutate(old),
-                                    args.test]) + "\n")
+            chooser = random.Random(f"{args.seed}:{name}:{number}")
+            choice = chooser.choice(operators(old, enums[name]))
+            unit = Path(name).stem.removeprefix("rfdr_")
+            test = next(test for pattern, test in UNIT_TESTS if re.search(pattern, unit))
+            handle.write("\t".join([f"M{next_number:02d}", name, number, kind(old), old,
+                                    mutate(old, choice), test]) + "\n")
             next_number += 1
     return 0
 
@@ -193,8 +306,9 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--timeout", type=int, default=600)
     draw_parser = commands.add_parser("draw", help="append mutants on lines drawn with shuf")
-    draw_parser.add_argument("--count", type=int, required=True)
-    draw_parser.add_argument("--test", required=True, help="test expected to catch them")
+    draw_parser.add_argument("--count", type=int, required=True, help="half control, half datapath")
+    draw_parser.add_argument("--seed", required=True, help="recorded in the table")
+    draw_parser.add_argument("--file-list", default="rtl/rfdr.f", help="packages are read from it")
     draw_parser.add_argument("files", nargs="+")
     args = parser.parse_args()
     return run(args) if args.command == "run" else draw(args)

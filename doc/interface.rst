@@ -659,7 +659,10 @@ fails, the record stays in the log at its full length, with zeros in place of
 the 8-byte beats that failed and a CRC that matches the stored bytes, and an
 abort marker naming its LSN follows it. The marker is sequenced as soon as the
 failure is known, so appends sequenced meanwhile lie between the record and
-its marker.
+its marker. A durable barrier makes the marker durable only if the marker was
+sequenced before the barrier, so a power cut can keep a failed record that an
+earlier barrier covered and lose its marker. The append's READ_ERROR
+completion tells software of the failure in any case.
 
 Stream and stripes
 ~~~~~~~~~~~~~~~~~~

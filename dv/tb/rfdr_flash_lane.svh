@@ -1,0 +1,337 @@
+class rfdr_page;
+  logic [31:0] word[UnitBeats];
+endclass
+
+class rfdr_flash_read;
+  block_t block;
+  page_t page;
+  longint unsigned data_at;
+  int unsigned beat;
+  rfdr_page data;
+endclass
+
+class rfdr_flash_lane;
+  virtual rfdr_flash_if vif;
+  int unsigned lane;
+  rfdr_rand rng;
+
+  // geometry and timing
+  int unsigned blocks = RfdrDefaultCfg.BlocksPerLane;
+  int unsigned pages_per_block = RfdrDefaultCfg.PagesPerBlock;
+  int unsigned program_tail = ProgramCycles - UnitBeats;
+  int unsigned read_array = ProgramCycles;
+  int unsigned erase_cycles = 96000;
+
+  // page image, kept across resets
+  rfdr_page store[int unsigned];
+  int last_page[int unsigned];
+  longint unsigned programmed_at[int unsigned];
+
+  // fault injection
+  bit program_fails_at[int unsigned];
+  bit erase_fails_at[int unsigned];
+  int unsigned program_fail_permille;
+  int unsigned erase_fail_permille;
+  int unsigned read_flip_permille;
+  int unsigned read_flips[int unsigned][$];
+  int tear_keep_bytes = -1;
+
+  // channel state
+  bit program_active;
+  block_t program_block;
+  page_t program_page;
+  bit program_fail;
+  int unsigned program_beats;
+  rfdr_page program_data;
+  longint unsigned program_sts_at;
+  bit erase_active;
+  block_t erase_block;
+  bit erase_fail;
+  longint unsigned erase_sts_at;
+  rfdr_flash_read reads[$];
+  fl_sts_t statuses[$];
+  flash_req_t last_req;
+  flash_rsp_t last_rsp;
+  flash_rsp_t rsp;
+
+  // statistics
+  longint unsigned programs;
+  longint unsigned page_reads;
+  longint unsigned erases;
+  longint unsigned read_beats;
+  longint unsigned first_read_cycle;
+  longint unsigned last_read_cycle;
+  longint unsigned tears;
+  longint unsigned flips;
+
+  function new(virtual rfdr_flash_if vif, int unsigned lane, longint unsigned seed);
+    this.vif = vif;
+    this.lane = lane;
+    rng = new(seed, 16 + lane);
+  endfunction
+
+  function int unsigned key(block_t block, page_t page);
+    return {16'(block), 8'd0, page};
+  endfunction
+
+  // backdoor
+
+  function bit programmed(block_t block, page_t page);
+    return store.exists(key(block, page));
+  endfunction
+
+  function logic [31:0] peek(block_t block, page_t page, int unsigned beat);
+    if (!store.exists(key(block, page))) return 32'hFFFF_FFFF;
+    return store[key(block, page)].word[beat];
+  endfunction
+
+  function void flip_stored_bit(block_t block, page_t page, int unsigned bit_index);
+    if (!store.exists(key(block, page))) begin
+      rfdr_log::error($sformatf("lane %0d: bit flip asked on erased page %0d/%0d", lane, block, page
+                      ));
+      return;
+    end
+    store[key(block, page)].word[bit_index/32][bit_index%32] ^= 1'b1;
+  endfunction
+
+  function rfdr_page random_page();
+    rfdr_page page;
+    page = new();
+    foreach (page.word[i]) page.word[i] = rng.next();
+    return page;
+  endfunction
+
+  // model
+
+  task run();
+    rsp = '0;
+    last_req = '0;
+    vif.rsp <= '0;
+    forever begin
+      @(posedge vif.clk_i);
+      step();
+      vif.rsp <= rsp;
+    end
+  endtask
+
+  // a reset or a power cut abandons the operations under way and tears them
+  function void cut();
+    if (program_active) begin
+      int unsigned keep;
+      rfdr_page torn;
+      keep = (tear_keep_bytes < 0) ? rng.range(0, PageBytes) : tear_keep_bytes;
+      if (keep > program_beats * 4) keep = program_beats * 4;
+      torn = random_page();
+      for (int unsigned i = 0; i < keep; i++)
+      torn.word[i/4][8*(i%4)+:8] = program_data.word[i/4][8*(i%4)+:8];
+      store[key(program_block, program_page)] = torn;
+      programmed_at.delete(key(program_block, program_page));
+      last_page[program_block] = program_page;
+      tears++;
+      rfdr_log::info($sformatf(
+                     "lane %0d: program of %0d/%0d torn after %0d beats, %0d bytes kept",
+                     lane,
+                     program_block,
+                     program_page,
+                     program_beats,
+                     keep
+                     ));
+    end
+    if (erase_active) begin
+      for (int unsigned p = 0; p < pages_per_block; p++)
+      store[key(erase_block, page_t'(p))] = random_page();
+      last_page[erase_block] = pages_per_block - 1;
+      tears++;
+      rfdr_log::info($sformatf("lane %0d: erase of block %0d left incomplete", lane, erase_block));
+    end
+    program_active = 1'b0;
+    erase_active   = 1'b0;
+    reads.delete();
+    statuses.delete();
+    rsp = '0;
+  endfunction
+
+  function void step();
+    flash_req_t req;
+    flash_rsp_t seen;
+    longint unsigned now;
+    req  = vif.req;
+    seen = rsp;
+    now  = rfdr_log::now();
+
+    if (!vif.rst_ni) begin
+      if (req.cmd_valid || req.wr_valid || req.rd_ready || req.sts_ready)
+        rfdr_log::error($sformatf("lane %0d: valid or ready output high in reset", lane));
+      cut();
+      last_req = req;
+      last_rsp = rsp;
+      return;
+    end
+
+    if (last_req.cmd_valid && !last_rsp.cmd_ready && (!req.cmd_valid || req.cmd != last_req.cmd))
+      rfdr_log::error($sformatf("lane %0d: command dropped or changed while stalled", lane));
+    if (last_req.wr_valid && !last_rsp.wr_ready && (!req.wr_valid || req.wr != last_req.wr))
+      rfdr_log::error($sformatf("lane %0d: write beat dropped or changed while stalled", lane));
+    if (program_active && program_beats > 0 && program_beats < UnitBeats && rsp.wr_ready && !req.wr_valid)
+      rfdr_log::error($sformatf(
+                      "lane %0d: wr_valid low after beat %0d of the unit for %0d/%0d",
+                      lane,
+                      program_beats,
+                      program_block,
+                      program_page
+                      ));
+
+    // transfers at this edge
+    if (req.cmd_valid && rsp.cmd_ready) accept(req.cmd, now);
+    if (req.wr_valid && rsp.wr_ready) take_beat(req.wr, now);
+    if (rsp.rd_valid && req.rd_ready) finish_read_beat(now);
+    if (rsp.sts_valid && req.sts_ready) void'(statuses.pop_front());
+
+    // array timers, so that a status is seen at the edge it is due
+    if (program_active && program_beats == UnitBeats && now + 1 >= program_sts_at) finish_program();
+    if (erase_active && now + 1 >= erase_sts_at) finish_erase();
+
+    // next outputs
+    rsp.cmd_ready = req.cmd_valid && !(req.cmd_valid && rsp.cmd_ready) &&
+        can_accept(req.cmd, now + 1);
+    rsp.wr_ready = program_active && program_beats < UnitBeats;
+    drive_read(req, now);
+    rsp.sts_valid = statuses.size() > 0;
+    if (rsp.sts_valid) rsp.sts = statuses[0];
+    last_req = req;
+    last_rsp = seen;
+  endfunction
+
+  function bit can_accept(fl_cmd_t cmd, longint unsigned edge_at);
+    case (cmd.op)
+      FlProgram: return !program_active && reads.size() == 0;
+      FlRead:
+      return !program_active && (reads.size() == 0 || (reads.size() == 1 && edge_at >= reads[0].data_at));
+      FlErase: return !erase_active;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function void accept(fl_cmd_t cmd, longint unsigned now);
+    int unsigned k;
+    k = key(cmd.block, cmd.page);
+    if (cmd.block >= blocks || cmd.page >= pages_per_block) begin
+      rfdr_log::error($sformatf(
+                      "lane %0d: command %s to block %0d page %0d out of range",
+                      lane,
+                      cmd.op.name(),
+                      cmd.block,
+                      cmd.page
+                      ));
+    end
+    case (cmd.op)
+      FlProgram: begin
+        if (store.exists(k)) begin
+          rfdr_log::error(
+              $sformatf(
+              "lane %0d: page %0d/%0d programmed again before an erase", lane, cmd.block, cmd.page
+              ));
+        end else if (last_page.exists(cmd.block) && int'(cmd.page) <= last_page[cmd.block]) begin
+          rfdr_log::error($sformatf(
+                          "lane %0d: page %0d/%0d programmed after page %0d",
+                          lane,
+                          cmd.block,
+                          cmd.page,
+                          last_page[cmd.block]
+                          ));
+        end
+        if (erase_active && erase_block == cmd.block)
+          rfdr_log::error($sformatf("lane %0d: program to block %0d under erase", lane, cmd.block));
+        program_active = 1'b1;
+        program_block  = cmd.block;
+        program_page   = cmd.page;
+        program_beats  = 0;
+        program_data   = new();
+        program_fail   = program_fails_at.exists(k) || rng.permille(program_fail_permille);
+        programs++;
+      end
+      FlRead: begin
+        rfdr_flash_read read;
+        read = new();
+        read.block = cmd.block;
+        read.page = cmd.page;
+        read.data_at = now + read_array;
+        if (reads.size() > 0 && read.data_at < reads[0].data_at + UnitBeats)
+          read.data_at = reads[0].data_at + UnitBeats;
+        read.data = new();
+        foreach (read.data.word[i]) read.data.word[i] = peek(cmd.block, cmd.page, i);
+        if (read_flips.exists(k)) begin
+          foreach (read_flips[k][i])
+          read.data.word[read_flips[k][i]/32][read_flips[k][i]%32] ^= 1'b1;
+        end
+        if (rng.permille(read_flip_permille)) begin
+          int unsigned bit_index;
+          bit_index = rng.range(0, PageBytes * 8 - 1);
+          read.data.word[bit_index/32][bit_index%32] ^= 1'b1;
+          flips++;
+        end
+        reads.push_back(read);
+        page_reads++;
+        if (first_read_cycle == 0) first_read_cycle = now;
+      end
+      FlErase: begin
+        if (program_active && program_block == cmd.block)
+          rfdr_log::error($sformatf("lane %0d: erase of block %0d under program", lane, cmd.block));
+        erase_active = 1'b1;
+        erase_block  = cmd.block;
+        erase_fail   = erase_fails_at.exists(cmd.block) || rng.permille(erase_fail_permille);
+        erase_sts_at = now + erase_cycles;
+        erases++;
+      end
+      default: rfdr_log::error($sformatf("lane %0d: unknown command op %0d", lane, cmd.op));
+    endcase
+  endfunction
+
+  function void take_beat(fl_beat_t beat, longint unsigned now);
+    if (beat.last != (program_beats == UnitBeats - 1))
+      rfdr_log::error($sformatf("lane %0d: wr.last %0d on beat %0d", lane, beat.last, program_beats
+                      ));
+    program_data.word[program_beats] = beat.data;
+    program_beats++;
+    if (program_beats == UnitBeats) program_sts_at = now + program_tail;
+  endfunction
+
+  function void finish_program();
+    store[key(program_block, program_page)] = program_fail ? random_page() : program_data;
+    if (!program_fail) programmed_at[key(program_block, program_page)] = rfdr_log::now();
+    last_page[program_block] = program_page;
+    statuses.push_back('{op: FlProgram, fail: program_fail});
+    program_active = 1'b0;
+  endfunction
+
+  function void finish_erase();
+    for (int unsigned p = 0; p < pages_per_block; p++) begin
+      if (erase_fail) store[key(erase_block, page_t'(p))] = random_page();
+      else store.delete(key(erase_block, page_t'(p)));
+      programmed_at.delete(key(erase_block, page_t'(p)));
+    end
+    if (erase_fail) last_page[erase_block] = pages_per_block - 1;
+    else last_page.delete(erase_block);
+    statuses.push_back('{op: FlErase, fail: erase_fail});
+    erase_active = 1'b0;
+  endfunction
+
+  function void drive_read(flash_req_t req, longint unsigned now);
+    if (rsp.rd_valid && !req.rd_ready) return;
+    rsp.rd_valid = 1'b0;
+    if (reads.size() == 0 || reads[0].data_at > now + 1) return;
+    rsp.rd_valid = 1'b1;
+    rsp.rd.data  = reads[0].data.word[reads[0].beat];
+    rsp.rd.last  = (reads[0].beat == UnitBeats - 1);
+  endfunction
+
+  function void finish_read_beat(longint unsigned now);
+    read_beats++;
+    last_read_cycle = now;
+    reads[0].beat++;
+    if (reads[0].beat == UnitBeats) begin
+      void'(reads.pop_front());
+      statuses.push_back('{op: FlRead, fail: 1'b0});
+    end
+  endfunction
+endclass

@@ -1,0 +1,17 @@
+package rfdr_tb_pkg;
+  import rfdr_pkg::*;
+  import rfdr_regs_pkg::*;
+  import rfdr_ref_pkg::*;
+
+  `include "rfdr_tb_base.svh"
+  `include "rfdr_host_mem.svh"
+  `include "rfdr_flash_lane.svh"
+  `include "rfdr_apb_driver.svh"
+  `include "rfdr_scoreboard.svh"
+  `include "rfdr_monitors.svh"
+  `include "rfdr_ring_driver.svh"
+  `include "rfdr_ref_checker.svh"
+  `include "rfdr_env.svh"
+  `include "rfdr_tests.svh"
+  `include "rfdr_ref_tests.svh"
+endpackage

@@ -188,6 +188,48 @@ Coverage
 every test and reports it per file against 90%. Exclusions are listed with
 their reasons in ``dv/coverage_exclusions.list``.
 
+The cover points of this plan are covergroups of the top-level testbench,
+collected with ``--coverage-user``. They are sampled from what the
+environment sees at the block's ports, never from RTL internals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Sampled in
+   * - mode_lanes
+     - 1 to 4 lanes
+     - scoreboard, accepted mode command
+   * - append_length
+     - 0, 1-7, 8-255, 256-4095, 4096, 4097-65534, 65535
+     - scoreboard, append submitted
+   * - host_alignment
+     - payload address bits [2:0]
+     - scoreboard, append submitted
+   * - completion_status
+     - every completion status code
+     - scoreboard, completion
+   * - barrier_kind
+     - durable, lazy
+     - scoreboard, barrier submitted
+   * - barriers_in_flight
+     - 16 or more pending
+     - scoreboard, barrier submitted
+   * - completion_ring_full
+     - ring full
+     - completion monitor
+   * - gap_cause, gap_closed, gap_cause_closed
+     - causes 1 to 5, crossed with closed
+     - scoreboard, scan gap list
+   * - power_cut
+     - program in flight, erase in flight, lanes idle
+     - environment, power cut
+   * - injected_fault
+     - program fail, erase fail, header single flip, header double flip,
+       trailer flip, host read error, host write error
+     - lane models, host memory model, bit-flip test
+
 Mutants
 -------
 

@@ -1,6 +1,7 @@
 class rfdr_apb_driver;
   virtual rfdr_apb_if vif;
-  semaphore bus;
+  // qualified because Verilator loses the bare std name once the package declares a covergroup
+  std::semaphore bus;
   int unsigned max_wait = 0;
   int unsigned last_wait;
   longint unsigned accesses;

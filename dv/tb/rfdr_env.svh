@@ -63,8 +63,19 @@ class rfdr_env;
 
   task power_cut(int unsigned cycles = 16);
     rfdr_log::info("power cut");
+    sample_cut();
     reset(cycles);
   endtask
+
+  function void sample_cut();
+    bit programming;
+    bit erasing;
+    foreach (lanes[i]) begin
+      programming |= lanes[i].program_active;
+      erasing |= lanes[i].erase_active;
+    end
+    rfdr_coverage::get().cut(programming, erasing);
+  endfunction
 
   task idle(int unsigned cycles);
     repeat (cycles) @(posedge sys.clk_i);

@@ -248,6 +248,7 @@ class rfdr_flash_lane;
         program_beats  = 0;
         program_data   = new();
         program_fail   = program_fails_at.exists(k) || rng.permille(program_fail_permille);
+        if (program_fail) rfdr_coverage::get().injected(rfdr_coverage::FaultProgram);
         programs++;
       end
       FlRead: begin
@@ -280,6 +281,7 @@ class rfdr_flash_lane;
         erase_active = 1'b1;
         erase_block  = cmd.block;
         erase_fail   = erase_fails_at.exists(cmd.block) || rng.permille(erase_fail_permille);
+        if (erase_fail) rfdr_coverage::get().injected(rfdr_coverage::FaultErase);
         erase_sts_at = now + erase_cycles;
         erases++;
       end

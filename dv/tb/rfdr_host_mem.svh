@@ -271,6 +271,7 @@ class rfdr_host_mem;
     if (read_beat_fails(beat_addr)) begin
       rsp.r.resp = 2'b10;
       rsp.r.data = {rng.next(), rng.next()};
+      rfdr_coverage::get().injected(rfdr_coverage::FaultHostRead);
       read_error_beats++;
     end else begin
       rsp.r.resp = 2'b00;
@@ -331,6 +332,7 @@ class rfdr_host_mem;
       end
       write_beats += burst.ax.len + 1;
       burst.resp = failed ? 2'b10 : 2'b00;
+      if (failed) rfdr_coverage::get().injected(rfdr_coverage::FaultHostWrite);
       burst.due  = now + write_latency;
       responses.push_back(burst);
       foreach (observers[i])

@@ -94,6 +94,7 @@ class rfdr_cq_monitor extends rfdr_mem_observer;
         end
         sb.landed(word1[15:0], cycle);
         full[slot] = 1'b1;
+        if (full.size() >= entries - 1) rfdr_coverage::get().ring_full();
         written_entries++;
       end else begin
         lost_entries++;

@@ -253,6 +253,7 @@ class rfdr_test_bit_flip extends rfdr_ref_test;
                                bit_index % 64, walked.stripes[stripe].where(), lane));
       add_read_flip(lane, walked.stripes[stripe].units[lane].block, walked.stripes[stripe].page,
                     bit_index);
+      rfdr_coverage::get().injected(rfdr_coverage::FaultTrailer);
     end else begin
       int unsigned chosen;
       int unsigned header_bits[$];
@@ -280,6 +281,7 @@ class rfdr_test_bit_flip extends rfdr_ref_test;
         add_read_flip(lane, block, page, unit_byte * 8 + header_bits[i] % 8);
       end
       if (flips > 1) model.declare_fault(target.lsn);
+      rfdr_coverage::get().injected(flips > 1 ? rfdr_coverage::FaultHeaderDouble : rfdr_coverage::FaultHeaderSingle);
     end
 
     fw.fdr_scan(1'b0, scan);

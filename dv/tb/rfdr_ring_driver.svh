@@ -27,7 +27,7 @@ class rfdr_ring_driver;
   logic [15:0] next_tag;
   addr_t heap;
   int unsigned scans;
-  semaphore sq_lock;
+  std::semaphore sq_lock;
 
   function new(virtual rfdr_sys_if sys, rfdr_apb_driver apb, rfdr_host_mem mem, rfdr_scoreboard sb,
                rfdr_cq_monitor cqmon, longint unsigned seed);

@@ -16,6 +16,12 @@ class rfdr_cmd;
   longint unsigned cq_cycle;
   longint unsigned done_cycle;
 
+  // abort marker of a failed append
+  bit marker_due;
+  bit marker_replayed;
+  lsn_t marker_bound;
+  int unsigned marker_seq;
+
   function logic [3:0] opcode();
     return desc.opcode[3:0];
   endfunction
@@ -77,6 +83,8 @@ class rfdr_scoreboard;
   lsn_t log_last;
   bit durable_valid;
   lsn_t durable_lsn;
+  bit durable_any;
+  int unsigned durable_seq;
 
   // measurements
   rfdr_latency_t latencies[$];
@@ -109,6 +117,7 @@ class rfdr_scoreboard;
 
   // a reset loses every command in flight
   function void reset();
+    foreach (outstanding[tag]) bound_marker(outstanding[tag]);
     outstanding.delete();
     barriers.delete();
     next_lsn = 0;
@@ -124,6 +133,12 @@ class rfdr_scoreboard;
     next_lsn = lsn;
     foreach (records[k]) if (!rfdr_lsn_before(k, lsn)) stale.push_back(k);
     foreach (stale[i]) records.delete(stale[i]);
+    // a marker the last scan did not replay was lost with the torn end, and new records follow it
+    foreach (records[k]) begin
+      if (!records[k].marker_due) continue;
+      if (!records[k].marker_replayed) records[k].marker_due = 1'b0;
+      else if (!rfdr_lsn_before(records[k].marker_bound, lsn)) records[k].marker_bound = lsn - 1;
+    end
     log_any  = records.exists(lsn - 1);
     log_last = lsn - 1;
     foreach (checkers[i]) checkers[i].resumed(lsn);
@@ -138,13 +153,17 @@ class rfdr_scoreboard;
     // checkers see the command before this scoreboard fills in its own expectations
     foreach (checkers[i]) checkers[i].submitted(cmd);
     case (cmd.desc.opcode)
-      OpAppend: predict_append(cmd);
+      OpAppend: begin
+        predict_append(cmd);
+        rfdr_coverage::get().append(cmd.desc.w1[15:0], cmd.desc.w2);
+      end
       OpDurable, OpLazy: begin
         if (cmd.expect_status < 0) cmd.expect_status = StsOk;
         cmd.has_cover = have_last;
         cmd.cover_lsn = have_last ? last_append.lsn : 32'h0;
         cmd.cover_cmd = last_append;
         barriers.push_back(cmd);
+        rfdr_coverage::get().barrier(cmd.desc.opcode == OpDurable, barriers.size());
       end
       OpMode: begin
         cmd.prev_mode = mode;
@@ -213,10 +232,12 @@ class rfdr_scoreboard;
     end
     cmd = outstanding[cpl.tag];
     outstanding.delete(cpl.tag);
+    bound_marker(cmd);
     cmd.done = 1'b1;
     cmd.cpl = cpl;
     cmd.done_cycle = rfdr_log::now();
     what = cmd.describe();
+    rfdr_coverage::get().completion(cpl.status);
     if (status_count.exists(cpl.status)) status_count[cpl.status]++;
     else status_count[cpl.status] = 1;
     rfdr_log::debug(
@@ -252,6 +273,7 @@ class rfdr_scoreboard;
       OpDurable, OpLazy: check_barrier(cmd);
       OpMode: begin
         if (cpl.status == StsOk) begin
+          rfdr_coverage::get().mode(cmd.desc.w1[2:0]);
           if (cpl.result != {cmd.prev_mode.segment_kib, 13'd0, cmd.prev_mode.lanes} ||
               cpl.w2 != cmd.prev_mode.group_commit || cpl.w3 != {16'd0, cmd.prev_mode.epoch})
             rfdr_log::error($sformatf(
@@ -308,10 +330,33 @@ class rfdr_scoreboard;
       lat.at = cmd.cq_cycle;
       latencies.push_back(lat);
     end
+    if (cmd.desc.opcode == OpDurable && cmd.cpl.status == StsOk) begin
+      durable_any = 1'b1;
+      durable_seq = cmd.seq;
+    end
     if (cmd.desc.opcode == OpDurable && cmd.cpl.status == StsOk && cmd.has_cover) begin
       durable_valid = 1'b1;
       durable_lsn   = cmd.cover_lsn;
     end
+  endfunction
+
+  // The marker is sequenced once the payload read fails, which is before the completion is
+  // posted or the reset that loses it, so it lies behind no host record issued after that point
+  // and ahead of every barrier submitted after it.
+  function void bound_marker(rfdr_cmd cmd);
+    if (cmd.desc.opcode != OpAppend || !cmd.takes_lsn || cmd.expect_status != StsReadError ||
+        cmd.marker_due)
+      return;
+    cmd.marker_due = 1'b1;
+    cmd.marker_bound = next_lsn - 1;
+    cmd.marker_seq = seq;
+  endfunction
+
+  // a power cut may lose a marker that only the replay's torn end or no durable barrier followed
+  function bit marker_required(rfdr_cmd rec, lsn_t last_host);
+    if (!rec.marker_due) return 1'b0;
+    if (rfdr_lsn_before(rec.marker_bound, last_host)) return 1'b1;
+    return durable_any && durable_seq >= rec.marker_seq;
   endfunction
 
   function int unsigned pending();
@@ -510,12 +555,11 @@ class rfdr_scoreboard;
     // abort markers of the replayed range
     if (any_host) begin
       for (lsn_t l = first_lsn; l != last_host + 1; l++) begin
-        if (records.exists(
-                l
-            ) && records[l].expect_status == StsReadError && !marker_seen(
-                dest, word[3], l
-            ))
-          rfdr_log::error($sformatf("scan: no abort marker for LSN 0x%08x", l));
+        if (records.exists(l) && records[l].expect_status == StsReadError) begin
+          if (marker_seen(dest, word[3], l)) records[l].marker_replayed = 1'b1;
+          else if (marker_required(records[l], last_host))
+            rfdr_log::error($sformatf("scan: no abort marker for LSN 0x%08x", l));
+        end
       end
     end
 
@@ -562,6 +606,7 @@ class rfdr_scoreboard;
       flags = mem.read32(result + ResultBytes + GapEntryBytes * e + 8);
       if (flags[7:0] < CauseTornTail || flags[7:0] > CauseFaultDrop)
         rfdr_log::error($sformatf("scan: gap entry %0d has cause %0d", e, flags[7:0]));
+      rfdr_coverage::get().gap(flags[7:0], flags[8]);
       if (!flags[8]) open_entries++;
     end
     if (open_entries > gaps || (listed < MaxGapEntries && open_entries != gaps))

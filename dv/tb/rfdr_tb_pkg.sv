@@ -4,6 +4,7 @@ package rfdr_tb_pkg;
   import rfdr_ref_pkg::*;
 
   `include "rfdr_tb_base.svh"
+  `include "rfdr_coverage.svh"
   `include "rfdr_host_mem.svh"
   `include "rfdr_flash_lane.svh"
   `include "rfdr_apb_driver.svh"

@@ -1,0 +1,864 @@
+module tb_rfdr_scanner;
+  import rfdr_pkg::*;
+  import rfdr_ref_pkg::*;
+
+  localparam rfdr_cfg_t Cfg = RfdrDefaultCfg;
+  localparam int unsigned LogBlocks = Cfg.BlocksPerLane - Cfg.SpareBlocks;
+  localparam int unsigned Pages = Cfg.PagesPerBlock;
+  localparam int unsigned ArrayCycles = 1966;
+  localparam longint unsigned WatchdogCycles = 3_000_000;
+  localparam addr_t Dest = 32'h9000_0000;
+  localparam addr_t ResultAddr = 32'h8800_0000;
+  localparam int unsigned SpareBase = LogBlocks;
+  localparam int unsigned Capacity4 = 4 * UnitBodyBytes;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  int errors;
+
+  // dut ports
+  logic scan_valid;
+  logic scan_ready;
+  scan_cmd_t scan_cmd;
+  ckpt_t ckpt;
+  block_t [MaxLanes-1:0][1:0] spare_next;
+  logic [MaxLanes-1:0][1:0] spare_next_valid;
+  logic [MaxLanes-1:0] rd_cmd_valid;
+  logic [MaxLanes-1:0] rd_cmd_ready;
+  read_cmd_t [MaxLanes-1:0] rd_cmd;
+  logic [MaxLanes-1:0] rd_valid;
+  logic [MaxLanes-1:0] rd_ready;
+  fl_beat_t [MaxLanes-1:0] rd;
+  logic [MaxLanes-1:0] rd_sts_valid;
+  read_sts_t [MaxLanes-1:0] rd_sts;
+  logic stg_valid;
+  logic stg_ready;
+  stg_req_t stg;
+  logic stg_rvalid;
+  logic [255:0] stg_rdata;
+  logic other_valid;
+  logic other_ready;
+  stg_req_t other;
+  logic other_rvalid;
+  logic [255:0] other_rdata;
+  logic wr_cmd_valid;
+  logic wr_cmd_ready;
+  wr_cmd_t wr_cmd;
+  logic wr_beat_valid;
+  logic wr_beat_ready;
+  wr_beat_t wr_beat;
+  logic wr_rsp_valid;
+  wr_rsp_t wr_rsp;
+  logic cpl_valid;
+  logic cpl_ready;
+  cpl_req_t cpl;
+  logic idle;
+
+  // environment knobs
+  int unsigned other_pct;
+  int unsigned wr_ready_pct;
+  int unsigned rsp_latency_min;
+  int unsigned rsp_latency_max;
+  bit wr_err_inject;
+
+  // the media and the model that predicts the scan
+  rfdr_ref_geometry geometry;
+  rfdr_ref_image image;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  rfdr_scanner #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .scan_valid_i      (scan_valid),
+      .scan_ready_o      (scan_ready),
+      .scan_i            (scan_cmd),
+      .ckpt_i            (ckpt),
+      .spare_next_i      (spare_next),
+      .spare_next_valid_i(spare_next_valid),
+      .rd_cmd_valid_o    (rd_cmd_valid),
+      .rd_cmd_ready_i    (rd_cmd_ready),
+      .rd_cmd_o          (rd_cmd),
+      .rd_valid_i        (rd_valid),
+      .rd_ready_o        (rd_ready),
+      .rd_i              (rd),
+      .rd_sts_valid_i    (rd_sts_valid),
+      .rd_sts_i          (rd_sts),
+      .stg_valid_o       (stg_valid),
+      .stg_ready_i       (stg_ready),
+      .stg_o             (stg),
+      .stg_rvalid_i      (stg_rvalid),
+      .stg_rdata_i       (stg_rdata),
+      .wr_cmd_valid_o    (wr_cmd_valid),
+      .wr_cmd_ready_i    (wr_cmd_ready),
+      .wr_cmd_o          (wr_cmd),
+      .wr_beat_valid_o   (wr_beat_valid),
+      .wr_beat_ready_i   (wr_beat_ready),
+      .wr_beat_o         (wr_beat),
+      .wr_rsp_valid_i    (wr_rsp_valid),
+      .wr_rsp_i          (wr_rsp),
+      .cpl_valid_o       (cpl_valid),
+      .cpl_ready_i       (cpl_ready),
+      .cpl_o             (cpl),
+      .idle_o            (idle)
+  );
+
+  // the staging ring, with reads on the writer port competing for it
+  rfdr_staging #(
+      .Cfg(Cfg)
+  ) u_staging (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .framer_valid_i (1'b0),
+      .framer_ready_o (),
+      .framer_i       ('0),
+      .writer_valid_i (other_valid),
+      .writer_ready_o (other_ready),
+      .writer_i       (other),
+      .writer_rvalid_o(other_rvalid),
+      .writer_rdata_o (other_rdata),
+      .scan_valid_i   (stg_valid),
+      .scan_ready_o   (stg_ready),
+      .scan_i         (stg),
+      .scan_rvalid_o  (stg_rvalid),
+      .scan_rdata_o   (stg_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      other_valid <= 1'b0;
+      other <= '0;
+    end else if (!other_valid || other_ready) begin
+      other_valid <= ($urandom_range(0, 99) < other_pct);
+      other.we <= 1'b0;
+      other.line <= 16'($urandom_range(0, 2047));
+    end
+  end
+
+  // lane engine stand-in: pages from the image with the lane model's read timing and cache read
+  bit fail_page[longint unsigned];
+
+  for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_model
+    read_cmd_t cmd_queue[$];
+    read_cmd_t array_cmd;
+    bit array_busy;
+    longint unsigned array_done;
+    bit out_busy;
+    int out_beat;
+    ref_bytes_t out_data;
+    int unsigned out_crc;
+    bit out_fail;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cmd_queue.delete();
+        array_busy = 0;
+        out_busy   = 0;
+        out_beat   = 0;
+        rd_cmd_ready[l] <= 1'b0;
+        rd_valid[l] <= 1'b0;
+        rd[l] <= '0;
+        rd_sts_valid[l] <= 1'b0;
+        rd_sts[l] <= '0;
+      end else begin
+        rd_sts_valid[l] <= 1'b0;
+        if (rd_cmd_valid[l] && rd_cmd_ready[l]) cmd_queue.push_back(rd_cmd[l]);
+        if (rd_valid[l] && rd_ready[l]) begin
+          out_beat++;
+          if (out_beat == UnitBeats) begin
+            out_busy = 0;
+            rd_sts_valid[l] <= 1'b1;
+            rd_sts[l].fail <= out_fail;
+            rd_sts[l].body_crc <= out_crc;
+          end
+        end
+        if (!array_busy && (cmd_queue.size() != 0)) begin
+          array_cmd  = cmd_queue.pop_front();
+          array_busy = 1;
+          array_done = cycle + ArrayCycles;
+        end
+        if (array_busy && (cycle >= array_done) && !out_busy) begin
+          ref_bytes_t body;
+          body.delete();
+          out_data = image.read_page(l, array_cmd.block, array_cmd.page);
+          for (int i = 0; i < UnitBodyBytes; i++) body.push_back(out_data[i]);
+          out_crc = rfdr_ref_crc::compute(body);
+          out_fail = fail_page.exists(rfdr_ref_image::key(l, array_cmd.block, array_cmd.page));
+          out_busy = 1;
+          out_beat = 0;
+          array_busy = 0;
+        end
+        rd_valid[l] <= out_busy;
+        if (out_busy) begin
+          rd[l].data <= {
+            out_data[4*out_beat+3],
+            out_data[4*out_beat+2],
+            out_data[4*out_beat+1],
+            out_data[4*out_beat]
+          };
+          rd[l].last <= (out_beat == UnitBeats - 1);
+        end
+        rd_cmd_ready[l] <= (cmd_queue.size() < 2);
+      end
+    end
+  end
+
+  // write sink and host memory
+  byte unsigned host_mem[longint unsigned];
+  longint unsigned wq_addr[$];
+  int wq_beats[$];
+  int beat_index;
+  longint unsigned rsp_due[$];
+  int protocol_errors;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_addr.delete();
+      wq_beats.delete();
+      rsp_due.delete();
+      beat_index = 0;
+      wr_cmd_ready <= 1'b0;
+      wr_beat_ready <= 1'b0;
+      wr_rsp_valid <= 1'b0;
+      wr_rsp <= '0;
+    end else begin
+      if (wr_cmd_valid && wr_cmd_ready) begin
+        if ((wr_cmd.bytes[2:0] != 0) || (wr_cmd.bytes == 0) || (wr_cmd.addr[2:0] != 0)) begin
+          protocol_errors++;
+          $display("%0d: bad write command addr %h bytes %0d", cycle, wr_cmd.addr, wr_cmd.bytes);
+        end
+        wq_addr.push_back(longint'(wr_cmd.addr));
+        wq_beats.push_back(int'(wr_cmd.bytes) / 8);
+      end
+      if (wr_beat_valid && wr_beat_ready) begin
+        for (int b = 0; b < 8; b++) host_mem[wq_addr[0]+8*beat_index+b] = wr_beat.data[8*b+:8];
+        if (wr_beat.last != (beat_index == wq_beats[0] - 1)) begin
+          protocol_errors++;
+          $display("%0d: write beat %0d of %0d has last %0b", cycle, beat_index, wq_beats[0],
+                   wr_beat.last);
+        end
+        beat_index++;
+        if (beat_index == wq_beats[0]) begin
+          beat_index = 0;
+          void'(wq_addr.pop_front());
+          void'(wq_beats.pop_front());
+          rsp_due.push_back(cycle + $urandom_range(rsp_latency_min, rsp_latency_max));
+        end
+      end
+      wr_rsp_valid <= 1'b0;
+      if ((rsp_due.size() != 0) && (cycle >= rsp_due[0])) begin
+        void'(rsp_due.pop_front());
+        wr_rsp_valid <= 1'b1;
+        wr_rsp.err   <= wr_err_inject;
+      end
+      wr_cmd_ready  <= ($urandom_range(0, 99) < wr_ready_pct);
+      wr_beat_ready <= ($urandom_range(0, 99) < wr_ready_pct) && (wq_addr.size() != 0);
+    end
+  end
+
+  // checks against the reference scan
+  function automatic bit [31:0] host_word(longint unsigned addr);
+    bit [31:0] value;
+    for (int b = 0; b < 4; b++)
+    value[8*b+:8] = host_mem.exists(addr + b) ? host_mem[addr+b] : 8'hXX;
+    return value;
+  endfunction
+
+  longint unsigned scan_cycles;
+
+  task automatic check_scan(string name, int unsigned block, int unsigned page, bit [15:0] epoch,
+                            bit [7:0] status);
+    rfdr_ref_scanner scanner;
+    rfdr_ref_scan_result r;
+    int mismatches;
+    int errors_before;
+    errors_before = errors;
+    scanner = new(geometry, image);
+    r = scanner.run(block, page, epoch);
+    r.status = status;
+
+    mismatches = 0;
+    foreach (r.replay[i]) begin
+      if (!host_mem.exists(Dest + i) || (host_mem[Dest+i] !== r.replay[i])) mismatches++;
+    end
+    if (mismatches != 0) begin
+      $display("%s: %0d of %0d replayed bytes differ", name, mismatches, r.replay.size());
+      errors++;
+    end
+    for (int w = 0; w < 8; w++) begin
+      if (host_word(ResultAddr + 4 * w) !== r.word(w)) begin
+        $display("%s: result word %0d is %h, model %h", name, w, host_word(ResultAddr + 4 * w),
+                 r.word(w));
+        errors++;
+      end
+    end
+    for (int i = 0; i < r.listed(); i++) begin
+      rfdr_ref_gap g;
+      bit [31:0] got[4];
+      g = r.entries[i];
+      for (int w = 0; w < 4; w++)
+      got[w] = host_word(ResultAddr + ResultBytes + GapEntryBytes * i + 4 * w);
+      if ((got[2] !== {23'd0, g.closed, g.cause}) || (got[3] !== {8'd0, g.page, g.block}) ||
+          (g.first_fixed && (got[0] !== g.first_lsn)) || (g.last_fixed && (got[1] !== g.last_lsn)) ||
+          (!g.last_fixed && (got[1] != 32'hFFFF_FFFF) && ref_lsn_before(
+              got[1], got[0]
+          ))) begin
+        $display("%s: gap %0d is %h %h %h %h, model %s", name, i, got[0], got[1], got[2], got[3],
+                 g.describe());
+        errors++;
+      end
+    end
+    if (host_mem.exists(ResultAddr + ResultBytes + GapEntryBytes * r.listed())) begin
+      $display("%s: more gap entries written than the model lists", name);
+      errors++;
+    end
+    if ((cpl.opcode !== OpScan[3:0]) || (cpl.status !== status) || (cpl.tag !== 16'h5C00) ||
+        (cpl.result !== r.tail) || (cpl.w2 !== r.last_lsn) || (cpl.w3 !== r.completion_w3())) begin
+      $display("%s: completion %p, model tail %h last %h w3 %h", name, cpl, r.tail, r.last_lsn,
+               r.completion_w3());
+      errors++;
+    end
+    if (protocol_errors != 0) begin
+      $display("%s: %0d write protocol errors", name, protocol_errors);
+      errors++;
+    end
+    if (rfdr_ref_crc::mismatches != 0) begin
+      $display("%s: crc self check: %s", name, rfdr_ref_crc::first_mismatch);
+      errors++;
+    end
+    if (errors != errors_before) $display("%s: model %s", name, r.summary());
+    if (errors == errors_before) $display("%s: ok, %0d cycles, %s", name, scan_cycles, r.summary());
+    else $display("%s: FAILED", name);
+  endtask
+
+  task automatic run_scan(string name, bit from_position, int block, int page, int epoch);
+    longint unsigned start;
+    scan_cmd = '0;
+    scan_cmd.tag = 16'h5C00;
+    scan_cmd.dest = Dest;
+    scan_cmd.result = ResultAddr;
+    scan_cmd.from_position = from_position;
+    scan_cmd.block = block_t'(block);
+    scan_cmd.page = page_t'(page);
+    scan_cmd.epoch = epoch_t'(epoch);
+    scan_valid <= 1'b1;
+    do @(posedge clk); while (!scan_ready);
+    start = cycle;
+    scan_valid <= 1'b0;
+    while (!(cpl_valid && cpl_ready)) begin
+      @(posedge clk);
+      if (cycle - start > WatchdogCycles) begin
+        $display("%s: watchdog after %0d cycles", name, cycle - start);
+        $display("TEST FAILED");
+        $fatal(1);
+      end
+    end
+    scan_cycles = cycle - start;
+    @(posedge clk);
+    if (!idle) begin
+      $display("%s: not idle after the completion", name);
+      errors++;
+    end
+  endtask
+
+  // scan from a position and check it against the model
+  task automatic scan_and_check(string name, int block, int page, int epoch,
+                                bit [7:0] status = StsOk);
+    run_scan(name, 1'b1, block, page, epoch);
+    check_scan(name, block, page, epoch, status);
+  endtask
+
+  task automatic reset_env();
+    rst_n <= 1'b0;
+    scan_valid <= 1'b0;
+    cpl_ready <= 1'b1;
+    image = new();
+    host_mem.delete();
+    fail_page.delete();
+    protocol_errors = 0;
+    wr_err_inject = 0;
+    other_pct = 10;
+    wr_ready_pct = 85;
+    rsp_latency_min = 10;
+    rsp_latency_max = 120;
+    ckpt = '0;
+    for (int l = 0; l < MaxLanes; l++) begin
+      spare_next[l][0] = block_t'(SpareBase);
+      spare_next[l][1] = block_t'(SpareBase + 1);
+      spare_next_valid[l] = 2'b11;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  function automatic ref_bytes_t payload(int unsigned len);
+    ref_bytes_t bytes;
+    for (int unsigned i = 0; i < len; i++) bytes.push_back(byte'($urandom));
+    return bytes;
+  endfunction
+
+  // record mix: sizes from 0 to a few KiB, an abort marker now and then, a commit every few
+  function automatic void fill_log(rfdr_ref_log_builder b, int stripes, int max_len, int burst);
+    int in_burst;
+    in_burst = 0;
+    while (b.stripes.size() < stripes) begin
+      rfdr_ref_record r;
+      int len;
+      len = ($urandom_range(0, 9) == 0) ? 0 : $urandom_range(1, max_len);
+      r   = b.host(4'($urandom_range(0, 15)), 4'($urandom_range(0, 11)), payload(len));
+      if ($urandom_range(0, 29) == 0) void'(b.abort_marker(r.stream, r.lsn));
+      in_burst++;
+      if (in_burst >= burst) begin
+        b.commit();
+        in_burst = 0;
+      end
+    end
+    if (b.open != null) b.commit();
+  endfunction
+
+  function automatic rfdr_ref_log_builder new_log(int block, int page, int epoch, int lanes,
+                                                  int seg_log2, bit [31:0] next_lsn);
+    rfdr_ref_log_builder b;
+    b = new(geometry);
+    b.start(block, page, epoch, lanes, 4'(seg_log2), next_lsn);
+    return b;
+  endfunction
+
+  // flip one bit of stream byte k of a stripe where it sits in flash
+  function automatic void flip_stream(rfdr_ref_log_builder b, int s, int k, int bit_index);
+    int lanes;
+    lanes = b.stripes[s].lanes;
+    image.flip_stored(k % lanes, b.stripes[s].block, b.stripes[s].page,
+                      (k / lanes) * 8 + bit_index);
+  endfunction
+
+  function automatic void garble(int lane, int block, int page);
+    ref_bytes_t bytes;
+    for (int i = 0; i < PageBytes; i++) bytes.push_back(byte'($urandom));
+    image.write_page(lane, block, page, bytes);
+  endfunction
+
+  function automatic void write_stripe(rfdr_ref_log_builder b, int s);
+    for (int lane = 0; lane < b.stripes[s].lanes; lane++) begin
+      image.write_page(lane, b.stripes[s].block, b.stripes[s].page, b.stripes[s].unit(lane));
+    end
+  endfunction
+
+  function automatic bit want(string name);
+    string only;
+    if (!$value$plusargs("only=%s", only)) return 1'b1;
+    return only == name;
+  endfunction
+
+  int unsigned seed;
+
+  initial begin
+    rfdr_ref_log_builder b;
+    rfdr_ref_log_builder b2;
+    rfdr_ref_log_builder old;
+    errors = 0;
+    cycle  = 0;
+    rst_n  = 1'b0;
+    // the simulator seeds the generator from +verilator+seed, +seed= overrides it
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    geometry = new();
+
+    // clean logs at every lane count, from the checkpoint and from a later stripe
+    for (int lanes = 1; lanes <= 4; lanes++) begin
+      string name;
+      name = $sformatf("clean_%0d_lanes", lanes);
+      if (!want(name)) continue;
+      reset_env();
+      b = new_log(5, 0, 3, lanes, 1, 32'h0000_1000);
+      fill_log(b, 6, 3000, 5);
+      b.write(image);
+      ckpt.block = 5;
+      ckpt.epoch = 3;
+      run_scan(name, 1'b0, 0, 0, 0);
+      check_scan(name, 5, 0, 3, StsOk);
+      host_mem.delete();
+      scan_and_check({name, "_mid"}, b.stripes[2].block, b.stripes[2].page, 3);
+    end
+
+    // single header bit flip: corrected, nothing lost
+    if (want("header_flip")) begin
+      rfdr_ref_record r;
+      reset_env();
+      b = new_log(10, 0, 1, 4, 1, 32'h0000_2000);
+      fill_log(b, 5, 2500, 4);
+      b.write(image);
+      r = b.records[7];
+      flip_stream(b, r.stripe_index, r.offset + 3, 2);
+      scan_and_check("header_flip", 10, 0, 1);
+    end
+
+    // single flip in trailer words
+    if (want("trailer_flip")) begin
+      reset_env();
+      b = new_log(12, 4, 2, 3, 1, 32'h0000_3000);
+      fill_log(b, 4, 2000, 6);
+      b.write(image);
+      image.flip_stored(1, b.stripes[1].block, b.stripes[1].page, (UnitBodyBytes + 8 + 2) * 8 + 4);
+      image.flip_stored(0, b.stripes[2].block, b.stripes[2].page, (UnitBodyBytes + 24 + 7) * 8);
+      scan_and_check("trailer_flip", 12, 4, 2);
+    end
+
+    // lsn wrap with an epoch advance, an older lap's stripes with valid crcs behind the end
+    if (want("lsn_wrap")) begin
+      reset_env();
+      old = new_log(0, 0, 6, 4, 1, 32'h0100_0000);
+      fill_log(old, 8, 2000, 3);
+      old.write(image);
+      b = new_log(LogBlocks - 1, Pages - 3, 6, 4, 1, 32'hFFFF_FFF0);
+      fill_log(b, 6, 2500, 3);
+      b.write(image);
+      scan_and_check("lsn_wrap", LogBlocks - 1, Pages - 3, 6);
+    end
+
+    // next generation at the next segment, new epoch and lane count, lsns dropped at a fault
+    if (want("gen_start")) begin
+      reset_env();
+      b = new_log(20, 0, 4, 4, 4, 32'h0000_5000);
+      fill_log(b, 3, 3000, 4);
+      b.write(image);
+      b2 = new_log(32, 0, 9, 2, 4, b.next_lsn + 3);
+      b2.prev_last = b.last_host;
+      fill_log(b2, 3, 2000, 3);
+      b2.write(image);
+      ckpt.block = 20;
+      ckpt.epoch = 4;
+      run_scan("gen_start", 1'b0, 0, 0, 0);
+      check_scan("gen_start", 20, 0, 4, StsOk);
+    end
+
+    // torn tail: the last stripe reached two of four lanes
+    if (want("torn_tail")) begin
+      int t;
+      reset_env();
+      b = new_log(30, 0, 2, 4, 1, 32'h0000_6000);
+      fill_log(b, 5, 6000, 20);
+      b.write(image);
+      t = b.stripes.size() - 1;
+      image.erase_page(2, b.stripes[t].block, b.stripes[t].page);
+      image.erase_page(3, b.stripes[t].block, b.stripes[t].page);
+      scan_and_check("torn_tail", 30, 0, 2);
+    end
+
+    // torn tail closed by the next generation
+    if (want("torn_closed")) begin
+      int t;
+      rfdr_ref_scanner probe;
+      rfdr_ref_scan_result first;
+      reset_env();
+      b = new_log(80, 0, 3, 4, 4, 32'h0000_B000);
+      fill_log(b, 4, 6000, 20);
+      b.write(image);
+      t = b.stripes.size() - 1;
+      image.erase_page(1, b.stripes[t].block, b.stripes[t].page);
+      image.erase_page(3, b.stripes[t].block, b.stripes[t].page);
+      probe = new(geometry, image);
+      first = probe.run(80, 0, 3);
+      b2 = new_log(96, 0, 12, 3, 4, first.last_lsn + 1);
+      fill_log(b2, 3, 2500, 4);
+      b2.write(image);
+      scan_and_check("torn_closed", 80, 0, 3);
+    end
+
+    // dropped unit: one unit garbage, the log continues behind it
+    if (want("dropped_unit")) begin
+      reset_env();
+      b = new_log(40, 0, 5, 4, 1, 32'h0000_7000);
+      fill_log(b, 6, 3000, 6);
+      b.write(image);
+      garble(1, b.stripes[2].block, b.stripes[2].page);
+      scan_and_check("dropped_unit", 40, 0, 5);
+    end
+
+    // corrupted record: two header bits flipped
+    if (want("corrupt_record")) begin
+      rfdr_ref_record r;
+      reset_env();
+      b = new_log(50, 0, 8, 2, 1, 32'h0000_8000);
+      fill_log(b, 5, 1500, 5);
+      b.write(image);
+      r = null;
+      foreach (b.records[i]) begin
+        if ((r == null) && b.records[i].host() && (b.records[i].stripe_index == 2) &&
+            (b.records[i].offset > 64))
+          r = b.records[i];
+      end
+      flip_stream(b, 2, r.offset + 1, 0);
+      flip_stream(b, 2, r.offset + 4, 5);
+      scan_and_check("corrupt_record", 50, 0, 8);
+    end
+
+    // corrupted record: one payload bit flipped, so its crc fails
+    if (want("payload_flip")) begin
+      rfdr_ref_record r;
+      reset_env();
+      b = new_log(150, 0, 7, 4, 1, 32'h0003_0000);
+      fill_log(b, 5, 2000, 5);
+      b.write(image);
+      r = null;
+      foreach (b.records[i]) begin
+        if ((r == null) && b.records[i].host() && (b.records[i].len > 100) &&
+            (b.records[i].stripe_index == 2))
+          r = b.records[i];
+      end
+      flip_stream(b, 2, r.offset + 8 + 50, 6);
+      scan_and_check("payload_flip", 150, 0, 7);
+    end
+
+    // stale epoch: one stripe still holds the previous lap
+    if (want("stale_epoch")) begin
+      reset_env();
+      old = new_log(60, 0, 10, 4, 1, 32'h0A00_0000);
+      fill_log(old, 6, 3000, 6);
+      old.write(image);
+      b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
+      fill_log(b, 6, 3000, 50);
+      for (int s = 0; s < b.stripes.size(); s++) if (s != 2) write_stripe(b, s);
+      scan_and_check("stale_epoch", 60, 0, 11);
+    end
+
+    // the three-lane padding example, then a burst whose end-of-burst record is cut in two
+    if (want("padding")) begin
+      reset_env();
+      b = new_log(140, 0, 5, 3, 1, 32'h0002_0000);
+      void'(b.host(4'd3, 4'd1, payload(142)));
+      b.commit();
+      if (b.stripes[0].data.size() != 178) begin
+        $display("padding: the burst is %0d bytes", b.stripes[0].data.size());
+        errors++;
+      end
+      void'(b.host(4'd1, 4'd2, payload(2000)));
+      while (3 * UnitBodyBytes - b.open.data.size() > 3000)
+      void'(b.host(4'd1, 4'd2, payload(2000)));
+      void'(b.host(4'd1, 4'd2, payload(3 * UnitBodyBytes - b.open.data.size() - 12 - 18)));
+      b.commit();
+      if ((b.stripes[$].data.size() != 6) || !b.stripes[$].eob || (b.stripes[$].first_hdr != 16'hFFFF)) begin
+        $display("padding: no stripe holding only the end of an end-of-burst record");
+        errors++;
+      end
+      fill_log(b, b.stripes.size() + 2, 1000, 3);
+      b.write(image);
+      scan_and_check("padding", 140, 0, 5);
+    end
+
+    // unsaved remaps: the unit failed at its block and at the first spare, the second has it
+    if (want("spare_probe")) begin
+      int blk;
+      reset_env();
+      b = new_log(70, Pages - 6, 2, 4, 1, 32'h0000_A000);
+      fill_log(b, 8, 3000, 5);
+      b.write(image);
+      blk = b.stripes[2].block;
+      for (int s = 2; s < b.stripes.size(); s++) begin
+        if (b.stripes[s].block == blk) begin
+          image.write_page(2, SpareBase + 1, b.stripes[s].page, b.stripes[s].unit(2));
+          if (s == 2) begin
+            garble(2, blk, b.stripes[s].page);
+            garble(2, SpareBase, b.stripes[s].page);
+          end else begin
+            image.erase_page(2, blk, b.stripes[s].page);
+          end
+        end
+      end
+      scan_and_check("spare_probe", 70, Pages - 6, 2);
+    end
+
+    // host write errors: the scan runs to its end and reports them
+    if (want("write_error")) begin
+      reset_env();
+      wr_err_inject = 1;
+      b = new_log(90, 0, 1, 2, 1, 32'h0000_C000);
+      fill_log(b, 3, 2000, 4);
+      b.write(image);
+      scan_and_check("write_error", 90, 0, 1, StsWriteError);
+    end
+
+    // more gaps than the list holds: every other stripe has a dropped unit
+    if (want("many_gaps")) begin
+      reset_env();
+      spare_next_valid = '0;
+      b = new_log(100, 0, 4, 2, 1, 32'h0000_D000);
+      fill_log(b, 40, 2500, 1000);
+      b.write(image);
+      for (int s = 1; s < b.stripes.size() - 1; s += 2)
+      garble(1, b.stripes[s].block, b.stripes[s].page);
+      scan_and_check("many_gaps", 100, 0, 4);
+    end
+
+    // reset in the middle of a scan, then a scan from the first cycle after reset
+    if (want("reset_mid_scan")) begin
+      reset_env();
+      b = new_log(110, 0, 6, 4, 1, 32'h0000_E000);
+      fill_log(b, 5, 3000, 4);
+      b.write(image);
+      scan_cmd = '0;
+      scan_cmd.tag = 16'h5C00;
+      scan_cmd.dest = Dest;
+      scan_cmd.result = ResultAddr;
+      scan_cmd.from_position = 1'b1;
+      scan_cmd.block = 110;
+      scan_cmd.epoch = 6;
+      scan_valid <= 1'b1;
+      do @(posedge clk); while (!scan_ready);
+      scan_valid <= 1'b0;
+      repeat (6000) @(posedge clk);
+      rst_n <= 1'b0;
+      repeat (2) @(posedge clk);
+      if ((rd_cmd_valid != 0) || (rd_ready != 0) || stg_valid || wr_cmd_valid || wr_beat_valid ||
+          cpl_valid || scan_ready) begin
+        $display("reset_mid_scan: an output valid or ready is high in reset");
+        errors++;
+      end
+      rst_n <= 1'b1;
+      host_mem.delete();
+      scan_and_check("reset_mid_scan", 110, 0, 6);
+    end
+
+    // two scans back to back without a reset between them
+    if (want("back_to_back")) begin
+      reset_env();
+      b = new_log(120, 0, 2, 1, 1, 32'h0000_F000);
+      fill_log(b, 3, 3000, 3);
+      b.write(image);
+      b2 = new_log(130, 5, 3, 3, 1, 32'h0001_F000);
+      fill_log(b2, 3, 3000, 3);
+      b2.write(image);
+      scan_and_check("back_to_back_1", 120, 0, 2);
+      host_mem.delete();
+      scan_and_check("back_to_back_2", 130, 5, 3);
+    end
+
+    // a dropped unit, then the generation ends and the next one names the last recovered LSN:
+    // every gap since that record is closed and recovery resumes
+    if (want("gen_resume")) begin
+      rfdr_ref_scanner probe;
+      rfdr_ref_scan_result first;
+      reset_env();
+      b = new_log(160, 0, 2, 2, 4, 32'h0004_0000);
+      fill_log(b, 5, 2500, 6);
+      b.write(image);
+      garble(1, b.stripes[2].block, b.stripes[2].page);
+      probe = new(geometry, image);
+      first = probe.run(160, 0, 2);
+      b2 = new_log(176, 0, 3, 4, 4, first.last_lsn + 1);
+      fill_log(b2, 3, 2500, 4);
+      b2.write(image);
+      scan_and_check("gen_resume", 160, 0, 2);
+    end
+
+    // random damage: bit flips anywhere in the pages, a garbled or erased unit now and then
+    if (want("random_faults")) begin
+      int unsigned rounds;
+      if (!$value$plusargs("rounds=%d", rounds)) rounds = 6;
+      for (int round = 0; round < rounds; round++) begin
+        int lanes;
+        int faults;
+        reset_env();
+        lanes = $urandom_range(1, 4);
+        b = new_log(180, 0, 5, lanes, 4, 32'h0005_0000 + 32'(round) * 32'h1000);
+        fill_log(b, 6, 3000, 4);
+        b.write(image);
+        faults = $urandom_range(1, 4);
+        for (int f = 0; f < faults; f++) begin
+          int s;
+          int lane;
+          int kind;
+          int bit_index;
+          s = $urandom_range(0, b.stripes.size() - 1);
+          lane = $urandom_range(0, lanes - 1);
+          kind = $urandom_range(0, 11);
+          if (kind < 2) bit_index = 0;
+          else if (kind < 4)
+            bit_index = UnitBodyBytes * 8 + $urandom_range(0, TrailerBytes * 8 - 1);
+          else bit_index = $urandom_range(0, UnitBodyBytes * 8 - 1);
+          if ($test$plusargs("verbose")) begin
+            $display("random_faults_%0d: fault %0d on stripe %0d lane %0d bit %0d of %0d lanes",
+                     round, kind, s, lane, bit_index, lanes);
+          end
+          case (kind)
+            0: garble(lane, b.stripes[s].block, b.stripes[s].page);
+            1: image.erase_page(lane, b.stripes[s].block, b.stripes[s].page);
+            10: begin
+              // an unsaved remap from this page on, to the first or the second spare
+              int spare;
+              int blk;
+              spare = $urandom_range(0, 1);
+              blk   = b.stripes[s].block;
+              for (int t = s; t < b.stripes.size(); t++) begin
+                if (b.stripes[t].block == blk) begin
+                  image.write_page(lane, SpareBase + spare, b.stripes[t].page, b.stripes[t].unit(
+                                   lane));
+                  image.erase_page(lane, blk, b.stripes[t].page);
+                end
+              end
+              garble(lane, blk, b.stripes[s].page);
+              if (spare == 1) garble(lane, SpareBase, b.stripes[s].page);
+            end
+            11: begin
+              // the last stripe reached only some lanes
+              for (int l = 1; l < lanes; l++) begin
+                if ($urandom_range(0, 1) == 0) begin
+                  image.erase_page(l, b.stripes[$].block, b.stripes[$].page);
+                end
+              end
+            end
+            default: image.flip_stored(lane, b.stripes[s].block, b.stripes[s].page, bit_index);
+          endcase
+        end
+        scan_and_check($sformatf("random_faults_%0d", round), 180, 0, 5);
+      end
+    end
+
+    // scan rate: a clean four-lane 2 MiB log, no host backpressure, 200 cycles of host latency
+    if (want("scan_rate")) begin
+      real mbps;
+      int  errors_before;
+      errors_before = errors;
+      reset_env();
+      other_pct = 0;
+      wr_ready_pct = 100;
+      rsp_latency_min = 200;
+      rsp_latency_max = 200;
+      b = new_log(64, 0, 1, 4, 1, 32'h0001_0000);
+      while (b.stripes.size() < 127) begin
+        void'(b.host(4'($urandom_range(0, 15)), 4'd2, payload($urandom_range(256, 4096))));
+        if ((b.stripes.size() % 16 == 15) && (b.open != null) && (b.open.data.size() > 12000))
+          b.commit();
+      end
+      b.commit();
+      b.write(image);
+      scan_and_check("scan_rate", 64, 0, 1);
+      mbps = real'(b.stripes.size()) * 4.0 * 4096.0 * 96.0 / real'(scan_cycles);
+      $display(
+          "scan_rate: %0d stripes (%0d bytes read) in %0d cycles = %0.1f MB/s, target 720 MB/s",
+          b.stripes.size(), b.stripes.size() * 4 * 4096, scan_cycles, mbps);
+      if (mbps < 720.0) begin
+        $display("scan_rate: below the target");
+        errors++;
+      end
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,359 @@
+module rfdr_scan_check
+  import rfdr_pkg::*;
+  import rfdr_scan_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               check_i,
+    input  logic                               clear_i,
+    output logic                               verdict_valid_o,
+    output scan_verdict_t                      verdict_o,
+    output logic                               need_parser_o,
+    input  logic                               parser_ok_i,
+    input  lsn_t                               last_lsn_i,
+    input  logic                               last_valid_i,
+    input  epoch_t                             epoch_i,
+    input  logic          [         1:0]       default_lanes_m1_i,
+    input  slot_t                              slot_i,
+    input  block_t                             slot_block_i,
+    input  page_t                              slot_page_i,
+    input  logic          [MaxLanes-1:0]       slot_done_i,
+    input  logic          [MaxLanes-1:0]       slot_fail_i,
+    input  logic          [MaxLanes-1:0][31:0] slot_crc_i,
+    input  logic          [MaxLanes-1:0][ 1:0] slot_phys_i,
+    input  logic          [MaxLanes-1:0]       slot_remapped_i,
+    input  block_t        [MaxLanes-1:0][ 1:0] spare_next_i,
+    input  logic          [MaxLanes-1:0][ 1:0] spare_next_valid_i,
+    output logic                               trl_valid_o,
+    input  logic                               trl_ready_i,
+    output scan_line_t                         trl_line_o,
+    input  logic                               trl_rvalid_i,
+    input  logic          [       255:0]       trl_rdata_i,
+    output logic          [MaxLanes-1:0]       probe_valid_o,
+    input  logic          [MaxLanes-1:0]       probe_ready_i,
+    output scan_rd_t      [MaxLanes-1:0]       probe_o,
+    output logic          [MaxLanes-1:0]       adopt_valid_o,
+    output logic          [MaxLanes-1:0]       adopt_index_o
+);
+
+  localparam int unsigned Lanes = Cfg.Lanes;
+  localparam logic [MaxLanes-1:0] BuiltLanes = MaxLanes'((1 << Lanes) - 1);
+
+  typedef enum logic [2:0] {
+    ChIdle,
+    ChWait,
+    ChRead,
+    ChClass,
+    ChProbe,
+    ChDone
+  } state_e;
+
+  typedef enum logic [2:0] {
+    PrNone,
+    PrSpare0,
+    PrSpare1,
+    PrRestore,
+    PrFinal
+  } probe_e;
+
+  state_e                     state_q;
+
+  // trailer reads and decode
+  logic        [         1:0] rd_lane_q;
+  logic                       rd_all_q;
+  logic                       raw_valid_q;
+  logic        [         1:0] raw_lane_q;
+  logic        [         1:0] raw_index;
+  logic        [       255:0] raw_q;
+  logic        [         2:0] stored_q;
+  secded_dec_t [         3:0] raw_dec;
+  trl_fields_t                raw_fields;
+  trl_fields_t [MaxLanes-1:0] tf_q;
+  logic        [MaxLanes-1:0] t_erased_q;
+  logic        [MaxLanes-1:0] t_dec_q;
+  logic        [MaxLanes-1:0] t_pos_q;
+  logic        [MaxLanes-1:0] t_crc_q;
+
+  // stripe analysis
+  logic                       has_ref;
+
+
+  // the reference unit's crc and lane are checked per lane, not here
+  /* verilator lint_off UNUSEDSIGNAL */
+  trl_fields_t                ref_fields;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic        [         1:0] n_m1;
+  logic                       gen;
+  logic                       adopt;
+  epoch_t                     target_epoch;
+  logic        [        15:0] capacity;
+  logic        [MaxLanes-1:0] active;
+  logic        [MaxLanes-1:0] cur_ok;
+  logic        [MaxLanes-1:0] cur_good;
+  logic        [MaxLanes-1:0] cur_stale;
+  logic                       any_cur_ok;
+  logic                       any_stale;
+
+  // probes
+  probe_e      [MaxLanes-1:0] probe_q;
+  logic        [MaxLanes-1:0] orig_ok_q;
+  logic        [MaxLanes-1:0] orig_stale_q;
+  logic        [MaxLanes-1:0] orig_erased_q;
+  logic        [MaxLanes-1:0] fin_ok_q;
+  logic        [MaxLanes-1:0] fin_stale_q;
+  logic        [MaxLanes-1:0] fin_erased_q;
+  logic        [MaxLanes-1:0] push_q;
+  scan_rd_t    [MaxLanes-1:0] push_cmd_q;
+
+  // trailer decode of one returned line
+  always_comb begin
+    for (int w = 0; w < 4; w++) begin
+      raw_dec[w] = secded_decode(raw_q[64*w+:64]);
+    end
+    raw_fields =
+        trailer_unpack({raw_dec[3].data, raw_dec[2].data, raw_dec[1].data, raw_dec[0].data});
+  end
+
+  assign raw_index   = raw_lane_q - 1'b1;
+  assign trl_valid_o = (state_q == ChRead) && !rd_all_q;
+  assign trl_line_o  = {slot_i, rd_lane_q, TrailerLine};
+
+  // reference unit and per-lane checks
+  always_comb begin
+    // lane 0 gives the lane count when its trailer decodes at the position, in any epoch
+    has_ref    = t_dec_q[0] && t_pos_q[0];
+    ref_fields = tf_q[0];
+    n_m1 = has_ref ? ref_fields.lane_count_m1 : default_lanes_m1_i;
+    gen = has_ref && ref_fields.flags.gen_start;
+    adopt = gen && (!last_valid_i || (ref_fields.prev_last_lsn == last_lsn_i));
+    target_epoch = adopt ? ref_fields.epoch : epoch_i;
+    capacity = 16'(UnitBodyBytes) * ({14'd0, n_m1} + 16'd1);
+    any_cur_ok = 1'b0;
+    for (int l = 0; l < MaxLanes; l++) begin
+      active[l] = (l < Lanes) && (2'(l) <= n_m1);
+      cur_ok[l] = active[l] && t_dec_q[l] && t_pos_q[l] && (tf_q[l].lane_count_m1 == n_m1) &&
+          (tf_q[l].valid_bytes != '0) && (tf_q[l].valid_bytes <= capacity) &&
+          (tf_q[l].epoch == target_epoch);
+      cur_good[l] = cur_ok[l] && t_crc_q[l];
+      cur_stale[l] = active[l] && t_dec_q[l] && t_pos_q[l] && (tf_q[l].lane_count_m1 == n_m1) &&
+          ($signed(tf_q[l].epoch - target_epoch) < 0);
+      any_cur_ok = any_cur_ok || cur_ok[l];
+    end
+  end
+
+  // verdict after the probes
+  always_comb begin
+    verdict_o            = '0;
+    verdict_o.all_ok     = 1'b1;
+    verdict_o.all_erased = 1'b1;
+    verdict_o.stale      = 1'b1;
+    any_stale            = 1'b0;
+    for (int l = 0; l < MaxLanes; l++) begin
+      if (active[l]) begin
+        verdict_o.all_ok     = verdict_o.all_ok && fin_ok_q[l];
+        any_stale            = any_stale || fin_stale_q[l];
+        verdict_o.stale      = verdict_o.stale && (fin_ok_q[l] || fin_stale_q[l]);
+        verdict_o.all_erased = verdict_o.all_erased && fin_erased_q[l];
+      end
+    end
+    verdict_o.stale       = verdict_o.stale && any_stale;
+    verdict_o.gen         = gen;
+    verdict_o.prev_last   = ref_fields.prev_last_lsn;
+    verdict_o.last_lsn    = ref_fields.last_lsn;
+    verdict_o.first_lsn   = ref_fields.first_lsn;
+    verdict_o.adopt       = adopt;
+    verdict_o.lanes_m1    = n_m1;
+    verdict_o.epoch       = ref_fields.epoch;
+    verdict_o.first_hdr   = ref_fields.first_hdr;
+    verdict_o.valid_bytes = ref_fields.valid_bytes;
+  end
+
+  assign verdict_valid_o = (state_q == ChDone);
+  assign need_parser_o   = (state_q == ChClass) && gen && !parser_ok_i;
+  assign probe_valid_o   = (state_q == ChProbe) ? push_q : '0;
+  assign probe_o         = push_cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ChIdle;
+      rd_lane_q     <= '0;
+      rd_all_q      <= 1'b0;
+      raw_valid_q   <= 1'b0;
+      raw_lane_q    <= '0;
+      stored_q      <= '0;
+      t_erased_q    <= '0;
+      t_dec_q       <= '0;
+      t_pos_q       <= '0;
+      t_crc_q       <= '0;
+      probe_q       <= '{default: PrNone};
+      orig_ok_q     <= '0;
+      orig_stale_q  <= '0;
+      orig_erased_q <= '0;
+      fin_ok_q      <= '0;
+      fin_stale_q   <= '0;
+      fin_erased_q  <= '0;
+      push_q        <= '0;
+      adopt_valid_o <= '0;
+      adopt_index_o <= '0;
+    end else begin
+      adopt_valid_o <= '0;
+
+      // trailer line capture and decode
+      raw_valid_q   <= trl_rvalid_i;
+      if (trl_rvalid_i) begin
+        raw_lane_q <= raw_lane_q + 1'b1;
+      end
+      if (raw_valid_q) begin
+        stored_q <= stored_q + 1'b1;
+        t_erased_q[raw_index] <= &raw_q;
+        t_dec_q[raw_index] <= !(&raw_q) && !slot_fail_i[raw_index] &&
+            !raw_dec[0].uncorrectable && !raw_dec[1].uncorrectable &&
+            !raw_dec[2].uncorrectable && !raw_dec[3].uncorrectable &&
+            (raw_dec[0].data[55:48] == TrailerMark);
+        t_pos_q[raw_index] <= (raw_fields.block == slot_block_i) &&
+            (raw_fields.page == slot_page_i) && (raw_fields.lane == raw_index);
+        t_crc_q[raw_index] <= (raw_fields.body_crc == slot_crc_i[raw_index]);
+      end
+
+      case (state_q)
+        ChIdle: begin
+          if (check_i) state_q <= ChWait;
+        end
+
+        ChWait: begin
+          if ((slot_done_i | ~BuiltLanes) == '1) begin
+            state_q    <= ChRead;
+            rd_lane_q  <= '0;
+            rd_all_q   <= 1'b0;
+            raw_lane_q <= '0;
+            stored_q   <= '0;
+          end
+        end
+
+        ChRead: begin
+          if (trl_valid_o && trl_ready_i) begin
+            rd_lane_q <= rd_lane_q + 1'b1;
+            if (rd_lane_q == 2'(Lanes - 1)) rd_all_q <= 1'b1;
+          end
+          if (stored_q == 3'(Lanes)) state_q <= ChClass;
+        end
+
+        // each lane ends final, or with a probe or a re-read of its own page queued
+        ChClass: begin
+          if (!(gen && !parser_ok_i)) begin
+            push_q <= '0;
+            for (int l = 0; l < MaxLanes; l++) begin
+              push_cmd_q[l].slot         <= slot_i;
+              push_cmd_q[l].cmd.page     <= slot_page_i;
+              push_cmd_q[l].cmd.physical <= 1'b1;
+              // a lane outside the lane count keeps its verdict, because the count drops while lane 0
+              // itself is being probed
+              if (active[l] && (probe_q[l] == PrNone)) begin
+                orig_ok_q[l]     <= cur_ok[l];
+                orig_stale_q[l]  <= cur_stale[l];
+                orig_erased_q[l] <= t_erased_q[l];
+                fin_ok_q[l]      <= cur_ok[l];
+                fin_stale_q[l]   <= cur_stale[l];
+                fin_erased_q[l]  <= t_erased_q[l];
+                probe_q[l]       <= PrFinal;
+                if (!cur_good[l] &&
+                    (any_cur_ok || slot_remapped_i[l] || !(cur_stale[l] || t_erased_q[l]))) begin
+                  if ((slot_phys_i[l] == 2'd0) && spare_next_valid_i[l][0]) begin
+                    probe_q[l]              <= PrSpare0;
+                    push_q[l]               <= 1'b1;
+                    push_cmd_q[l].cmd.block <= spare_next_i[l][0];
+                  end else if ((slot_phys_i[l] != 2'd2) && spare_next_valid_i[l][1]) begin
+                    probe_q[l]              <= PrSpare1;
+                    push_q[l]               <= 1'b1;
+                    push_cmd_q[l].cmd.block <= spare_next_i[l][1];
+                  end
+                end
+              end else if (active[l] && (probe_q[l] inside {PrSpare0, PrSpare1})) begin
+                fin_ok_q[l]     <= orig_ok_q[l];
+                fin_stale_q[l]  <= orig_stale_q[l];
+                fin_erased_q[l] <= orig_erased_q[l];
+                probe_q[l]      <= PrFinal;
+                if (cur_good[l]) begin
+                  fin_ok_q[l]      <= 1'b1;
+                  fin_stale_q[l]   <= 1'b0;
+                  fin_erased_q[l]  <= 1'b0;
+                  adopt_valid_o[l] <= 1'b1;
+                  adopt_index_o[l] <= (probe_q[l] == PrSpare1);
+                end else if ((probe_q[l] == PrSpare0) && spare_next_valid_i[l][1]) begin
+                  probe_q[l]              <= PrSpare1;
+                  push_q[l]               <= 1'b1;
+                  push_cmd_q[l].cmd.block <= spare_next_i[l][1];
+                end else if (orig_ok_q[l]) begin
+                  probe_q[l]                 <= PrRestore;
+                  push_q[l]                  <= 1'b1;
+                  push_cmd_q[l].cmd.physical <= (slot_phys_i[l] != 2'd0);
+                  case (slot_phys_i[l])
+                    2'd1: push_cmd_q[l].cmd.block <= spare_next_i[l][0];
+                    2'd2: push_cmd_q[l].cmd.block <= spare_next_i[l][1];
+                    default: push_cmd_q[l].cmd.block <= slot_block_i;
+                  endcase
+                end
+              end else if (active[l] && (probe_q[l] == PrRestore)) begin
+                fin_ok_q[l]     <= 1'b1;
+                fin_stale_q[l]  <= 1'b0;
+                fin_erased_q[l] <= 1'b0;
+                probe_q[l]      <= PrFinal;
+              end
+            end
+            state_q <= ChProbe;
+          end
+        end
+
+        ChProbe: begin
+          for (int l = 0; l < MaxLanes; l++) begin
+            if (push_q[l] && probe_ready_i[l]) push_q[l] <= 1'b0;
+          end
+          if ((push_q & ~probe_ready_i) == '0) begin
+            state_q <= (push_q == '0) ? ChDone : ChWait;
+          end
+        end
+
+        ChDone: begin
+          if (clear_i) begin
+            state_q <= ChIdle;
+            probe_q <= '{default: PrNone};
+          end
+        end
+
+        default: state_q <= ChIdle;
+      endcase
+
+      if (clear_i && (state_q != ChDone)) begin
+        state_q <= ChIdle;
+        probe_q <= '{default: PrNone};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (trl_rvalid_i) begin
+      raw_q <= trl_rdata_i;
+    end
+    if (raw_valid_q) begin
+      tf_q[raw_index] <= raw_fields;
+    end
+  end
+
+  // assertions, each one cycle late because the first edge can come before reset
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property (trl_valid_o && !trl_ready_i |=> trl_valid_o && $stable(trl_line_o));
+  assert property (1'b1 ##1 (trl_rvalid_i) |-> (state_q == ChRead));
+  assert property (1'b1 ##1 (check_i) |-> (state_q == ChIdle));
+  for (genvar l = 0; l < MaxLanes; l++) begin : g_probe_checks
+    assert property (probe_valid_o[l] && !probe_ready_i[l] |=> probe_valid_o[l] && $stable(
+        probe_o[l]
+    ));
+  end
+
+endmodule

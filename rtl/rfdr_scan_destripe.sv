@@ -1,0 +1,268 @@
+module rfdr_scan_destripe
+  import rfdr_pkg::*;
+  import rfdr_scan_pkg::*;
+#(
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
+) (
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 stripe_valid_i,
+    output logic                 stripe_ready_o,
+    input  scan_stripe_t         stripe_i,
+    output logic                 rd_valid_o,
+    input  logic                 rd_ready_i,
+    output scan_line_t           rd_line_o,
+    input  logic                 rd_rvalid_i,
+    input  logic         [255:0] rd_rdata_i,
+    output logic                 word_valid_o,
+    input  logic                 word_ready_i,
+    output scan_word_t           word_o,
+    output logic                 free_o,
+    output logic                 idle_o
+);
+
+  localparam int unsigned StreamBytes = 32 * MaxLanes;
+
+  logic                                        queue_valid;
+  logic                                        queue_ready;
+  scan_stripe_t                                queue_head;
+
+  // the controller never has more stripes out than slots, so the queue count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [             2:0]             queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                        take;
+
+  logic                                        active_q;
+
+  // the parse flag is only looked at on intake
+  /* verilator lint_off UNUSEDSIGNAL */
+  scan_stripe_t                                cur_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                        carry_restart_q;
+  logic                                        carry_gen_q;
+  logic                                        skip_stripe;
+  logic                                        restart_now;
+
+  // read side
+  logic         [UnitLineBits-1:0]             issue_group_q;
+  logic         [             1:0]             issue_lane_q;
+  logic         [            15:0]             issue_base_q;
+  logic                                        issue_more;
+  logic                                        issue_room;
+  logic                                        rd_fire;
+  logic         [             1:0]             ret_lane_q;
+  logic                                        ret_buf_q;
+  logic         [             1:0][3:0][255:0] lines_q;
+  logic         [             1:0]             full_q;
+
+  // output side
+  logic                                        out_buf_q;
+  logic         [UnitLineBits-1:0]             out_group_q;
+  logic         [             3:0]             out_word_q;
+  logic         [            15:0]             out_pos_q;
+  logic                                        first_word_q;
+  logic                                        load;
+  logic                                        last_in_group;
+  logic                                        last_in_stripe;
+  logic         [            15:0]             bytes_left;
+  logic         [ StreamBytes-1:0][7:0]        stream;
+  logic         [             7:0][7:0]        word_bytes;
+
+  if (Cfg.StagingLines < ScanSlots * MaxLanes * UnitLines) begin : gen_staging_check
+    $error("the scanner needs four stripes of four units in staging");
+  end
+
+  rfdr_fifo #(
+      .data_t(scan_stripe_t),
+      .Depth (4)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(stripe_valid_i),
+      .ready_o(queue_ready),
+      .data_i (stripe_i),
+      .valid_o(queue_valid),
+      .ready_i(take),
+      .data_o (queue_head),
+      .count_o(queue_count)
+  );
+
+  assign stripe_ready_o = queue_ready;
+
+  // stripe intake: a restarting stripe without a header start skips itself and passes the restart on
+  assign restart_now = queue_head.restart || carry_restart_q;
+  assign skip_stripe = !queue_head.parse || (queue_head.valid_bytes == '0) ||
+      (restart_now && (queue_head.first_hdr >= queue_head.valid_bytes));
+  assign take = queue_valid && !active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q        <= 1'b0;
+      carry_restart_q <= 1'b0;
+      carry_gen_q     <= 1'b0;
+    end else begin
+      if (take && !skip_stripe) begin
+        active_q        <= 1'b1;
+        carry_restart_q <= 1'b0;
+        carry_gen_q     <= 1'b0;
+      end else if (take && queue_head.parse) begin
+        carry_restart_q <= restart_now;
+        carry_gen_q     <= restart_now && (carry_gen_q || queue_head.gen);
+      end else if (load && last_in_stripe) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      cur_q         <= queue_head;
+      cur_q.restart <= restart_now;
+      cur_q.gen     <= queue_head.gen || carry_gen_q;
+    end
+  end
+
+  // line reads, two line groups of buffer
+  assign issue_room = (issue_group_q - out_group_q) < UnitLineBits'(2);
+  assign issue_more = active_q && (issue_base_q < cur_q.valid_bytes);
+  assign rd_valid_o = issue_more && issue_room;
+  assign rd_line_o  = {cur_q.slot, issue_lane_q, issue_group_q};
+  assign rd_fire    = rd_valid_o && rd_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_group_q <= '0;
+      issue_lane_q  <= '0;
+      issue_base_q  <= '0;
+      ret_lane_q    <= '0;
+      ret_buf_q     <= 1'b0;
+      full_q        <= '0;
+    end else begin
+      if (take) begin
+        issue_group_q <= '0;
+        issue_lane_q  <= '0;
+        issue_base_q  <= '0;
+        ret_lane_q    <= '0;
+        ret_buf_q     <= 1'b0;
+      end else if (rd_fire) begin
+        if (issue_lane_q == cur_q.lanes_m1) begin
+          issue_lane_q  <= '0;
+          issue_group_q <= issue_group_q + 1'b1;
+          issue_base_q  <= issue_base_q + {8'd0, cur_q.lanes_m1 + 3'd1, 5'd0};
+        end else begin
+          issue_lane_q <= issue_lane_q + 1'b1;
+        end
+      end
+      if (rd_rvalid_i) begin
+        if (ret_lane_q == cur_q.lanes_m1) begin
+          ret_lane_q <= '0;
+          ret_buf_q  <= !ret_buf_q;
+        end else begin
+          ret_lane_q <= ret_lane_q + 1'b1;
+        end
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (rd_rvalid_i && (ret_lane_q == cur_q.lanes_m1) && (ret_buf_q == 1'(b))) begin
+          full_q[b] <= 1'b1;
+        end else if (load && last_in_group && (out_buf_q == 1'(b))) begin
+          full_q[b] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_rvalid_i) begin
+      lines_q[ret_buf_q][ret_lane_q] <= rd_rdata_i;
+    end
+  end
+
+  // stream byte j of a group is byte j div N of lane j mod N
+  always_comb begin
+    stream = '0;
+    for (int j = 0; j < StreamBytes; j++) begin
+      case (cur_q.lanes_m1)
+        2'd0: stream[j] = lines_q[out_buf_q][0][8*(j%32)+:8];
+        2'd1: if (j < 64) stream[j] = lines_q[out_buf_q][j%2][8*(j/2)+:8];
+        2'd2: if (j < 96) stream[j] = lines_q[out_buf_q][j%3][8*(j/3)+:8];
+        default: stream[j] = lines_q[out_buf_q][j%4][8*(j/4)+:8];
+      endcase
+    end
+  end
+
+  assign word_bytes = stream[8*out_word_q+:8];
+  assign bytes_left = cur_q.valid_bytes - out_pos_q;
+  assign last_in_stripe = (bytes_left <= 16'd8);
+  assign last_in_group = last_in_stripe || (out_word_q == {cur_q.lanes_m1, 2'b11});
+  assign load = active_q && full_q[out_buf_q] && (!word_valid_o || word_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_buf_q    <= 1'b0;
+      out_group_q  <= '0;
+      out_word_q   <= '0;
+      out_pos_q    <= '0;
+      first_word_q <= 1'b0;
+      word_valid_o <= 1'b0;
+      free_o       <= 1'b0;
+    end else begin
+      free_o <= 1'b0;
+      if (take) begin
+        out_buf_q    <= 1'b0;
+        out_group_q  <= '0;
+        out_word_q   <= '0;
+        out_pos_q    <= '0;
+        first_word_q <= 1'b1;
+        free_o       <= skip_stripe;
+      end else if (load) begin
+        first_word_q <= 1'b0;
+        out_pos_q    <= out_pos_q + 16'd8;
+        if (last_in_group) begin
+          out_word_q  <= '0;
+          out_buf_q   <= !out_buf_q;
+          out_group_q <= out_group_q + 1'b1;
+        end else begin
+          out_word_q <= out_word_q + 1'b1;
+        end
+        free_o <= last_in_stripe;
+      end
+      if (load) begin
+        word_valid_o <= 1'b1;
+      end else if (word_ready_i) begin
+        word_valid_o <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      word_o.data      <= word_bytes;
+      word_o.nbytes    <= last_in_stripe ? bytes_left[3:0] : 4'd8;
+      word_o.restart   <= first_word_q && cur_q.restart;
+      word_o.gen       <= first_word_q && cur_q.gen;
+      word_o.first     <= first_word_q;
+      word_o.skip      <= cur_q.first_hdr;
+      word_o.prev_last <= cur_q.prev_last;
+      word_o.last_lsn  <= cur_q.last_lsn;
+      word_o.block     <= cur_q.block;
+      word_o.page      <= cur_q.page;
+    end
+  end
+
+  assign idle_o = !active_q && !queue_valid && !word_valid_o;
+
+  // assertions, each one cycle late because the first edge can come before reset
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property (word_valid_o && !word_ready_i |=> word_valid_o && $stable(word_o));
+  assert property (rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(rd_line_o));
+  assert property (1'b1 ##1 (rd_rvalid_i) |-> active_q);
+  assert property (1'b1 ##1 (active_q) |-> cur_q.valid_bytes != '0);
+
+endmodule

@@ -1,0 +1,211 @@
+module rfdr_scan_lane
+  import rfdr_pkg::*;
+  import rfdr_scan_pkg::*;
+#(
+    parameter rfdr_cfg_t   Cfg  = RfdrDefaultCfg,
+    parameter int unsigned Lane = 0
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               cmd_valid_i,
+    output logic               cmd_ready_o,
+    input  scan_rd_t           cmd_i,
+    output logic               rd_cmd_valid_o,
+    input  logic               rd_cmd_ready_i,
+    output read_cmd_t          rd_cmd_o,
+    input  logic               rd_valid_i,
+    output logic               rd_ready_o,
+    input  fl_beat_t           rd_i,
+    input  logic               rd_sts_valid_i,
+    input  read_sts_t          rd_sts_i,
+    output logic               stg_valid_o,
+    input  logic               stg_ready_i,
+    output scan_line_t         stg_line_o,
+    output logic       [255:0] stg_data_o,
+    output logic               done_valid_o,
+    output scan_unit_t         done_o,
+    output logic               idle_o
+);
+
+  localparam int unsigned TagDepth = 8;
+  localparam int unsigned TagBits = 3;
+  localparam logic [1:0] LaneIndex = 2'(Lane);
+
+  logic                           queue_valid;
+  logic                           queue_ready;
+  scan_rd_t                       queue_head;
+
+  // reads per lane are bounded by the controller, so the queue count is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [        1:0]       queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                           issue;
+
+  slot_t                          tag_q         [TagDepth];
+  logic       [TagBits-1:0]       tag_wr_q;
+  logic       [TagBits-1:0]       tag_beat_q;
+  logic       [TagBits-1:0]       tag_done_q;
+  logic       [  TagBits:0]       outstanding_q;
+
+  logic       [        9:0]       beat_q;
+  logic       [        6:0][31:0] fill_q;
+  logic                           beat_fire;
+  logic                           line_full;
+  logic                           pend_valid_q;
+  scan_line_t                     pend_line_q;
+  logic       [      255:0]       pend_data_q;
+  logic                           pend_last_q;
+  logic                           pend_fire;
+
+  logic       [        1:0]       written_q;
+  read_sts_t                      sts_q         [       2];
+  logic                           sts_wr_q;
+  logic                           sts_rd_q;
+  logic       [        1:0]       sts_count_q;
+  logic                           done_fire;
+
+  if (Lane >= Cfg.Lanes) begin : gen_lane_check
+    $error("rfdr_scan_lane is placed for a lane that is not built");
+  end
+
+  // read queue
+  rfdr_fifo #(
+      .data_t(scan_rd_t),
+      .Depth (2)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(cmd_valid_i),
+      .ready_o(queue_ready),
+      .data_i (cmd_i),
+      .valid_o(queue_valid),
+      .ready_i(rd_cmd_ready_i),
+      .data_o (queue_head),
+      .count_o(queue_count)
+  );
+
+  assign cmd_ready_o    = queue_ready;
+  assign rd_cmd_valid_o = queue_valid;
+  assign rd_cmd_o       = queue_head.cmd;
+  assign issue          = queue_valid && rd_cmd_ready_i;
+
+  // slots of the reads in flight
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      tag_q[tag_wr_q] <= queue_head.slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_wr_q      <= '0;
+      tag_done_q    <= '0;
+      outstanding_q <= '0;
+    end else begin
+      if (issue) begin
+        tag_wr_q <= tag_wr_q + 1'b1;
+      end
+      if (done_fire) begin
+        tag_done_q <= tag_done_q + 1'b1;
+      end
+      outstanding_q <= outstanding_q + (TagBits + 1)'(issue) - (TagBits + 1)'(done_fire);
+    end
+  end
+
+  // beats into lines
+  assign line_full  = (beat_q[2:0] == 3'd7);
+  assign rd_ready_o = !(line_full && pend_valid_q) && (tag_beat_q != tag_wr_q);
+  assign beat_fire  = rd_valid_i && rd_ready_o;
+  assign pend_fire  = pend_valid_q && stg_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (beat_fire) begin
+      fill_q[beat_q[2:0]] <= rd_i.data;
+    end
+    if (beat_fire && line_full) begin
+      pend_data_q <= {
+        rd_i.data, fill_q[6], fill_q[5], fill_q[4], fill_q[3], fill_q[2], fill_q[1], fill_q[0]
+      };
+      pend_line_q <= {tag_q[tag_beat_q], LaneIndex, beat_q[9:3]};
+      pend_last_q <= (beat_q[9:3] == TrailerLine);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q       <= '0;
+      tag_beat_q   <= '0;
+      pend_valid_q <= 1'b0;
+    end else begin
+      if (beat_fire) begin
+        beat_q <= beat_q + 1'b1;
+        if (beat_q == 10'd1023) begin
+          tag_beat_q <= tag_beat_q + 1'b1;
+        end
+      end
+      if (beat_fire && line_full) begin
+        pend_valid_q <= 1'b1;
+      end else if (pend_fire) begin
+        pend_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign stg_valid_o = pend_valid_q;
+  assign stg_line_o  = pend_line_q;
+  assign stg_data_o  = pend_data_q;
+
+  // a unit is reported once its status is in and its last line is in staging
+  assign done_fire   = (sts_count_q != '0) && (written_q != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (rd_sts_valid_i) begin
+      sts_q[sts_wr_q] <= rd_sts_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sts_wr_q     <= 1'b0;
+      sts_rd_q     <= 1'b0;
+      sts_count_q  <= '0;
+      written_q    <= '0;
+      done_valid_o <= 1'b0;
+    end else begin
+      if (rd_sts_valid_i) begin
+        sts_wr_q <= !sts_wr_q;
+      end
+      if (done_fire) begin
+        sts_rd_q <= !sts_rd_q;
+      end
+      sts_count_q  <= sts_count_q + 2'(rd_sts_valid_i) - 2'(done_fire);
+      written_q    <= written_q + 2'(pend_fire && pend_last_q) - 2'(done_fire);
+      done_valid_o <= done_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_fire) begin
+      done_o.slot     <= tag_q[tag_done_q];
+      done_o.fail     <= sts_q[sts_rd_q].fail;
+      done_o.body_crc <= sts_q[sts_rd_q].body_crc;
+    end
+  end
+
+  assign idle_o = (outstanding_q == '0) && !queue_valid && !pend_valid_q;
+
+  // assertions, each one cycle late because the first edge can come before reset
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property (1'b1 ##1 (outstanding_q <= (TagBits + 1)'(TagDepth)));
+  assert property (1'b1 ##1 (rd_sts_valid_i) |-> sts_count_q != 2'd2);
+  assert property (1'b1 ##1 (rd_sts_valid_i) |-> outstanding_q != '0);
+  assert property (1'b1 ##1 (rd_valid_i && rd_ready_o && rd_i.last) |-> beat_q == 10'd1023);
+  assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_line_o));
+  assert property (rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(rd_cmd_o));
+
+endmodule

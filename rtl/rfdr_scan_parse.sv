@@ -1,0 +1,587 @@
+module rfdr_scan_parse
+  import rfdr_pkg::*;
+  import rfdr_scan_pkg::*;
+#(
+    // every unit takes the configuration, this one has no size in it
+    /* verilator lint_off UNUSEDPARAM */
+    parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
+    /* verilator lint_on UNUSEDPARAM */
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        start_i,
+    input  addr_t       dest_i,
+    input  logic        abandon_i,
+    input  logic        listed_since_i,
+    output logic        recovered_o,
+    input  logic        word_valid_i,
+    output logic        word_ready_o,
+    input  scan_word_t  word_i,
+    output logic        wr_cmd_valid_o,
+    input  logic        wr_cmd_ready_i,
+    output wr_cmd_t     wr_cmd_o,
+    output logic        wr_beat_valid_o,
+    input  logic        wr_beat_ready_i,
+    output wr_beat_t    wr_beat_o,
+    output logic        gap_valid_o,
+    input  logic        gap_ready_i,
+    output scan_gap_t   gap_o,
+    output scan_stats_t stats_o,
+    output logic        faulted_o,
+    output logic        blocked_o,
+    output logic        idle_o
+);
+
+  typedef enum logic [2:0] {
+    PsStop,
+    PsSkip,
+    PsHdr,
+    PsPay,
+    PsCrc,
+    PsFlush
+  } state_e;
+
+  typedef enum logic [1:0] {
+    GapHeader,
+    GapDropped,
+    GapCrc
+  } gap_kind_e;
+
+  state_e                  state_q;
+  logic        [15:0][7:0] buf_q;
+  logic        [ 4:0]      cnt_q;
+
+  // current record
+  logic        [ 3:0]      rec_type_q;
+  logic                    rec_replay_q;
+  logic        [15:0]      rec_len_q;
+  lsn_t                    rec_base_q;
+  logic        [16:0]      rec_size_q;
+  logic        [15:0]      rem_q;
+  logic                    first_chunk_q;
+  logic        [13:0]      beats_left_q;
+  logic                    crc_wait_q;
+  logic                    crc_ready_q;
+  logic        [31:0]      crc_q;
+  logic        [15:0]      skip_q;
+
+  // lsn order and results
+  lsn_t                    next_lsn_q;
+  lsn_t                    field_q;
+  logic                    field_valid_q;
+  lsn_t                    last_plus1_q;
+  logic                    rec_bad_q;
+  logic                    rec_jump_q;
+  logic                    jump_q;
+  lsn_t                    jump_first_q;
+  block_t                  jump_block_q;
+  page_t                   jump_page_q;
+  logic                    faulted_q;
+  scan_stats_t             stats_q;
+  addr_t                   dest_q;
+  logic        [31:0]      dest_off_q;
+  lsn_t        [ 1:0]      info_last_q;
+  block_t      [ 1:0]      info_block_q;
+  page_t       [ 1:0]      info_page_q;
+  logic        [ 4:0]      split_q;
+  logic                    info_sel;
+
+  // outputs before their skid buffers
+  logic                    cmd_valid;
+  logic                    cmd_ready;
+  wr_cmd_t                 cmd;
+  logic                    beat_valid;
+  logic                    beat_ready;
+  wr_beat_t                beat;
+  scan_gap_t               gap;
+  logic                    stage_valid_q;
+  gap_kind_e               stage_kind_q;
+  lsn_t                    stage_first_q;
+  lsn_t                    stage_lsn_q;
+  lsn_t                    gap_first;
+  block_t                  stage_block_q;
+  page_t                   stage_page_q;
+  logic                    stage_load;
+  gap_kind_e               stage_kind;
+  logic                    stage_move;
+  logic                    stage_free;
+
+  // crc
+  logic                    crc_init;
+  logic                    crc_valid;
+  logic        [ 3:0]      crc_nbytes;
+  logic        [31:0]      crc_result;
+
+  // step decision
+  logic        [ 3:0]      need;
+  logic                    starved;
+  logic        [ 3:0]      consume;
+  logic                    fire;
+  logic                    restart_take;
+  logic                    normal_take;
+  logic                    flush_beat;
+  logic        [63:0]      head_bytes;
+  logic        [63:0]      chunk;
+  logic        [ 3:0]      pay_bytes;
+  logic        [ 4:0]      cnt_after;
+  logic        [15:0][7:0] buf_after;
+  logic        [15:0][7:0] word_in;
+
+  // header decode
+
+  // a corrected header and a clean one are treated alike
+  /* verilator lint_off UNUSEDSIGNAL */
+  secded_dec_t             hdr_dec;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic        [ 3:0]      hdr_type;
+  logic        [15:0]      hdr_len;
+  lsn_t                    hdr_lsn;
+  logic                    hdr_host;
+  logic                    hdr_replay;
+  logic                    hdr_len_ok;
+  logic                    hdr_order_ok;
+  logic                    hdr_in_order;
+  logic                    hdr_bad;
+  logic                    hdr_replay_ok;
+  logic        [16:0]      hdr_size;
+  logic        [31:0]      crc_stored;
+  logic        [31:0]      crc_expected;
+
+  rfdr_crc32 #(
+      .Bytes(8)
+  ) u_crc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .init_i  (crc_init),
+      .valid_i (crc_valid),
+      .data_i  (chunk),
+      .nbytes_i(crc_nbytes),
+      .crc_o   (crc_result)
+  );
+
+  // window on the next eight stream bytes
+  assign head_bytes = buf_q[7:0];
+  assign hdr_dec = secded_decode(head_bytes);
+  assign hdr_type = hdr_dec.data[3:0];
+  assign hdr_len = hdr_dec.data[23:8];
+  assign hdr_lsn = hdr_dec.data[55:24];
+  assign hdr_host = (hdr_type <= 4'hB);
+  assign hdr_replay = hdr_host || (hdr_type == RecAbort);
+  assign hdr_size = ({1'b0, hdr_len} + 17'd15) & 17'h1FFF8;
+
+  always_comb begin
+    case (hdr_type)
+      RecCommit, RecEob: hdr_len_ok = (hdr_len == '0);
+      RecAbort: hdr_len_ok = (hdr_len == 16'd4);
+      RecReserved: hdr_len_ok = 1'b0;
+      default: hdr_len_ok = 1'b1;
+    endcase
+  end
+
+  // a bad lsn, type or length is reported where the record ends, as a bad crc would be
+  assign hdr_in_order = hdr_host ? (hdr_lsn == next_lsn_q) : (hdr_lsn == field_q);
+  assign hdr_order_ok = !field_valid_q || jump_q || hdr_in_order;
+  assign hdr_bad = !hdr_len_ok || !hdr_order_ok;
+  assign hdr_replay_ok = hdr_replay && !hdr_bad;
+
+  // gap entries go out one cycle after the record step that found them
+  assign stage_move = stage_valid_q && (!gap_valid_o || gap_ready_i);
+  assign stage_free = !stage_valid_q || stage_move;
+
+  // the first missing lsn follows the last replayed record while nothing was listed since it,
+  // else the last lsn field of the stripe being parsed
+  assign gap_first = (stats_q.last_valid && !listed_since_i) ? last_plus1_q :
+      info_last_q[info_sel] + 1'b1;
+
+  always_comb begin
+    gap       = '0;
+    gap.block = stage_block_q;
+    gap.page  = stage_page_q;
+    gap.first = stage_first_q;
+    gap.last  = stage_first_q;
+    gap.cause = CauseCorruptRecord;
+    case (stage_kind_q)
+      GapCrc:  gap.last = stage_lsn_q;
+      GapDropped: begin
+        gap.last   = stage_lsn_q - 1'b1;
+        gap.closed = 1'b1;
+        gap.cause  = CauseFaultDrop;
+      end
+      default: ;
+    endcase
+  end
+
+  // stream bytes below the split came in with the older of the two stripes
+  always_comb begin
+    info_sel = 1'b1;
+    if (state_q == PsHdr) info_sel = (split_q <= 5'd7);
+    if (state_q == PsCrc) info_sel = (split_q <= 5'd3);
+  end
+
+  assign crc_stored = buf_q[3:0];
+  assign crc_expected = (rec_len_q == '0) ? '0 : (crc_wait_q ? crc_result : crc_q);
+
+  // how many bytes the current step takes
+  assign pay_bytes = (rem_q < 16'd8) ? rem_q[3:0] : 4'd8;
+
+  always_comb begin
+    case (state_q)
+      PsHdr:   need = 4'd8;
+      PsPay:   need = pay_bytes;
+      PsCrc:   need = 4'd4;
+      PsSkip:  need = 4'd1;
+      default: need = 4'd0;
+    endcase
+  end
+
+  assign starved = (state_q inside {PsHdr, PsPay, PsCrc, PsSkip}) && ({1'b0, need} > cnt_q);
+
+  always_comb begin
+    fire = 1'b0;
+    if (!starved && !abandon_i) begin
+      case (state_q)
+        PsHdr:   fire = cmd_ready && beat_ready && stage_free;
+        PsPay:   fire = !rec_replay_q || beat_ready;
+        PsCrc:   fire = (crc_ready_q || crc_wait_q) && stage_free;
+        PsSkip:  fire = 1'b1;
+        default: fire = 1'b0;
+      endcase
+    end
+  end
+
+  always_comb begin
+    consume = '0;
+    if (fire) begin
+      case (state_q)
+        PsHdr:   consume = 4'd8;
+        PsPay:   consume = pay_bytes;
+        PsCrc:   consume = 4'd4;
+        PsSkip: begin
+          consume = (cnt_q > 5'd8) ? 4'd8 : cnt_q[3:0];
+          if (skip_q < 16'(consume)) consume = skip_q[3:0];
+        end
+        default: consume = '0;
+      endcase
+    end
+  end
+
+  // a restart waits until the old stream can make no more progress
+  assign restart_take = word_valid_i && word_i.restart && !abandon_i && (beats_left_q == '0) &&
+      ((state_q == PsStop) || (starved && !crc_wait_q));
+  assign normal_take = word_valid_i && !word_i.restart && !abandon_i &&
+      ((state_q == PsStop) || ((state_q != PsFlush) && (cnt_after <= 5'd8)));
+  assign word_ready_o = restart_take || normal_take;
+  assign flush_beat = (state_q == PsFlush) && beat_ready;
+
+  always_comb begin
+    word_in = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (4'(i) < word_i.nbytes) word_in[i] = word_i.data[8*i+:8];
+    end
+  end
+
+  assign cnt_after = cnt_q - {1'b0, consume};
+  assign buf_after = buf_q >> (8 * consume);
+
+  always_comb begin
+    chunk = '0;
+    for (int i = 0; i < 8; i++) begin
+      if (4'(i) < pay_bytes) chunk[8*i+:8] = buf_q[i];
+    end
+  end
+
+  assign crc_valid  = fire && (state_q == PsPay);
+  assign crc_init   = crc_valid && first_chunk_q;
+  assign crc_nbytes = pay_bytes;
+
+  // replay outputs
+  always_comb begin
+    cmd_valid  = 1'b0;
+    cmd        = '0;
+    beat_valid = 1'b0;
+    beat       = '0;
+    stage_load = 1'b0;
+    stage_kind = GapHeader;
+    if (fire && (state_q == PsHdr)) begin
+      if (hdr_dec.uncorrectable) begin
+        stage_load = 1'b1;
+      end else begin
+        if (hdr_replay_ok) begin
+          cmd_valid  = 1'b1;
+          cmd.addr   = dest_q + dest_off_q;
+          cmd.bytes  = hdr_size;
+          beat_valid = 1'b1;
+          beat.data  = {secded_check(hdr_dec.data), hdr_dec.data};
+          beat.last  = (hdr_len == '0);
+        end
+      end
+    end else if (fire && (state_q == PsPay) && rec_replay_q) begin
+      beat_valid = 1'b1;
+      beat.data  = chunk;
+      beat.last  = (rem_q <= 16'd8);
+    end else if (fire && (state_q == PsCrc) && ((crc_stored != crc_expected) || rec_bad_q)) begin
+      stage_load = 1'b1;
+      stage_kind = GapCrc;
+    end else if (fire && (state_q == PsCrc) && rec_jump_q && (rec_base_q != jump_first_q)) begin
+      stage_load = 1'b1;
+      stage_kind = GapDropped;
+    end else if (flush_beat) begin
+      beat_valid = 1'b1;
+      beat.last  = (beats_left_q == 14'd1);
+    end
+  end
+
+  rfdr_skid #(
+      .data_t(wr_cmd_t)
+  ) u_cmd_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(cmd_valid),
+      .ready_o(cmd_ready),
+      .data_i (cmd),
+      .valid_o(wr_cmd_valid_o),
+      .ready_i(wr_cmd_ready_i),
+      .data_o (wr_cmd_o)
+  );
+
+  rfdr_skid #(
+      .data_t(wr_beat_t)
+  ) u_beat_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(beat_valid),
+      .ready_o(beat_ready),
+      .data_i (beat),
+      .valid_o(wr_beat_valid_o),
+      .ready_i(wr_beat_ready_i),
+      .data_o (wr_beat_o)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_valid_o   <= 1'b0;
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= stage_load || (stage_valid_q && !stage_move);
+      if (stage_move) begin
+        gap_valid_o <= 1'b1;
+      end else if (gap_ready_i) begin
+        gap_valid_o <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_move) begin
+      gap_o <= gap;
+    end
+    if (stage_load) begin
+      stage_kind_q  <= stage_kind;
+      stage_first_q <= (stage_kind == GapDropped) ? jump_first_q : gap_first;
+      stage_lsn_q   <= rec_base_q;
+      stage_block_q <= (stage_kind == GapDropped) ? jump_block_q : info_block_q[info_sel];
+      stage_page_q  <= (stage_kind == GapDropped) ? jump_page_q : info_page_q[info_sel];
+    end
+  end
+
+  // aligner and record state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= PsStop;
+      buf_q         <= '0;
+      cnt_q         <= '0;
+      rec_type_q    <= '0;
+      rec_replay_q  <= 1'b0;
+      rec_len_q     <= '0;
+      rec_base_q    <= '0;
+      rec_bad_q     <= 1'b0;
+      rec_jump_q    <= 1'b0;
+      next_lsn_q    <= 32'd1;
+      field_q       <= '0;
+      field_valid_q <= 1'b0;
+      last_plus1_q  <= 32'd1;
+      info_last_q   <= '0;
+      recovered_o   <= 1'b0;
+      jump_first_q  <= '0;
+      jump_block_q  <= '0;
+      jump_page_q   <= '0;
+      split_q       <= '0;
+      rec_size_q    <= '0;
+      rem_q         <= '0;
+      first_chunk_q <= 1'b0;
+      beats_left_q  <= '0;
+      crc_wait_q    <= 1'b0;
+      crc_ready_q   <= 1'b0;
+      crc_q         <= '0;
+      skip_q        <= '0;
+      jump_q        <= 1'b0;
+      faulted_q     <= 1'b0;
+      stats_q       <= '0;
+      dest_q        <= '0;
+      dest_off_q    <= '0;
+      info_block_q  <= '0;
+      info_page_q   <= '0;
+    end else begin
+      crc_wait_q  <= 1'b0;
+      recovered_o <= 1'b0;
+      if (crc_wait_q) begin
+        crc_q       <= crc_result;
+        crc_ready_q <= 1'b1;
+      end
+
+      // bytes in and out
+      if (restart_take) begin
+        buf_q <= word_in;
+        cnt_q <= {1'b0, word_i.nbytes};
+      end else if (normal_take && (state_q != PsStop)) begin
+        buf_q <= buf_after | (word_in << (8 * cnt_after));
+        cnt_q <= cnt_after + {1'b0, word_i.nbytes};
+      end else begin
+        buf_q <= buf_after;
+        cnt_q <= cnt_after;
+      end
+      if ((restart_take || normal_take) && word_i.first) begin
+        info_block_q <= {word_i.block, info_block_q[1]};
+        info_last_q  <= {word_i.last_lsn, info_last_q[1]};
+        info_page_q  <= {word_i.page, info_page_q[1]};
+        split_q      <= restart_take ? '0 : cnt_after;
+      end else begin
+        split_q <= (split_q > 5'(consume)) ? split_q - 5'(consume) : '0;
+      end
+
+      if (start_i) begin
+        state_q       <= PsStop;
+        buf_q         <= '0;
+        cnt_q         <= '0;
+        beats_left_q  <= '0;
+        jump_q        <= 1'b0;
+        faulted_q     <= 1'b0;
+        stats_q       <= '0;
+        next_lsn_q    <= 32'd1;
+        field_valid_q <= 1'b0;
+        last_plus1_q  <= 32'd1;
+        dest_q        <= dest_i;
+        dest_off_q    <= '0;
+      end else if (abandon_i) begin
+        state_q    <= (beats_left_q != '0) ? PsFlush : PsStop;
+        buf_q      <= '0;
+        cnt_q      <= '0;
+        dest_off_q <= stats_q.bytes;
+      end else if (restart_take) begin
+        state_q      <= (word_i.skip == '0) ? PsHdr : PsSkip;
+        skip_q       <= word_i.skip;
+        jump_q       <= word_i.gen;
+        jump_first_q <= word_i.prev_last + 1'b1;
+        jump_block_q <= word_i.block;
+        jump_page_q  <= word_i.page;
+        faulted_q    <= 1'b0;
+        crc_ready_q  <= 1'b0;
+        dest_off_q   <= stats_q.bytes;
+      end else if (word_valid_i && word_i.restart && starved && (beats_left_q != '0)) begin
+        state_q <= PsFlush;
+      end else if (fire) begin
+        case (state_q)
+          PsSkip: begin
+            skip_q <= skip_q - 16'(consume);
+            if (skip_q == 16'(consume)) state_q <= PsHdr;
+          end
+          PsHdr: begin
+            if (hdr_dec.uncorrectable) begin
+              state_q   <= PsStop;
+              faulted_q <= 1'b1;
+              buf_q     <= '0;
+              cnt_q     <= '0;
+            end else begin
+              state_q       <= (hdr_len == '0) ? PsCrc : PsPay;
+              rec_type_q    <= hdr_type;
+              rec_replay_q  <= hdr_replay_ok;
+              rec_bad_q     <= hdr_bad;
+              rec_jump_q    <= jump_q && hdr_host;
+              rec_len_q     <= hdr_len;
+              rec_base_q    <= hdr_lsn;
+              rec_size_q    <= hdr_size;
+              rem_q         <= hdr_len;
+              first_chunk_q <= 1'b1;
+              crc_ready_q   <= (hdr_len == '0);
+              if (hdr_host) jump_q <= 1'b0;
+              if (hdr_replay_ok) begin
+                dest_off_q   <= dest_off_q + 32'd8;
+                beats_left_q <= 14'(hdr_len[15:3]) + 14'(hdr_len[2:0] != '0);
+              end
+            end
+          end
+          PsPay: begin
+            first_chunk_q <= 1'b0;
+            rem_q         <= rem_q - 16'(pay_bytes);
+            if (rec_replay_q) begin
+              beats_left_q <= beats_left_q - 1'b1;
+              dest_off_q   <= dest_off_q + 32'd8;
+            end
+            if (rem_q <= 16'd8) begin
+              state_q     <= PsCrc;
+              crc_wait_q  <= 1'b1;
+              crc_ready_q <= 1'b0;
+            end
+          end
+          PsCrc: begin
+            crc_ready_q <= 1'b0;
+            if ((crc_stored == crc_expected) && !rec_bad_q) begin
+              state_q       <= PsHdr;
+              field_q       <= rec_base_q;
+              field_valid_q <= 1'b1;
+              next_lsn_q    <= rec_base_q + 1'b1;
+              recovered_o   <= 1'b1;
+              if (rec_replay_q) begin
+                stats_q.last       <= rec_base_q;
+                stats_q.last_valid <= 1'b1;
+                last_plus1_q       <= rec_base_q + 1'b1;
+              end
+              if (rec_replay_q) begin
+                stats_q.records <= stats_q.records + 1'b1;
+                stats_q.bytes   <= stats_q.bytes + 32'(rec_size_q);
+              end
+              if (rec_type_q == RecCommit) begin
+                stats_q.tail       <= rec_base_q;
+                stats_q.tail_valid <= 1'b1;
+              end
+            end else begin
+              state_q    <= PsStop;
+              faulted_q  <= 1'b1;
+              buf_q      <= '0;
+              cnt_q      <= '0;
+              dest_off_q <= stats_q.bytes;
+            end
+          end
+          default: ;
+        endcase
+      end else if (flush_beat) begin
+        beats_left_q <= beats_left_q - 1'b1;
+        if (beats_left_q == 14'd1) state_q <= PsStop;
+      end
+    end
+  end
+
+  assign stats_o = stats_q;
+  assign faulted_o = faulted_q;
+  assign blocked_o = !word_valid_i && ((state_q == PsStop) || (starved && !crc_wait_q)) &&
+      !stage_valid_q &&
+      !gap_valid_o;
+  assign idle_o = (state_q == PsStop) && !wr_cmd_valid_o && !wr_beat_valid_o && !gap_valid_o &&
+      !stage_valid_q &&
+      cmd_ready && beat_ready;
+
+  // assertions, each one cycle late because the first edge can come before reset
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property (1'b1 ##1 (cnt_q <= 5'd16));
+  assert property (gap_valid_o && !gap_ready_i |=> gap_valid_o && $stable(gap_o));
+  assert property (1'b1 ##1 (cmd_valid) |-> cmd_ready);
+  assert property (1'b1 ##1 (beat_valid) |-> beat_ready);
+  assert property (1'b1 ##1 (stage_load) |-> stage_free);
+  assert property (1'b1 ##1 ((state_q == PsFlush)) |-> beats_left_q != '0);
+  assert property (1'b1 ##1 (abandon_i) |-> !fire);
+
+endmodule

@@ -223,8 +223,9 @@ Scan
 ----
 
 During a scan the staging ring is the scanner's stripe buffer. Each unit of a
-stripe is written into its own 4 KiB region, two stripes deep, so the lanes
-read one stripe ahead. Once every unit's trailer has been checked the
+stripe is written into its own 4 KiB region, in four stripe slots that fill
+the ring, so the lanes read ahead while earlier stripes are checked and
+merged. Once every unit's trailer has been checked the
 de-striper reads the regions line by line and rebuilds the stream at 8 bytes
 a cycle. The record parser checks headers and CRCs and hands records to the
 replay DMA, which writes long address-sequential bursts with the write

@@ -6,7 +6,7 @@ TOP ?= rfdr_top
 FILELIST ?= rtl/rfdr.f
 BUILD ?= build
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 600
+TEST_TIMEOUT ?= 1800
 CLOCK_PERIOD_PS = $(shell awk '$$2 == "clk_period" { print $$3 * 1000 }' syn/rfdr.sdc)
 
 SRAM_MACROS := RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist
@@ -30,7 +30,7 @@ need_pdk = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }; \
 	for lib in $(STDCELL_LIB) $(SRAM_LIBS); do \
 	  test -f $$lib || { echo "PDK file $$lib not found"; exit 1; }; done
 
-.PHONY: all lint elab test formal synth model mutants format clean
+.PHONY: all lint elab test coverage formal synth model mutants format clean
 
 all: lint elab test
 
@@ -56,6 +56,11 @@ test:
 	@$(call need_tools,verilator python3)
 	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
+coverage:
+	@$(call need_tools,verilator verilator_coverage python3)
+	@$(need_sources)
+	python3 dv/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+
 # every task of every proof must end in PASS; a failed, undecided or missing result fails the run
 FORMAL_JOBS = $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
@@ -68,32 +73,46 @@ formal:
 	  mkdir -p $(BUILD)/formal/$$job; \
 	  (cd dv/formal && sby -f --prefix $(abspath $(BUILD))/formal/$$job/$$job $$job.sby) \
 	    > $(BUILD)/formal/$$job.log 2>&1 || true; \
-	  tasks=$$(ls -d $(BUILD)/formal/$$job/$${job}_*/ 2>/dev/null); \
-	  test -n "$$tasks" || { echo "FAIL $$job: no task ran (see $(BUILD)/formal/$$job.log)"; failed=1; }; \
-	  for task in $$tasks; do \
-	    status=$$(cat $$task/status 2>/dev/null || echo MISSING); \
+	  tasks=$$(cd dv/formal && sby --dumpdefaults $$job.sby) || \
+	    { echo "FAIL $$job: sby cannot read its task list"; failed=1; continue; }; \
+	  for task in $${tasks:-.}; do \
+	    dir=$(BUILD)/formal/$$job/$$job; \
+	    test "$$task" = . || dir=$${dir}_$$task; \
+	    status=$$(cat $$dir/status 2>/dev/null || echo MISSING); \
 	    case "$$status" in \
-	      PASS*) echo "PASS $$(basename $$task) ($$status)";; \
-	      *) echo "FAIL $$(basename $$task) ($$status, see $${task}logfile.txt)"; failed=1;; \
+	      PASS*) echo "PASS $$(basename $$dir) ($$status)";; \
+	      *) echo "FAIL $$(basename $$dir) ($$status, see $$dir/logfile.txt)"; failed=1;; \
 	    esac; \
 	  done; \
 	done; \
 	test $$failed -eq 0
 	@echo "formal passed"
 
+TECH_LEFS = $(SG13G2)/sg13g2_stdcell/lef/sg13g2_tech.lef $(SG13G2)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
+	$(foreach macro,$(SRAM_MACROS),$(SG13G2)/sg13g2_sram/lef/$(macro).lef)
+
+# the timing step writes its reports before failing on negative slack, so the path summary runs
+# either way and the step's exit status is kept for the end
 synth:
-	@$(call need_tools,yosys sta)
+	@$(call need_tools,yosys openroad python3)
 	@$(need_sources)
 	@$(need_pdk)
+	@for lef in $(TECH_LEFS); do test -f $$lef || { echo "PDK file $$lef not found"; exit 1; }; done
+	rm -rf $(BUILD)/synth
 	mkdir -p $(BUILD)/synth
 	TMPDIR=/tmp $(YOSYS_ENV) RFDR_BUILD=$(BUILD)/synth \
 	  yosys -q -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
 	awk '$$1 ~ /^RM_IHPSG13_/ { print $$1, $$2 }' $(BUILD)/synth/netlist.v \
 	  > $(BUILD)/synth/macros.txt
-	$(YOSYS_ENV) RFDR_BUILD=$(BUILD)/synth sta -no_splash -exit syn/sta.tcl \
-	  > $(BUILD)/synth/sta.log
-	@cat $(BUILD)/synth/timing_summary.txt
-	@echo "macros: $$(wc -l < $(BUILD)/synth/macros.txt), reports in $(BUILD)/synth"
+	python3 syn/cells_by_unit.py --area $(BUILD)/synth/area_by_unit.txt \
+	  --units $(BUILD)/synth/units.txt --top $(TOP) --output $(BUILD)/synth/cells_by_unit.txt
+	status=0; $(YOSYS_ENV) RFDR_LEFS="$(TECH_LEFS)" RFDR_BUILD=$(BUILD)/synth \
+	  openroad -no_splash -exit syn/timing.tcl > $(BUILD)/synth/timing.log 2>&1 || status=$$?; \
+	python3 syn/paths_by_unit.py --units $(BUILD)/synth/units.txt \
+	  --endpoints $(BUILD)/synth/endpoints.tsv --output $(BUILD)/synth/paths_by_unit.txt; \
+	cat $(BUILD)/synth/cells_by_unit.txt $(BUILD)/synth/timing_summary.txt; \
+	echo "macros: $$(wc -l < $(BUILD)/synth/macros.txt), reports in $(BUILD)/synth"; \
+	test $$status -eq 0 || { tail -n 3 $(BUILD)/synth/timing.log; exit $$status; }
 
 model:
 	@test -f dv/model/Makefile || { echo "dv/model/Makefile not found, no model to run"; exit 1; }

@@ -178,8 +178,13 @@ Formal
 ``make formal`` runs SymbiYosys on the sequencer (no LSN issued twice or
 skipped, commit and end-of-burst placement, admission), the barrier tracker
 (issue order, no completion before its commit is programmed) and the stripe
-writer's dealer (byte k to lane k mod N, nothing lost). Each proved property
-is also written as concurrent SVA in the unit and checked in simulation.
+writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
+beats, no stall while staging and the lanes are ready). The sequencer and
+barrier tracker properties are also written as concurrent SVA in the units.
+The dealer's byte mapping is checked in simulation by the stripe writer
+testbench against its own reference instead. The dealer proof holds the lane
+count constant within a run and assumes the writer's formulas for G and the
+line count.
 
 Coverage
 --------

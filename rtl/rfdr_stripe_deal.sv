@@ -301,6 +301,7 @@ module rfdr_stripe_deal
   assign busy_o = active_q;
 
   // assertions
+`ifndef FORMAL
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -329,5 +330,6 @@ module rfdr_stripe_deal
         wdata_o[l]
     ));
   end
+`endif
 
 endmodule

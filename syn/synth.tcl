@@ -22,7 +22,12 @@ foreach cell $dont_use {
 # the timing controls ignored are the default clocking blocks of the assertions
 read_slang -D SYNTHESIS --ignore-assertions --ignore-timing --keep-hierarchy --top $top -f $file_list
 hierarchy -check -top $top
+
 synth -top $top
+
+# flops named after their register, so timing reports show the rtl name, before dfflibmap
+# inverts the flops that reset to one and their outputs lose the name
+yosys rename -wire -suffix _reg {t:$_*DFF*}
 
 # cell mapping per unit
 dfflibmap -liberty $cells {*}$dont_use_args
@@ -34,7 +39,9 @@ puts $constraints "set_load 6.0"
 close $constraints
 abc -liberty $cells -D $period_ps -constr $build/abc.constr {*}$dont_use_args
 opt_clean
+
 tee -o $build/area_by_unit.txt stat {*}$liberty_args
+select -write $build/units.txt $top/t:rfdr_*
 
 # flat netlist for timing
 flatten

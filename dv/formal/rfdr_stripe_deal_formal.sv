@@ -1,0 +1,427 @@
+module rfdr_stripe_deal_formal
+  import rfdr_pkg::*;
+#(
+    parameter int unsigned Lanes = 4,
+    localparam int unsigned LineWidth = $clog2(RfdrDefaultCfg.StagingLines)
+) (
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic                   start_i,
+    input logic [   MaxLanes-1:0] mask_i,
+    input logic [  LineWidth-1:0] line_i,
+    input logic [           15:0] valid_bytes_i,
+    input logic [            9:0] groups_i,
+    input logic [            9:0] lines_i,
+    input logic                   stg_ready_i,
+    input logic [8*LineBytes-1:0] stg_rdata_i,
+    input logic [   MaxLanes-1:0] wdata_ready_i
+);
+
+  localparam int unsigned GroupBytes = 4 * Lanes;
+  localparam int unsigned LineDepth = 6;
+  localparam int unsigned LaneDepth = 16;
+  localparam int unsigned Prefill = 8;
+  localparam int unsigned Latency = StagingReadLatency;
+
+  typedef logic [LineWidth-1:0] line_t;
+  typedef logic [9:0] count_t;
+
+  logic                          stg_valid;
+  stg_req_t                      stg;
+  logic                          stg_rvalid;
+  logic     [MaxLanes-1:0]       wdata_valid;
+  logic     [MaxLanes-1:0][31:0] wdata;
+  logic                          busy;
+
+  rfdr_stripe_deal dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_i),
+      .mask_i       (mask_i),
+      .lanes_i      (3'(Lanes)),
+      .line_i       (line_i),
+      .valid_bytes_i(valid_bytes_i),
+      .groups_i     (groups_i),
+      .lines_i      (lines_i),
+      .stg_valid_o  (stg_valid),
+      .stg_ready_i  (stg_ready_i),
+      .stg_o        (stg),
+      .stg_rvalid_i (stg_rvalid),
+      .stg_rdata_i  (stg_rdata_i),
+      .wdata_valid_o(wdata_valid),
+      .wdata_ready_i(wdata_ready_i),
+      .wdata_o      (wdata),
+      .busy_o       (busy)
+  );
+
+  // one reset at the start
+  logic initial_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    initial_q <= 1'b0;
+  end
+
+  // the stripe writer starts a pass only on an idle unit with the pass's lanes drained, and sizes
+  // it as G = ceil(V / 4N) groups and ceil(4NG / 32) staging lines
+  always_comb begin
+    if (initial_q)
+      assume (!rst_ni);
+      else assume (rst_ni);
+    if (start_i) begin
+      assume (!busy);
+      assume ((dut.lane_valid & mask_i) == '0);
+      assume (mask_i != '0 && (32'(mask_i) >> Lanes) == 0);
+      assume (valid_bytes_i != '0 && 32'(valid_bytes_i) <= Lanes * UnitBodyBytes);
+      assume (GroupBytes * 32'(groups_i) >= 32'(valid_bytes_i));
+      assume (GroupBytes * 32'(groups_i) < 32'(valid_bytes_i) + GroupBytes);
+      assume (LineBytes * 32'(lines_i) >= GroupBytes * 32'(groups_i));
+      assume (LineBytes * 32'(lines_i) < GroupBytes * 32'(groups_i) + LineBytes);
+    end
+  end
+
+  // staging answers every granted read three cycles later, in order
+  logic [Latency-1:0]       pipe_valid_q;
+  logic [Latency-1:0][15:0] pipe_line_q;
+  logic                     grant;
+
+  assign grant = stg_valid && stg_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q <= '0;
+      pipe_line_q  <= '0;
+    end else begin
+      pipe_valid_q <= {pipe_valid_q[Latency-2:0], grant};
+      pipe_line_q  <= {pipe_line_q[Latency-2:0], stg.line};
+    end
+  end
+
+  assign stg_rvalid = pipe_valid_q[Latency-1];
+
+  // pass bookkeeping
+  logic                  pass_seen_q;
+  logic   [MaxLanes-1:0] pass_mask_q;
+  line_t                 pass_line_q;
+  logic   [        15:0] pass_bytes_q;
+  count_t                pass_groups_q;
+  count_t                pass_lines_q;
+  count_t                granted_q;
+  count_t                returned_q;
+  count_t                taken_q;
+  count_t [MaxLanes-1:0] popped_q;
+  logic   [MaxLanes-1:0] pop;
+
+  assign pop = wdata_valid & wdata_ready_i & pass_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_seen_q   <= 1'b0;
+      pass_mask_q   <= '0;
+      pass_line_q   <= '0;
+      pass_bytes_q  <= '0;
+      pass_groups_q <= '0;
+      pass_lines_q  <= '0;
+      granted_q     <= '0;
+      returned_q    <= '0;
+      taken_q       <= '0;
+      popped_q      <= '0;
+    end else if (start_i) begin
+      pass_seen_q   <= 1'b1;
+      pass_mask_q   <= mask_i;
+      pass_line_q   <= line_i;
+      pass_bytes_q  <= valid_bytes_i;
+      pass_groups_q <= groups_i;
+      pass_lines_q  <= lines_i;
+      granted_q     <= '0;
+      returned_q    <= '0;
+      taken_q       <= '0;
+      popped_q      <= '0;
+    end else begin
+      granted_q  <= granted_q + count_t'(grant);
+      returned_q <= returned_q + count_t'(stg_rvalid);
+      taken_q    <= taken_q + count_t'(dut.fill_take);
+      for (int unsigned l = 0; l < MaxLanes; l++) begin
+        popped_q[l] <= popped_q[l] + count_t'(pop[l]);
+      end
+    end
+  end
+
+  // the tracked byte k, with its lane k mod N and unit byte k div N, chosen freely and held
+  logic   [15:0] track_index;
+  logic   [ 7:0] track_value;
+  logic   [15:0] track_unit;
+  logic   [ 1:0] track_lane;
+  logic          tracked;
+  line_t         track_line;
+  line_t         track_staging_line;
+  logic   [ 4:0] track_offset;
+  logic   [15:0] track_address;
+  count_t        track_beat;
+  logic   [ 1:0] track_byte;
+  logic   [ 7:0] expected;
+
+  always_ff @(posedge clk_i) begin
+    track_index <= track_index;
+    track_value <= track_value;
+    track_unit  <= track_unit;
+    track_lane  <= track_lane;
+  end
+
+  always_comb begin
+    assume (32'(track_index) == Lanes * 32'(track_unit) + 32'(track_lane));
+    assume (32'(track_lane) < Lanes);
+  end
+
+  assign tracked = pass_seen_q && 32'(track_index) < GroupBytes * 32'(pass_groups_q);
+  assign track_line = line_t'(track_index >> 5);
+  assign track_offset = track_index[4:0];
+  assign track_staging_line = pass_line_q + track_line;
+  assign track_address = 16'(track_staging_line);
+  assign track_beat = count_t'(track_unit >> 2);
+  assign track_byte = track_unit[1:0];
+  assign expected = (track_index < pass_bytes_q) ? track_value : PadByte;
+
+  // staging holds the tracked value at the tracked byte, every other byte is free
+  always_comb begin
+    if (stg_rvalid && tracked && pipe_line_q[Latency-1] == track_address) begin
+      assume (stg_rdata_i[8*track_offset+:8] == track_value);
+    end
+  end
+
+  // byte k leaves on lane k mod N as unit byte k div N, unchanged or as a pad
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned l = 0; l < MaxLanes; l++) begin
+        if (tracked && pop[l] && l == 32'(track_lane) && popped_q[l] == track_beat) begin
+          assert (wdata[l][8*track_byte+:8] == expected);
+        end
+      end
+    end
+  end
+
+  // each lane of the pass sends exactly one beat per group
+  always_comb begin
+    if (rst_ni && pass_seen_q && !busy && (wdata_valid & pass_mask_q) == '0) begin
+      for (int unsigned l = 0; l < MaxLanes; l++) begin
+        if (pass_mask_q[l]) assert (popped_q[l] == pass_groups_q);
+      end
+    end
+  end
+
+  // while staging and the pass's lanes stay ready, a line or a beat moves at least every few
+  // cycles, so a pass always ends and drains
+  localparam int unsigned StallLimit = 4;
+
+  logic       pending;
+  logic       moving;
+  logic       fair;
+  logic [2:0] stall_q;
+
+  assign pending = busy || (wdata_valid & pass_mask_q) != '0;
+  assign moving = grant || stg_rvalid || dut.fill_take || dut.extract || pop != '0;
+  assign fair = stg_ready_i && (wdata_ready_i & pass_mask_q) == pass_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+    end else if (!pending || moving || !fair || start_i) begin
+      stall_q <= '0;
+    end else if (stall_q != '1) begin
+      stall_q <= stall_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) assert (stall_q < 3'(StallLimit));
+  end
+
+  // induction strengthening: a stall of two cycles has passed a token tick
+  always_comb begin
+    if (rst_ni) begin
+      if (pipe_valid_q[0]) assert (stall_q == '0);
+      if (pipe_valid_q[1]) assert (stall_q <= 3'd1);
+      if (stall_q >= 3'd2 && dut.active_q) assert (dut.tokens_q != '0 || dut.stg_valid_q);
+      for (int unsigned l = 0; l < MaxLanes; l++) begin
+        if (dut.active_q && dut.mask_q[l] && dut.lane_count[l] >= 5'(Prefill)) begin
+          assert (dut.gate_q[l]);
+        end
+        if (dut.lane_valid[l] && !(dut.active_q && dut.mask_q[l])) assert (dut.gate_q[l]);
+      end
+    end
+  end
+
+  // the unit's own checks
+  logic line_fifo_ready;
+
+  assign line_fifo_ready = dut.u_line_fifo.ready_q;
+
+  always_comb begin
+    if (rst_ni) begin
+      if (stg_valid) assert (!stg.we);
+      if (dut.line_push) assert (line_fifo_ready);
+      assert (dut.owed_q <= 3'(LineDepth));
+      assert (dut.tokens_q <= 4'd8);
+      if (start_i) assert (!dut.active_q && dut.owed_q == '0 && !dut.stg_valid_q);
+      if (dut.extract && dut.last_group) begin
+        assert (dut.line_count == '0 && !dut.fill_take && dut.owed_q == '0);
+        assert (dut.lines_left_q == '0 && !stg_rvalid);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && $past(rst_ni)) begin
+      if ($past(stg_valid && !stg_ready_i)) assert (stg_valid && stg == $past(stg));
+      for (int unsigned l = 0; l < MaxLanes; l++) begin
+        if ($past(wdata_valid[l] && !wdata_ready_i[l])) begin
+          assert (wdata_valid[l] && wdata[l] == $past(wdata[l]));
+        end
+      end
+    end
+  end
+
+  // induction strengthening: reads, returns and takes follow the pass's lines in order
+  count_t raised;
+  count_t done_groups;
+  count_t consumed;
+  count_t pipe_count;
+  line_t  window_line;
+
+  assign raised = granted_q + count_t'(dut.stg_valid_q);
+  assign done_groups = pass_groups_q - count_t'(dut.groups_left_q);
+  assign consumed = taken_q - count_t'(dut.a_valid_q) - count_t'(dut.b_valid_q);
+  assign window_line = line_t'(taken_q - count_t'(1 + dut.b_valid_q));
+
+  always_comb begin
+    pipe_count = '0;
+    for (int unsigned stage = 0; stage < Latency; stage++) begin
+      pipe_count = pipe_count + count_t'(pipe_valid_q[stage]);
+    end
+  end
+
+  always_comb begin
+    line_t line;
+    line = pass_line_q + line_t'(returned_q);
+    if (rst_ni) begin
+      assert (granted_q == returned_q + pipe_count);
+      assert (32'(dut.line_count) == 32'(returned_q - taken_q));
+      assert (returned_q >= taken_q);
+      for (int unsigned stage = Latency; stage > 0; stage--) begin
+        if (pipe_valid_q[stage-1]) begin
+          assert (pipe_line_q[stage-1] == 16'(line));
+          line = line + 1'b1;
+        end
+      end
+      if (pass_seen_q) begin
+        assert (pass_mask_q != '0 && (32'(pass_mask_q) >> Lanes) == 0);
+        assert (pass_bytes_q != '0 && 32'(pass_bytes_q) <= Lanes * UnitBodyBytes);
+        assert (GroupBytes * 32'(pass_groups_q) >= 32'(pass_bytes_q));
+        assert (GroupBytes * 32'(pass_groups_q) < 32'(pass_bytes_q) + GroupBytes);
+        assert (LineBytes * 32'(pass_lines_q) >= GroupBytes * 32'(pass_groups_q));
+        assert (LineBytes * 32'(pass_lines_q) < GroupBytes * 32'(pass_groups_q) + LineBytes);
+      end
+      if (dut.active_q) begin
+        assert (pass_seen_q);
+        assert (dut.lanes_q == 3'(Lanes));
+        assert (dut.mask_q == pass_mask_q);
+        assert (dut.groups_left_q != '0 && dut.groups_left_q <= pass_groups_q);
+        assert (raised <= pass_lines_q);
+        assert (dut.lines_left_q == pass_lines_q - raised);
+        assert (dut.next_line_q == pass_line_q + line_t'(raised));
+        if (dut.stg_valid_q) assert (dut.stg_line_q == pass_line_q + line_t'(granted_q));
+        assert (32'(dut.owed_q) == 32'(raised - taken_q));
+        if (dut.b_valid_q) assert (dut.a_valid_q);
+        assert (taken_q >= count_t'(dut.a_valid_q) + count_t'(dut.b_valid_q));
+        assert (32'(consumed) == (Lanes * 32'(done_groups)) >> 3);
+        assert (32'(dut.word_q) == ((Lanes * 32'(done_groups)) & 7));
+        if (32'(pass_bytes_q) > GroupBytes * 32'(done_groups)) begin
+          assert (32'(dut.remain_q) == 32'(pass_bytes_q) - GroupBytes * 32'(done_groups));
+        end else begin
+          assert (dut.remain_q == '0);
+        end
+      end else begin
+        assert (!dut.stg_valid_q && dut.owed_q == '0 && pipe_valid_q == '0);
+        assert (dut.line_count == '0 && !dut.a_valid_q && !dut.b_valid_q);
+        assert (dut.lines_left_q == '0 && dut.groups_left_q == '0);
+      end
+    end
+  end
+
+  // induction strengthening: the tracked byte wherever it waits in the line queue or window
+  logic [2:0] line_slot;
+  logic [3:0] line_sum;
+
+  assign line_sum  = 4'(dut.u_line_fifo.read_ptr_q) + 4'(track_line - line_t'(taken_q));
+  assign line_slot = (line_sum >= 4'(LineDepth)) ? 3'(line_sum - 4'(LineDepth)) : 3'(line_sum);
+
+  logic [2:0] write_slot;
+  logic [3:0] write_sum;
+
+  assign write_sum  = 4'(dut.u_line_fifo.read_ptr_q) + 4'(dut.u_line_fifo.count_q);
+  assign write_slot = (write_sum >= 4'(LineDepth)) ? 3'(write_sum - 4'(LineDepth)) : 3'(write_sum);
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (dut.u_line_fifo.count_q <= 3'(LineDepth));
+      assert (dut.u_line_fifo.read_ptr_q < 3'(LineDepth));
+      assert (dut.u_line_fifo.write_ptr_q < 3'(LineDepth));
+      assert (dut.u_line_fifo.valid_q == (dut.u_line_fifo.count_q != '0));
+      if (dut.u_line_fifo.ready_q) assert (dut.u_line_fifo.count_q != 3'(LineDepth));
+      assert (dut.u_line_fifo.write_ptr_q == write_slot);
+      if (tracked && dut.active_q) begin
+        if (32'(track_line) >= 32'(taken_q) &&
+            32'(track_line) < 32'(taken_q) + 32'(dut.line_count)) begin
+          assert (dut.u_line_fifo.storage_q[line_slot][8*track_offset+:8] == track_value);
+        end
+        if (dut.a_valid_q && track_line == window_line) begin
+          assert (dut.win_a_q[8*track_offset+:8] == track_value);
+        end
+        if (dut.b_valid_q && track_line == line_t'(taken_q - 1'b1)) begin
+          assert (dut.win_b_q[8*track_offset+:8] == track_value);
+        end
+      end
+    end
+  end
+
+  // induction strengthening: lane queues hold the beats dealt and not yet sent
+  for (genvar l = 0; l < MaxLanes; l++) begin : g_lane
+    logic [3:0] beat_slot;
+
+    assign beat_slot = dut.g_lane[l].u_lane_fifo.read_ptr_q + 4'(track_beat - popped_q[l]);
+
+    always_comb begin
+      if (rst_ni) begin
+        assert (dut.g_lane[l].u_lane_fifo.count_q <= 5'(LaneDepth));
+        assert (dut.g_lane[l].u_lane_fifo.valid_q == (dut.g_lane[l].u_lane_fifo.count_q != '0));
+        if (dut.g_lane[l].u_lane_fifo.ready_q) begin
+          assert (dut.g_lane[l].u_lane_fifo.count_q != 5'(LaneDepth));
+        end
+        assert (dut.g_lane[l].u_lane_fifo.write_ptr_q ==
+                dut.g_lane[l].u_lane_fifo.read_ptr_q + 4'(dut.g_lane[l].u_lane_fifo.count_q));
+        if (pass_mask_q[l]) begin
+          assert (32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q) == 32'(done_groups));
+          if (tracked && l == 32'(track_lane) && track_beat >= popped_q[l] &&
+              32'(track_beat) < 32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q)) begin
+            assert (dut.g_lane[l].u_lane_fifo.storage_q[beat_slot][8*track_byte+:8] == expected);
+          end
+        end
+      end
+    end
+  end
+
+  // reachability
+  always_comb begin
+    if (rst_ni) begin
+      cover (tracked && pop[track_lane] && popped_q[track_lane] == track_beat &&
+             track_index < pass_bytes_q && track_lane == 2'(Lanes - 1) && pass_lines_q >= 10'd2);
+      cover (tracked && pop[track_lane] && popped_q[track_lane] == track_beat &&
+             track_index >= pass_bytes_q);
+      cover (pass_seen_q && !busy && wdata_valid == '0 && pass_lines_q >= 10'd2 &&
+             pass_mask_q == 4'((1 << Lanes) - 1));
+      cover (dut.line_count >= 3'd2);
+      cover (start_i && pass_seen_q);
+      cover (stall_q == 3'(StallLimit - 2));
+    end
+  end
+
+endmodule

@@ -1,0 +1,87 @@
+set top $::env(RFDR_TOP)
+set build $::env(RFDR_BUILD)
+
+foreach lef $::env(RFDR_LEFS) {
+  read_lef $lef
+}
+read_liberty $::env(RFDR_STDCELL_LIB)
+foreach lib $::env(RFDR_SRAM_LIBS) {
+  read_liberty $lib
+}
+read_verilog $build/netlist.v
+link_design $top
+read_sdc $::env(RFDR_SDC)
+set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
+
+# data pins only, because resets are not buffered before placement
+set sta_recovery_removal_checks_enabled 0
+
+set unrepaired_slack [worst_slack -max]
+
+# buffer trees are built from fanout and pin load alone, because nothing is placed yet, and
+# wires are not modelled, so this slack is an upper bound on what layout will reach
+repair_design -pre_placement
+report_design_area > $build/area_repaired.txt
+
+report_checks -path_delay max -group_path_count 20 -fields {slew cap fanout} -digits 3 \
+  > $build/timing_setup.txt
+report_checks -path_delay min -group_path_count 5 -digits 3 > $build/timing_hold.txt
+report_check_types -max_slew -max_capacitance -max_fanout -violators \
+  > $build/design_rules.txt
+check_setup -verbose > $build/check_setup.txt
+
+# worst path to every endpoint, with its stage count and largest stage delay after the launch
+set failing 0
+set endpoints [open $build/endpoints.tsv w]
+puts $endpoints "slack\tarrival\tstages\tmax_stage\tmax_stage_pin\tstartpoint\tendpoint"
+foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 \
+                    -endpoint_path_count 1 -sort_by_slack] {
+  set stages 0
+  set max_stage 0.0
+  set max_stage_pin ""
+  set previous ""
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    set arrival [get_property $point arrival]
+    if {[get_property $pin direction] eq "output"} {
+      incr stages
+    }
+    if {$previous ne "" && $arrival - $previous > $max_stage} {
+      set max_stage [expr {$arrival - $previous}]
+      set max_stage_pin [get_full_name $pin]
+    }
+    set previous $arrival
+  }
+  if {[get_property $path_end slack] < 0} {
+    incr failing
+  }
+  puts $endpoints [format "%.3f\t%.3f\t%d\t%.3f\t%s\t%s\t%s" \
+    [get_property $path_end slack] $previous $stages $max_stage $max_stage_pin \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+close $endpoints
+
+set setup_slack [worst_slack -max]
+set hold_slack [worst_slack -min]
+set violations [regexp -all {VIOLATED} [read [open $build/design_rules.txt]]]
+set summary [open $build/timing_summary.txt w]
+puts $summary [format "clock period        %.3f ns" [get_property [get_clocks clk] period]]
+puts $summary [format "worst setup slack   %.3f ns" $setup_slack]
+puts $summary [format "total negative setup slack %.3f ns" [total_negative_slack -max]]
+puts $summary [format "failing endpoints   %d" $failing]
+puts $summary [format "worst hold slack    %.3f ns (ideal clock, before hold fixing)" $hold_slack]
+puts $summary [format "worst setup slack before repair_design %.3f ns" $unrepaired_slack]
+puts $summary [format "slew, load and fanout violations left by repair_design %d" $violations]
+close $summary
+
+set problems [string trim [read [open $build/check_setup.txt]]]
+if {$problems ne ""} {
+  puts "timing setup is incomplete, see $build/check_setup.txt"
+  exit 1
+}
+if {$setup_slack < 0} {
+  puts "negative setup slack: $setup_slack ns"
+  exit 1
+}
+exit 0

@@ -65,7 +65,7 @@ coverage:
 FORMAL_JOBS = $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 
 formal:
-	@$(call need_tools,sby yosys yices-smt2)
+	@$(call need_tools,sby yosys yices-smt2 bitwuzla)
 	@test -n "$(FORMAL_JOBS)" || { echo "no proofs found in dv/formal"; exit 1; }
 	rm -rf $(BUILD)/formal
 	mkdir -p $(BUILD)/formal

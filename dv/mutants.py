@@ -187,13 +187,22 @@ def run(args):
             else:
                 results[mutant.id] = futures[mutant.id].result()
 
-    passed = failed = 0
+    # a survivor listed in the known issues as mutant:<id> is reported but does not fail the run
+    known = run_tests.read_known_issues(args.known)
+    passed = failed = known_failed = 0
     for mutant in mutants:
         ok, verdict = results[mutant.id]
+        reason = known.get(f"mutant:{mutant.id}")
+        if not ok and reason:
+            known_failed += 1
+            print(f"known issue {mutant.id} {mutant.file}:{mutant.line} [{mutant.test}] {verdict}; "
+                  f"listed as: {reason}")
+            continue
         passed += ok
         failed += not ok
         print(f"{'PASS' if ok else 'FAIL'} {mutant.id} {mutant.file}:{mutant.line} "
               f"[{mutant.test}] {verdict}")
+    print(f"known issues: {known_failed} survivors listed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -302,6 +311,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     run_parser = commands.add_parser("run", help="check every mutant in the table")
     run_parser.add_argument("--tests", default="dv/tests.list")
+    run_parser.add_argument("--known", default="dv/known_issues.list")
     run_parser.add_argument("--build", default="build/mutants")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--timeout", type=int, default=600)

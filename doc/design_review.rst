@@ -21,64 +21,64 @@ second reading of the plan added the cases at the end of the table.
      - The header is built at sequencing and written first. A failed payload
        fetch keeps the bytes received, zeros for the failed beats, a matching
        CRC, and an abort marker naming the LSN.
-     - not yet covered
+     - ``top_appends_sizes`` (65,535-byte appends at one and four lanes), ``top_payload_read_error*``, ``top_power_cut_rderr_*``
    * - An append still in the sequencer's input when the next barrier is
        dispatched takes a later LSN than the barrier's cover, so the barrier
        completes before the append is programmed.
      - high
      - The sequencer is the one in-order point and gives each barrier the
        LSN of the last append sequenced before it.
-     - not yet covered
+     - ``top_barrier_order*``, ``sequencer_tracker*``, ``top_power_cut_ack_*``
    * - Under load the group-commit window pushes the commit into the stripe
        after the cover, about 4,500 cycles against a 3,932-cycle bound.
      - high
      - The commit is placed at the earliest of window full, no append
        waiting, or the next append leaving fewer than 24 bytes of the open
        stripe, and it is followed at once by an end-of-burst record.
-     - not yet covered
+     - loaded latency in ``top_perf_throughput_4`` and ``top_perf_throughput_1``; the directed case of a cover within 24 bytes of a stripe end is not yet covered
    * - At one lane the host runs about 15 units ahead of the media, so a
        loaded barrier waits about 16 program times.
      - high
      - Admitted, unprogrammed bytes are capped at two stripes plus the bursts
        in flight.
-     - not yet covered
+     - ``top_perf_throughput_1`` (loaded latency at one lane)
    * - A 256-byte burst from an address that is not 8-byte aligned takes 33
        beats and overwrites the next reorder slot, storing wrong bytes under
        a valid CRC.
      - high
      - Bursts are split at 256-byte host address boundaries.
-     - not yet covered
+     - ``fetch_dma*`` (256 bytes at offset 4 in every seed)
    * - A segment of two blocks erased one block after another stalls programs
        when the erase takes 2 ms, dropping four lanes to about 520 MB/s.
      - medium
      - The specification states the limit t_e <= F (2k - 1) / k^2 and the
        lane model's default erase time meets it.
-     - not yet covered
+     - not yet covered (the throughput window does not cross a segment)
    * - With the ring full, the checkpoint write that would free space is
        refused because the log is not quiesced, and a durable barrier never
        completes.
      - high
      - Checkpoint writes are accepted at any time, forward only and never
        past the head, and a refused erase is retried after each one.
-     - ``make model`` (deadlock found with the old rule, none with the fix)
+     - ``make model`` (deadlock found with the old rule, none with the fix), ``space_mgr_ring*``
    * - In media fault the staging ring never empties, so a mode command is
        refused forever and later barriers never complete.
      - high
      - In media fault every barrier and new append completes with a media
        error, staging is dropped and the log counts as quiesced.
-     - not yet covered
+     - ``stripe_writer_faults*`` (unit level only)
    * - A single header bit flip fails the whole unit's CRC, becomes a
        dropped-unit gap and loses every acknowledged record after it.
      - high
      - Trailer words carry their own SEC-DED, the body CRC only classifies,
        and records are judged by their own header code and CRC.
-     - not yet covered
+     - ``top_flip_header_one_*``, ``top_flip_header_two_*``, ``top_flip_trailer_*``
    * - The scanner probes one spare while the writer may use two, so an
        unsaved second remap loses the lane from that page on.
      - high
      - The scanner probes the lane's next two unused spares in the writer's
        order.
-     - not yet covered
+     - ``top_program_fail_twice``, ``scanner*``
    * - After a power cut and a scan, logging cannot resume so that a later
        scan sees both generations.
      - high
@@ -86,21 +86,21 @@ second reading of the plan added the cases at the end of the table.
        generation-start flag and the previous generation's last LSN, and the
        scanner continues at a generation start that names its last
        recovered LSN.
-     - not yet covered
+     - ``top_power_cut_twice_*``
    * - On an idle log a record that crosses the end of the open stripe needs
        two programs, so its barrier takes two program times.
      - high
      - On an idle log the open stripe is closed before a record that does not
        fit in it. A record larger than a stripe still needs one program time
        per stripe, which the specification states.
-     - not yet covered
+     - ``top_perf_barrier_idle``
    * - Scan replay writes need about 93% of the write channel, so any
        backpressure makes the scan target unreachable.
      - medium
      - The scan rate is measured without host backpressure, and the replay
        DMA writes long bursts with the address issued ahead and eight or
        more writes outstanding.
-     - not yet covered
+     - ``top_perf_scan``
    * - A mode command erases the head segment, which can hold records whose
        durable barriers have completed, and a change of segment size can
        make the new head segment overlap the checkpoint's data.
@@ -109,14 +109,14 @@ second reading of the plan added the cases at the end of the table.
        generation starts at the first segment boundary at or after the head
        that holds no programmed page. The segment size is recorded in every
        trailer.
-     - not yet covered
+     - ``top_power_cut_twice_*``, ``space_mgr_ring*``
    * - A corrupted record left by one power cut ends the next scan there, so
        a later generation that continues from the last good LSN is never
        read.
      - high
      - After any first fault the scanner looks for a generation start that
        names its last recovered LSN and continues there.
-     - not yet covered
+     - ``scanner_gen_resume``
    * - A failed program whose trailer survived is read instead of the good
        copy in the spare, and its bad body ends the scan at a gap.
      - high
@@ -129,23 +129,23 @@ second reading of the plan added the cases at the end of the table.
      - high
      - The generation start names the last LSN actually programmed, and the
        LSNs lost in the fault are listed as a closed entry, not a gap.
-     - not yet covered
+     - ``scanner*`` (closed dropped-at-media-fault entry, unit level only)
    * - Under load a durable barrier whose commit lands behind a long record
        in a stripe that cannot be flushed misses two program times.
      - high
      - The end-of-burst record follows the commit at once, and the commit
        room is also kept when a durable barrier is waiting in the
        sequencer's input queue.
-     - not yet covered
+     - ``top_perf_throughput_4``, ``top_perf_throughput_1``
    * - A checkpoint written at the head of a full ring blocks the erase the
        head is waiting for, and the log never resumes.
      - high
      - A segment holding the checkpoint is erased when the checkpoint equals
        the head.
-     - ``make model``
+     - ``make model``, ``space_mgr_ring*``
    * - A registered commit request stays high for a cycle after its commit
        and places a second commit that covers nothing.
      - medium
      - The tracker computes the request after the pulse's bindings, and the
        sequencer ignores the request in the cycle after a commit.
-     - ``make model``
+     - ``make model``, ``make formal`` (barrier tracker)

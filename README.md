@@ -157,3 +157,11 @@ is empty.
   cover bins are never hit (BAD_MODE, MEDIA_ERROR and WRITE_ERROR
   completions, erase fail and host write error injection, dropped-unit,
   corrupted-record and media-fault-drop gaps at the top level).
+- A failed program whose trailer survived with a bad body: the scanner probes
+  the spares on a body CRC failure, but no directed test builds that image
+  yet. A media fault followed by a mode command and a later scan is tested
+  only in the scanner's own testbench.
+- Directed top-level tests are still missing for a cover that ends within
+  24 bytes of a stripe end, and for a durable barrier that meets a full
+  staging ring with an erase pending and is released by a checkpoint write
+  (the model run and the space manager testbench cover the rule).

@@ -145,11 +145,14 @@ is empty.
 - The stripe dealer's proof holds the lane count constant within a run and
   assumes the writer's formulas for the body length, and the sequencer and
   tracker proofs assume a single reset at the start.
-- Six of the 30 planted faults of `dv/mutants.tsv` survive their tests
-  (M08, M09, M23 and M26 in the scanner, M17 in the stripe writer, M30 in the
-  two-port RAM wrapper). They are listed in `dv/known_issues.list`, so
-  `make mutants` reports them without failing, and each still needs a new
-  test or an equivalence proof.
+- Six of the 30 planted faults of `dv/mutants.tsv` survive their tests and
+  are listed in `dv/known_issues.list`, so `make mutants` reports them
+  without failing. M26 is proved equivalent by eqy, M30 by identical
+  optimized netlists, and M08 and M17 by SymbiYosys induction checks rather
+  than eqy. M09 (a spurious gap offered right after reset) needs a new check
+  and M23 (a stale lane whose spare probe fails) needs a new scanner test.
+  The mutant run took 60 minutes on a loaded machine, mostly building the
+  framer testbench.
 - Line and branch coverage over all tests (`make coverage`, on the RTL of
   14:20) is 95.5% and 98.5% in total, but `rfdr_crc32.sv` (28.6% of lines,
   its table-building functions run only at elaboration) and

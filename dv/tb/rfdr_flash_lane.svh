@@ -26,6 +26,7 @@ class rfdr_flash_lane;
   rfdr_page store[int unsigned];
   int last_page[int unsigned];
   longint unsigned programmed_at[int unsigned];
+  longint unsigned erased_at[int unsigned];
 
   // fault injection
   bit program_fails_at[int unsigned];
@@ -35,6 +36,8 @@ class rfdr_flash_lane;
   int unsigned read_flip_permille;
   int unsigned read_flips[int unsigned][$];
   int tear_keep_bytes = -1;
+  // a failed program keeps its data with a damaged body, so that its trailer still decodes
+  bit fail_keeps_trailer;
 
   // channel state
   bit program_active;
@@ -299,7 +302,21 @@ class rfdr_flash_lane;
   endfunction
 
   function void finish_program();
-    store[key(program_block, program_page)] = program_fail ? random_page() : program_data;
+    if (program_fail && fail_keeps_trailer) begin
+      rfdr_page damaged;
+      damaged = new();
+      damaged.word = program_data.word;
+      for (int unsigned i = 0; i < 8; i++) begin
+        int unsigned beat;
+        logic [31:0] flips;
+        beat  = rng.range(0, BodyBeats - 1);
+        flips = rng.next() | 32'h1;
+        damaged.word[beat] ^= flips;
+      end
+      store[key(program_block, program_page)] = damaged;
+    end else begin
+      store[key(program_block, program_page)] = program_fail ? random_page() : program_data;
+    end
     if (!program_fail) programmed_at[key(program_block, program_page)] = rfdr_log::now();
     last_page[program_block] = program_page;
     statuses.push_back('{op: FlProgram, fail: program_fail});
@@ -314,6 +331,7 @@ class rfdr_flash_lane;
     end
     if (erase_fail) last_page[erase_block] = pages_per_block - 1;
     else last_page.delete(erase_block);
+    if (!erase_fail) erased_at[erase_block] = rfdr_log::now();
     statuses.push_back('{op: FlErase, fail: erase_fail});
     erase_active = 1'b0;
   endfunction

@@ -43,6 +43,8 @@ class rfdr_host_mem;
   bit interleave = 0;
   rfdr_range_t read_errors[$];
   rfdr_range_t write_errors[$];
+  // bursts answered with an error, whole
+  rfdr_range_t failed_writes[$];
   rfdr_mem_observer observers[$];
 
   // statistics
@@ -332,7 +334,10 @@ class rfdr_host_mem;
       end
       write_beats += burst.ax.len + 1;
       burst.resp = failed ? 2'b10 : 2'b00;
-      if (failed) rfdr_coverage::get().injected(rfdr_coverage::FaultHostWrite);
+      if (failed) begin
+        rfdr_coverage::get().injected(rfdr_coverage::FaultHostWrite);
+        failed_writes.push_back('{low: first, high: first + (addr_t'(burst.ax.len) + 1) * 8});
+      end
       burst.due  = now + write_latency;
       responses.push_back(burst);
       foreach (observers[i])

@@ -54,6 +54,12 @@ class rfdr_ref_checker extends rfdr_checker;
   bit fault_declared;
   lsn_t fault_lsn;
 
+  // bad-block table as firmware loaded it after the last reset
+  int unsigned bbt_lane[$];
+  int unsigned bbt_logical[$];
+  int unsigned bbt_first_page[$];
+  int unsigned bbt_spare[$];
+
   // durable completions with a cover, which tests wait on
   rfdr_cmd durable_cmds[$];
   rfdr_ref_prediction durable_predictions[$];
@@ -145,7 +151,8 @@ class rfdr_ref_checker extends rfdr_checker;
       durable_cmds.push_back(cmd);
       durable_predictions.push_back(p);
     end
-    if (cmd.desc.opcode == OpScan && cmd.cpl.status == StsOk) check_scan(cmd, report);
+    if (cmd.desc.opcode == OpScan && cmd.cpl.status inside {StsOk, StsWriteError})
+      check_scan(cmd, report);
     flush(report);
   endfunction
 
@@ -155,6 +162,37 @@ class rfdr_ref_checker extends rfdr_checker;
     predictions.delete();
     ckpt_block = 0;
     ckpt_epoch = 0;
+    bbt_lane.delete();
+    bbt_logical.delete();
+    bbt_first_page.delete();
+    bbt_spare.delete();
+  endfunction
+
+  function void load_bbt(int unsigned lane, int unsigned logical, int unsigned first_page,
+                         int unsigned spare);
+    bbt_lane.push_back(lane);
+    bbt_logical.push_back(logical);
+    bbt_first_page.push_back(first_page);
+    bbt_spare.push_back(spare);
+  endfunction
+
+  function rfdr_ref_scanner make_scanner(rfdr_ref_media media);
+    rfdr_ref_scanner scanner;
+    scanner = new(geometry, media);
+    foreach (bbt_lane[i]) scanner.add_remap(bbt_lane[i], bbt_logical[i], bbt_first_page[i], bbt_spare[i]);
+    return scanner;
+  endfunction
+
+  // media fault window: MEDIA_ERROR is also a valid outcome until settled
+  function void open_fault_window();
+    model.fault_window = 1'b1;
+  endfunction
+
+  function void settle_fault();
+    rfdr_ref_report report;
+    report = new();
+    model.settle_fault(report);
+    flush(report);
   endfunction
 
   // firmware's resume writes HEAD as the end of the log of the scan just made
@@ -194,7 +232,7 @@ class rfdr_ref_checker extends rfdr_checker;
   function rfdr_ref_scan_result walk(bit [15:0] block, bit [7:0] page, bit [15:0] epoch,
                                      bit as_read);
     rfdr_ref_scanner scanner;
-    scanner = new(geometry, as_read ? seen : stored);
+    scanner = make_scanner(as_read ? seen : stored);
     return scanner.run(block, page, epoch);
   endfunction
 
@@ -305,8 +343,9 @@ class rfdr_ref_checker extends rfdr_checker;
     check_media(block, page, epoch, report);
 
     // the scan as the block reads the lanes
-    scanner = new(geometry, seen);
+    scanner = make_scanner(seen);
     r = scanner.run(block, page, epoch);
+    r.status = scan.expect_status == StsWriteError ? StsWriteError : StsOk;
     last_prediction = r;
     scans_checked++;
     rfdr_log::info({"ref: scan prediction: ", r.summary()});
@@ -365,9 +404,17 @@ class rfdr_ref_checker extends rfdr_checker;
       end
     end
 
-    // replayed bytes
+    // gap causes as written
+    for (int unsigned i = 0; i < r.listed(); i++) begin
+      logic [31:0] cause_word;
+      cause_word = mem.read32(result + ResultBytes + GapEntryBytes * i + 8);
+      rfdr_coverage::get().gap(cause_word[7:0], cause_word[8]);
+    end
+
+    // replayed bytes, except where a write burst failed
     for (int unsigned i = 0; i < r.replay.size(); i++) begin
       logic [7:0] value;
+      if (rfdr_host_mem::in_ranges(mem.failed_writes, dest + i, dest + i + 1)) continue;
       value = mem.read_byte(dest + i);
       if (value != r.replay[i]) begin
         report.fail($sformatf("scan: %s replay byte %0d (0x%08x) is 0x%02x, predicted 0x%02x",
@@ -376,7 +423,7 @@ class rfdr_ref_checker extends rfdr_checker;
       end
     end
 
-    check_invariants(scan, report);
+    if (scan.cpl.status == StsOk) check_invariants(scan, report);
   endfunction
 
   // the requirements' invariants, on what the block wrote
@@ -414,7 +461,7 @@ class rfdr_ref_checker extends rfdr_checker;
       for (int unsigned i = 0; i < len; i++) payload.push_back(mem.read_byte(addr + 8 + i));
       if (fields[3:0] <= 4'hB) begin
         // recovered in LSN order, no LSN twice or skipped
-        if (any && lsn != last + 1) begin
+        if (any && lsn != last + 1 && !fault_drop_listed(result, last + 1, lsn - 1)) begin
           report.fail($sformatf("invariant: %s replays LSN 0x%08x after 0x%08x", what, lsn, last));
           return;
         end
@@ -466,6 +513,21 @@ class rfdr_ref_checker extends rfdr_checker;
         break;
       end
     end
+  endfunction
+
+  function bit fault_drop_listed(addr_t result, lsn_t first, lsn_t last);
+    logic [31:0] counts;
+    counts = mem.read32(result + 20);
+    for (int unsigned i = 0; i < MaxGapEntries && i < counts[31:16]; i++) begin
+      addr_t entry;
+      logic [31:0] cause_word;
+      entry = result + ResultBytes + GapEntryBytes * i;
+      cause_word = mem.read32(entry + 8);
+      if (cause_word[7:0] == CauseFaultDrop && cause_word[8] && mem.read32(entry) == first &&
+          mem.read32(entry + 4) == last)
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // every programmed page with its decoded trailer, for a case report

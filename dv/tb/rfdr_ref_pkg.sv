@@ -1,5 +1,6 @@
 package rfdr_ref_pkg;
   import rfdr_pkg::*;
+  import rfdr_tb_cfg_pkg::*;
 
   typedef byte unsigned ref_bytes_t[$];
 
@@ -1356,6 +1357,10 @@ package rfdr_ref_pkg;
     int unsigned durable_upto;
     bit cut;
     bit closed;
+    // ended by a media fault, and the generation after one, whose start names the last LSN
+    // programmed, which only the media tells
+    bit faulted;
+    bit prev_unknown;
     bit in_scope = 1'b1;
     bit placed = 1'b1;
     int matched = -1;
@@ -1366,9 +1371,9 @@ package rfdr_ref_pkg;
 
     function string describe();
       return $sformatf(
-          "generation %0d (%0d lanes, seg %0d, epoch %0d, LSN 0x%08x, %0d records, %0d durable%s%s)",
+          "generation %0d (%0d lanes, seg %0d, epoch %0d, LSN 0x%08x, %0d records, %0d durable%s%s%s)",
           index, lanes, seg_log2, epoch, first_lsn, hosts.size(), durable_upto,
-          ref_when(cut, ", cut"), ref_when(closed, ", closed"));
+          ref_when(cut, ", cut"), ref_when(closed, ", closed"), ref_when(faulted, ", media fault"));
     endfunction
   endclass
 
@@ -1386,10 +1391,12 @@ package rfdr_ref_pkg;
     rfdr_ref_generation cover_generation;
     int unsigned cover_index;
     bit done;
+    bit may_fault;
+    bit faulted;
   endclass
 
   class rfdr_ref_append_model;
-    int unsigned max_lanes = RfdrDefaultCfg.Lanes;
+    int unsigned max_lanes = TbCfg.Lanes;
     bit [31:0] next_lsn;
     bit have_last;
     rfdr_ref_generation last_generation;
@@ -1408,6 +1415,13 @@ package rfdr_ref_pkg;
     bit head_known;
     bit [15:0] head_block;
     bit [7:0] head_page;
+    // media fault window, see the scoreboard
+    bit fault_window;
+    rfdr_ref_prediction window[$];
+    bit window_have_last;
+    rfdr_ref_generation window_last_generation;
+    int unsigned window_last_index;
+    rfdr_ref_generation window_generation;
 
     function new();
       reset_state();
@@ -1478,6 +1492,16 @@ package rfdr_ref_pkg;
       p.opcode = opcode;
       p.issue = issued++;
       p.status = forced >= 0 ? 8'(forced) : StsOk;
+      if (fault_window && forced < 0 && opcode inside {OpAppend, OpDurable, OpLazy}) begin
+        if (window.size() == 0) begin
+          window_have_last = have_last;
+          window_last_generation = last_generation;
+          window_last_index = last_index;
+          window_generation = current;
+        end
+        p.may_fault = 1'b1;
+        window.push_back(p);
+      end
       return p;
     endfunction
 
@@ -1532,12 +1556,61 @@ package rfdr_ref_pkg;
         epoch = w3[15:0];
         if (current != null) current.closed = 1'b1;
         current = open_generation(1'b1);
+        if (generations.size() > 1 && generations[generations.size()-2].faulted)
+          current.prev_unknown = 1'b1;
         current.from_head = head_known;
         current.head_block = head_block;
         current.head_page = head_page;
         head_known = 1'b0;
       end
       return p;
+    endfunction
+
+    // every window command has completed: faulted appends took no LSN, and the generation ends
+    // with a media fault
+    function void settle_fault(rfdr_ref_report report);
+      bit any_dropped;
+      bit [31:0] first_dropped;
+      fault_window = 1'b0;
+      any_dropped = 1'b0;
+      have_last = window_have_last;
+      last_generation = window_last_generation;
+      last_index = window_last_index;
+      foreach (window[i]) begin
+        rfdr_ref_prediction p;
+        p = window[i];
+        if (!p.done) begin
+          report.fail("model: a command of the media fault window has no completion");
+          continue;
+        end
+        if (p.opcode != OpAppend || !p.takes_lsn) continue;
+        if (p.faulted) begin
+          if (!any_dropped) first_dropped = p.result;
+          any_dropped = 1'b1;
+          p.takes_lsn = 1'b0;
+          foreach (p.generation.hosts[h]) begin
+            if (p.generation.hosts[h] == p.record) begin
+              p.generation.hosts.delete(h);
+              p.generation.read_error.delete(h);
+              break;
+            end
+          end
+        end else begin
+          have_last = 1'b1;
+          last_generation = p.generation;
+          last_index = p.generation.hosts.size() - 1;
+          foreach (p.generation.hosts[h]) if (p.generation.hosts[h] == p.record) last_index = h;
+        end
+      end
+      if (any_dropped) next_lsn = first_dropped;
+      if (window_generation != null) window_generation.faulted = 1'b1;
+      // a mode command sent before the window settled starts at the settled next LSN
+      if (current != null && current != window_generation && current.hosts.size() == 0) begin
+        current.first_lsn = next_lsn;
+        current.prev_last = next_lsn - 1;
+        current.prev_unknown = 1'b1;
+      end
+      window.delete();
     endfunction
 
     function rfdr_ref_prediction other(bit [7:0] opcode, int forced);
@@ -1554,6 +1627,30 @@ package rfdr_ref_pkg;
       p.done = 1'b1;
       if (opcode != p.opcode[3:0])
         report.fail($sformatf("model: %s completes with opcode %0d", what, opcode));
+      if (p.may_fault && status == StsMediaError) begin
+        p.faulted = 1'b1;
+        if (p.opcode == OpAppend) begin
+          open_appends.delete(p.issue);
+          if (result != 0 || w2 != 0 || w3 != 0)
+            report.fail($sformatf("model: %s completes MEDIA_ERROR with 0x%08x 0x%08x 0x%08x", what,
+                                  result, w2, w3));
+          return;
+        end
+        if (barriers.size() == 0 || barriers[0] != p)
+          report.fail($sformatf("model: %s completes out of issue order", what));
+        foreach (barriers[i]) if (barriers[i] == p) begin
+          barriers.delete(i);
+          break;
+        end
+        foreach (open_appends[issue]) begin
+          if (issue < p.issue) begin
+            report.fail($sformatf("model: %s completes before the append of LSN 0x%08x it covers",
+                                  what, open_appends[issue].result));
+            break;
+          end
+        end
+        return;
+      end
       if (status != p.status)
         report.fail($sformatf("model: %s completes with status 0x%02x, predicted 0x%02x", what,
                               status, p.status));
@@ -1634,6 +1731,7 @@ package rfdr_ref_pkg;
         rfdr_ref_gap g;
         g = walk.entries[i];
         if (g.cause == CauseTornTail) continue;
+        if (g.cause == CauseFaultDrop && g.closed) continue;
         if (g.cause == CauseStaleEpoch && allow_stale_end && i == walk.entries.size() - 1)
           continue;
         report.fail($sformatf("media: log has a fault, %s", g.describe()));
@@ -1670,9 +1768,19 @@ package rfdr_ref_pkg;
           rfdr_ref_generation c;
           c = model.generations[m];
           if (!c.placed || !c.in_scope) continue;
-          if (c.lanes != stripes[0].lanes || c.seg_log2 != head.seg_log2 ||
-              c.prev_last != head.prev_last_lsn)
+          if (c.lanes != stripes[0].lanes || c.seg_log2 != head.seg_log2) continue;
+          if (c.prev_unknown) begin
+            if (ref_lsn_before(c.first_lsn - 1, head.prev_last_lsn)) continue;
+            c.prev_last = head.prev_last_lsn;
+            if (c.index > 0 && model.generations[c.index-1].durable_upto > 0 &&
+                ref_lsn_before(head.prev_last_lsn,
+                               model.generations[c.index-1].hosts[model.generations[c.index-1].durable_upto-1].lsn))
+              report.fail($sformatf(
+                          "media: %s names 0x%08x as the last LSN programmed, before the durable records of %s",
+                          c.describe(), head.prev_last_lsn, model.generations[c.index-1].describe()));
+          end else if (c.prev_last != head.prev_last_lsn) begin
             continue;
+          end
           if (any_host && first_host != c.first_lsn) continue;
           g = c;
           for (int skipped = next_model; skipped < m; skipped++) begin
@@ -1744,10 +1852,12 @@ package rfdr_ref_pkg;
         foreach (model.generations[m]) begin
           if (model.generations[m].matched == walk.entries[i].generation) begin
             owned = 1'b1;
-            if (model.generations[m].cut) cut = 1'b1;
+            if (model.generations[m].cut || model.generations[m].faulted) cut = 1'b1;
           end
         end
-        if (!owned) foreach (model.generations[m]) if (model.generations[m].cut) cut = 1'b1;
+        if (!owned)
+          foreach (model.generations[m])
+            if (model.generations[m].cut || model.generations[m].faulted) cut = 1'b1;
         if (!cut)
           report.fail($sformatf("media: torn stripe without a power cut, %s",
                                 walk.entries[i].describe()));
@@ -1769,7 +1879,7 @@ package rfdr_ref_pkg;
       bit after_commit;
       int unsigned markers_due[$];
       next_host = 0;
-      last_host = g.prev_last;
+      last_host = g.first_lsn - 1;
       after_commit = 1'b0;
       foreach (records[i]) begin
         rfdr_ref_record r;
@@ -1836,7 +1946,7 @@ package rfdr_ref_pkg;
         report.fail($sformatf(
                     "media: %s: only %0d records on the media, %0d acknowledged durable (LSN 0x%08x missing)",
                     g.describe(), next_host, g.durable_upto, g.hosts[next_host].lsn));
-      if (g.closed && !g.cut) begin
+      if (g.closed && !g.cut && !g.faulted) begin
         if (next_host != g.hosts.size())
           report.fail($sformatf("media: %s was closed by a mode command with %0d of its records on the media",
                                 g.describe(), next_host));
@@ -1854,7 +1964,8 @@ package rfdr_ref_pkg;
       int unsigned limit;
       builder = new(geometry);
       builder.start(stripes[0].block, stripes[0].page, stripes[0].epoch, g.lanes, g.seg_log2,
-                    g.prev_last + 1);
+                    g.first_lsn);
+      builder.prev_last = g.prev_last;
       foreach (records[i]) builder.add(records[i].copy());
       last = stripes[stripes.size()-1];
       if (!last.head.eob && last.tail_fragment.size() > 0) begin

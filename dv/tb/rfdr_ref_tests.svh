@@ -10,7 +10,7 @@ class rfdr_ref_test extends rfdr_test;
 
   function int unsigned pick_lanes();
     int unsigned value;
-    if (!$value$plusargs("lanes=%d", value)) value = rng.range(1, MaxLanes);
+    if (!$value$plusargs("lanes=%d", value)) value = rng.range(1, TbCfg.Lanes);
     return value;
   endfunction
 
@@ -75,6 +75,7 @@ class rfdr_test_power_cut_lanes extends rfdr_ref_test;
 
   virtual task run();
     rfdr_cmd scan;
+    lsn_t first_lsn;
     int unsigned segments[2] = '{256, 512};
     int unsigned windows[4] = '{0, 512, 2048, 8192};
     lanes = pick_lanes();
@@ -88,11 +89,22 @@ class rfdr_test_power_cut_lanes extends rfdr_ref_test;
       end
     end
     fw.init();
+    // LSNs that cross 2^32 during the traffic
+    first_lsn = 32'h0;
+    if ($value$plusargs("start_lsn=%h", first_lsn)) begin
+      apb.write(RegNextLsn, first_lsn);
+      apb.check(RegNextLsn, first_lsn, 32'hFFFF_FFFF, "NEXT_LSN");
+      sb.resume(first_lsn);
+    end
     start_log(lanes, segments[rng.range(0, 1)], windows[rng.range(0, 3)]);
     traffic_until_cut($test$plusargs("cut_after_barrier") ? CutAfterAck : CutRandom,
                       rng.range(300, 4000));
     after_cut();
-    scan_check(scan, 1'b0);
+    scan_check(scan, 1'b0, first_lsn);
+    if (first_lsn != 0 && model.last_prediction != null &&
+        !(model.last_prediction.any && model.last_prediction.last_lsn < first_lsn))
+      rfdr_log::error({"scenario not reached: the recovered LSNs do not cross 2^32: ",
+                       model.last_prediction.summary()});
   endtask
 endclass
 
@@ -249,10 +261,19 @@ class rfdr_test_bit_flip extends rfdr_ref_test;
       lane = rng.range(0, walked.stripes[stripe].lanes - 1);
       word = rng.range(0, 3);
       bit_index = (UnitBodyBytes + 8 * word) * 8 + rng.range(0, 63);
+      // two flips make the word uncorrectable: a stripe with a successor loses a unit
+      if (flips > 1) begin
+        stripe = rng.range(0, walked.stripes.size() - 2);
+        lane = rng.range(0, walked.stripes[stripe].lanes - 1);
+        model.declare_fault(walked.stripes[stripe].head.first_lsn);
+      end
       rfdr_log::info($sformatf("flip trailer word %0d bit %0d of %s lane %0d", word,
                                bit_index % 64, walked.stripes[stripe].where(), lane));
       add_read_flip(lane, walked.stripes[stripe].units[lane].block, walked.stripes[stripe].page,
                     bit_index);
+      if (flips > 1)
+        add_read_flip(lane, walked.stripes[stripe].units[lane].block, walked.stripes[stripe].page,
+                      bit_index - bit_index % 64 + (bit_index % 64 + rng.range(1, 63)) % 64);
       rfdr_coverage::get().injected(rfdr_coverage::FaultTrailer);
     end else begin
       int unsigned chosen;
@@ -292,9 +313,14 @@ class rfdr_test_bit_flip extends rfdr_ref_test;
     end
     // a double header flip loses the acknowledged records from there on, which the
     // scoreboard's durable check cannot know, so only the model's checks apply then
-    if (flips == 1 || trailer) sb.check_scan(scan, 0, 1'b1, env.cqmon.scan_writes);
+    if (flips == 1) sb.check_scan(scan, 0, 1'b1, env.cqmon.scan_writes);
     if (model.last_prediction == null) return;
-    if (flips == 1 || trailer) begin
+    if (trailer && flips > 1) begin
+      if (model.last_prediction.entries.size() == 0 ||
+          model.last_prediction.entries[0].cause != CauseDroppedUnit)
+        rfdr_log::error({"an uncorrectable trailer word must be a dropped-unit gap: ",
+                         model.last_prediction.summary()});
+    end else if (flips == 1 || trailer) begin
       if (model.last_prediction.gap_count != 0 || model.last_prediction.last_lsn != walked.last_lsn)
         rfdr_log::error({"a corrected flip must lose nothing: ", model.last_prediction.summary()});
     end else begin
@@ -325,6 +351,6 @@ function automatic rfdr_test rfdr_make_ref_test(string name, rfdr_env env);
       rfdr_test_bit_flip test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_fault_test(name, env);
   endcase
 endfunction

@@ -16,6 +16,10 @@ class rfdr_cmd;
   longint unsigned cq_cycle;
   longint unsigned done_cycle;
 
+  // submitted while a media fault was due: MEDIA_ERROR is also a valid outcome
+  bit may_fault;
+  bit faulted;
+
   // abort marker of a failed append
   bit marker_due;
   bit marker_replayed;
@@ -93,6 +97,19 @@ class rfdr_scoreboard;
   int unsigned completions;
   int unsigned status_count[int unsigned];
 
+  // media fault: commands submitted in the window may complete with MEDIA_ERROR, appends as a
+  // suffix in submission order and barriers as a suffix in issue order
+  bit fault_window;
+  rfdr_cmd window_cmds[$];
+  rfdr_cmd window_last_append;
+  bit window_have_last;
+  int ok_append_seq = -1;
+  int err_append_seq = -1;
+  int ok_barrier_seq = -1;
+  int err_barrier_seq = -1;
+  // first LSNs of generations started after a fault
+  lsn_t fault_resume[$];
+
   function new(rfdr_host_mem mem);
     this.mem = mem;
     reset();
@@ -109,7 +126,7 @@ class rfdr_scoreboard;
 
   static function bit mode_ok(logic [2:0] lanes, logic [15:0] segment_kib);
     int unsigned blocks;
-    if (lanes < 1 || lanes > RfdrDefaultCfg.Lanes) return 1'b0;
+    if (lanes < 1 || lanes > TbCfg.Lanes) return 1'b0;
     if (segment_kib == 0 || segment_kib % 256 != 0) return 1'b0;
     blocks = segment_kib / 256;
     return (blocks & (blocks - 1)) == 0;
@@ -150,6 +167,15 @@ class rfdr_scoreboard;
     if (outstanding.exists(cmd.desc.tag))
       rfdr_log::error($sformatf("sb: tag %0d reused while outstanding", cmd.desc.tag));
     outstanding[cmd.desc.tag] = cmd;
+    if (fault_window && cmd.expect_status < 0 &&
+        cmd.desc.opcode inside {OpAppend, OpDurable, OpLazy}) begin
+      if (window_cmds.size() == 0) begin
+        window_have_last = have_last;
+        window_last_append = last_append;
+      end
+      cmd.may_fault = 1'b1;
+      window_cmds.push_back(cmd);
+    end
     // checkers see the command before this scoreboard fills in its own expectations
     foreach (checkers[i]) checkers[i].submitted(cmd);
     case (cmd.desc.opcode)
@@ -246,6 +272,10 @@ class rfdr_scoreboard;
 
     if (cpl.opcode != cmd.opcode())
       rfdr_log::error($sformatf("sb: %s completes with opcode %0d", what, cpl.opcode));
+    if (cmd.may_fault && !window_outcome(cmd)) begin
+      foreach (checkers[i]) checkers[i].completed(cmd);
+      return;
+    end
     if (cmd.expect_status >= 0 && cpl.status != cmd.expect_status)
       rfdr_log::error($sformatf(
                       "sb: %s completes %s, expected %s",
@@ -338,6 +368,102 @@ class rfdr_scoreboard;
       durable_valid = 1'b1;
       durable_lsn   = cmd.cover_lsn;
     end
+  endfunction
+
+  // a window command's outcome; returns 0 when the command faulted and is settled later
+  function bit window_outcome(rfdr_cmd cmd);
+    bit is_append;
+    is_append = (cmd.desc.opcode == OpAppend);
+    if (cmd.cpl.status == StsMediaError) begin
+      cmd.faulted = 1'b1;
+      if (is_append) begin
+        if (err_append_seq < 0 || int'(cmd.seq) < err_append_seq) err_append_seq = cmd.seq;
+        if (cmd.cpl.result != 0 || cmd.cpl.w2 != 0 || cmd.cpl.w3 != 0)
+          rfdr_log::error($sformatf("sb: %s completes MEDIA_ERROR with result 0x%08x 0x%08x 0x%08x",
+                                    cmd.describe(), cmd.cpl.result, cmd.cpl.w2, cmd.cpl.w3));
+      end else begin
+        if (err_barrier_seq < 0 || int'(cmd.seq) < err_barrier_seq) err_barrier_seq = cmd.seq;
+        if (barriers.size() == 0 || barriers[0] != cmd)
+          rfdr_log::error($sformatf("sb: %s completes out of issue order", cmd.describe()));
+        foreach (barriers[i]) if (barriers[i] == cmd) begin
+          barriers.delete(i);
+          break;
+        end
+        foreach (outstanding[tag]) begin
+          if (outstanding[tag].desc.opcode == OpAppend && outstanding[tag].seq < cmd.seq)
+            rfdr_log::error($sformatf("sb: %s completes before the %s it covers", cmd.describe(),
+                                      outstanding[tag].describe()));
+        end
+      end
+    end else if (cmd.cpl.status == cmd.expect_status) begin
+      if (is_append && int'(cmd.seq) > ok_append_seq) ok_append_seq = cmd.seq;
+      if (!is_append && int'(cmd.seq) > ok_barrier_seq) ok_barrier_seq = cmd.seq;
+    end
+    if (err_append_seq >= 0 && ok_append_seq > err_append_seq)
+      rfdr_log::error($sformatf("sb: an append completed OK after an earlier one completed MEDIA_ERROR (%s)",
+                                cmd.describe()));
+    if (err_barrier_seq >= 0 && ok_barrier_seq > err_barrier_seq)
+      rfdr_log::error($sformatf("sb: a barrier completed OK after an earlier one completed MEDIA_ERROR (%s)",
+                                cmd.describe()));
+    return !cmd.faulted;
+  endfunction
+
+  // every window command has completed: the faulted appends took no LSN, and a faulted
+  // barrier's cover is the last append before it that kept its LSN
+  function void settle_fault();
+    lsn_t first_dropped;
+    bit any_dropped;
+    bit kept;
+    rfdr_cmd last_kept;
+    fault_window = 1'b0;
+    any_dropped = 1'b0;
+    kept = window_have_last;
+    last_kept = window_last_append;
+    foreach (window_cmds[i]) begin
+      rfdr_cmd cmd;
+      cmd = window_cmds[i];
+      if (!cmd.done) begin
+        rfdr_log::error($sformatf("sb: %s has no completion after the media fault", cmd.describe()));
+        continue;
+      end
+      if (cmd.desc.opcode == OpAppend) begin
+        if (cmd.faulted && cmd.takes_lsn) begin
+          if (!any_dropped) first_dropped = cmd.lsn;
+          any_dropped = 1'b1;
+          records.delete(cmd.lsn);
+          cmd.takes_lsn = 1'b0;
+        end else if (cmd.takes_lsn) begin
+          kept = 1'b1;
+          last_kept = cmd;
+        end
+      end else if (cmd.faulted) begin
+        lsn_t cover_lsn;
+        cover_lsn = kept ? last_kept.lsn : 32'h0;
+        if (cmd.cpl.result != cover_lsn || cmd.cpl.w2 != 0 || cmd.cpl.w3 != 0)
+          rfdr_log::error($sformatf("sb: %s completes MEDIA_ERROR with 0x%08x 0x%08x 0x%08x, expected cover_lsn 0x%08x",
+                                    cmd.describe(), cmd.cpl.result, cmd.cpl.w2, cmd.cpl.w3, cover_lsn));
+      end
+    end
+    if (any_dropped) next_lsn = first_dropped;
+    have_last = kept;
+    last_append = last_kept;
+    log_last = next_lsn - 1;
+    window_cmds.delete();
+    ok_append_seq = -1;
+    err_append_seq = -1;
+    ok_barrier_seq = -1;
+    err_barrier_seq = -1;
+  endfunction
+
+  // the generation after a fault starts at next_lsn; the replay may jump to it from any earlier
+  // record, because the durable check bounds what the jump may leave out
+  function void resumed_after_fault(lsn_t first);
+    fault_resume.push_back(first);
+  endfunction
+
+  function bit jump_allowed(lsn_t from_lsn, lsn_t to_lsn);
+    foreach (fault_resume[i]) if (fault_resume[i] == to_lsn && rfdr_lsn_before(from_lsn, to_lsn)) return 1'b1;
+    return 1'b0;
   endfunction
 
   // The marker is sequenced once the payload read fails, which is before the completion is
@@ -465,6 +591,7 @@ class rfdr_scoreboard;
         lsn_t expected;
         rfdr_cmd rec;
         expected = any_host ? last_host + 1 : first_lsn;
+        if (any_host && lsn != expected && jump_allowed(last_host, lsn)) expected = lsn;
         if (lsn != expected) begin
           rfdr_log::error($sformatf(
                           "scan: record %0d has LSN 0x%08x, expected 0x%08x", r, lsn, expected));

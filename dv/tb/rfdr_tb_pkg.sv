@@ -2,6 +2,7 @@ package rfdr_tb_pkg;
   import rfdr_pkg::*;
   import rfdr_regs_pkg::*;
   import rfdr_ref_pkg::*;
+  import rfdr_tb_cfg_pkg::*;
 
   `include "rfdr_tb_base.svh"
   `include "rfdr_coverage.svh"
@@ -15,4 +16,6 @@ package rfdr_tb_pkg;
   `include "rfdr_env.svh"
   `include "rfdr_tests.svh"
   `include "rfdr_ref_tests.svh"
+  `include "rfdr_tests_faults.svh"
+  `include "rfdr_tests_corners.svh"
 endpackage

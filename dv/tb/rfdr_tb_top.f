@@ -7,6 +7,7 @@
 dv/tb/rfdr_tb.vlt
 -f rtl/rfdr.f
 dv/tb/rfdr_regs_pkg.sv
+dv/tb/rfdr_tb_cfg_pkg.sv
 dv/tb/rfdr_zlib.c
 dv/tb/rfdr_ref_pkg.sv
 dv/tb/rfdr_tb_if.sv

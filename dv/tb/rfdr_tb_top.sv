@@ -1,6 +1,7 @@
 module rfdr_tb_top;
   import rfdr_pkg::*;
   import rfdr_tb_pkg::*;
+  import rfdr_tb_cfg_pkg::*;
 
   logic clk = 1'b0;
   rfdr_sys_if sys (.clk_i(clk));
@@ -41,7 +42,9 @@ module rfdr_tb_top;
   assign flash_rsp[2]  = flash_if2.rsp;
   assign flash_rsp[3]  = flash_if3.rsp;
 
-  rfdr_top u_dut (
+  rfdr_top #(
+      .Cfg(TbCfg)
+  ) u_dut (
       .clk_i      (clk),
       .rst_ni     (sys.rst_ni),
       .apb_req_i  (apb_if.req),

@@ -106,7 +106,7 @@ class rfdr_test_smoke_one_append extends rfdr_test;
               8'(RfdrDefaultCfg.BarrierSlots),
               8'(RfdrDefaultCfg.PagesPerBlock),
               5'd0,
-              3'(RfdrDefaultCfg.Lanes)
+              3'(TbCfg.Lanes)
               }, 32'hFFFF_FFFF, "CONFIG");
     apb.check(RegMode, ModeReset, 32'hFFFF_FFFF, "MODE");
     start_log(1);
@@ -416,7 +416,7 @@ class rfdr_test_barrier_order extends rfdr_test;
     fw.sq_log2 = 6;
     fw.use_irq = rng.percent(50);
     fw.init();
-    lanes = rng.range(1, 4);
+    lanes = rng.range(1, TbCfg.Lanes);
     start_log(lanes, 256, windows[rng.range(0, 3)]);
     for (int unsigned phase = 0; phase < 6; phase++) begin
       traffic(60, 0, 3000, 15, 15, 5);
@@ -447,7 +447,7 @@ class rfdr_test_reset_mid_traffic extends rfdr_test;
     int unsigned lanes;
     env.mem.set_backpressure(10);
     fw.init();
-    lanes = rng.range(1, 4);
+    lanes = rng.range(1, TbCfg.Lanes);
     start_log(lanes);
     fork
       traffic(100000, 0, 2000, 8, 4, 3, 30);
@@ -489,7 +489,7 @@ class rfdr_test_power_cut_basic extends rfdr_test;
     int unsigned lanes;
     env.mem.set_backpressure(10);
     fw.init();
-    lanes = rng.range(1, 4);
+    lanes = rng.range(1, TbCfg.Lanes);
     start_log(lanes);
     fork
       traffic(100000, 0, 4000, 10, 3, 2, 40);
@@ -596,7 +596,7 @@ class rfdr_test_perf_barrier_idle extends rfdr_test;
 
   virtual task run();
     fw.init();
-    for (int unsigned lanes = 1; lanes <= MaxLanes; lanes++) begin
+    for (int unsigned lanes = 1; lanes <= TbCfg.Lanes; lanes++) begin
       int unsigned stripe;
       int unsigned sizes  [$];
       stripe = lanes * UnitBodyBytes;
@@ -694,7 +694,7 @@ class rfdr_test_payload_read_error extends rfdr_test;
     rfdr_cmd scan;
     env.mem.read_jitter = 32;
     fw.init();
-    start_log(rng.range(1, 4));
+    start_log(rng.range(1, TbCfg.Lanes));
     for (int unsigned i = 0; i < 40; i++) begin
       if (rng.percent(30)) append_failing(rng.range(1, 3000));
       else fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 3000), cmd);
@@ -724,9 +724,9 @@ class rfdr_test_program_fail extends rfdr_test;
     rfdr_cmd cmd;
     rfdr_cmd scan;
     fw.init();
-    lanes = rng.range(1, 4);
+    lanes = rng.range(1, TbCfg.Lanes);
     lane = rng.range(0, lanes - 1);
-    page = rng.range(1, 4);
+    page = rng.range(1, TbCfg.Lanes);
     first_spare = RfdrDefaultCfg.BlocksPerLane - RfdrDefaultCfg.SpareBlocks;
     env.lanes[lane].program_fails_at[env.lanes[lane].key(0, page)] = 1'b1;
     if ($test$plusargs("double"))

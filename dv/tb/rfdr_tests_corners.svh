@@ -1,0 +1,279 @@
+// the head reaches the checkpoint's segment: appends fill the staging ring, a durable barrier
+// waits, and checkpoint writes release the log
+class rfdr_test_log_full extends rfdr_fault_test;
+  localparam block_t StartBlock = 224;
+  localparam epoch_t Epoch = 16'd5;
+  localparam lsn_t StartLsn = 32'h0000_1000;
+
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles   = 6_000_000;
+    erase_cycles = 30_000;
+  endfunction
+
+  task checkpoint(block_t block, lsn_t lsn, bit refused, string what);
+    logic [31:0] previous;
+    logic [31:0] irq;
+    apb.read(RegCkptLsn, previous);
+    apb.write(RegIrqStatus, 32'h1 << IrqCkptRefused);
+    apb.write(RegCkptLsn, lsn);
+    apb.write(RegCkptEpoch, {16'd0, Epoch});
+    apb.write(RegCkptBlock, {16'd0, block});
+    env.idle(4);
+    apb.read(RegIrqStatus, irq);
+    if (irq[IrqCkptRefused] != refused)
+      rfdr_log::error($sformatf("checkpoint %s to block %0d: CKPT_REFUSED %0d, expected %0d", what,
+                                block, irq[IrqCkptRefused], refused));
+    apb.check(RegCkptLsn, refused ? previous : lsn, 32'hFFFF_FFFF, {"CKPT_LSN after a checkpoint ", what});
+    if (!refused) model.set_checkpoint(block, Epoch);
+  endtask
+
+  virtual task run();
+    rfdr_cmd cmd;
+    rfdr_cmd barrier;
+    rfdr_cmd scan;
+    rfdr_cmd held[$];
+    logic [31:0] head;
+    logic [31:0] irq;
+    bit full;
+    bit erasing;
+    int unsigned waiting;
+    lanes = 1;
+    fw.sq_log2 = 7;
+    fw.init();
+
+    // a generation near the end of the ring, with the checkpoint at block 0 from reset
+    apb.write(RegNextLsn, StartLsn);
+    apb.write(RegHead, {16'd0, StartBlock});
+    sb.resume(StartLsn);
+    model.set_head(StartBlock, 0);
+    model.set_walk_start(StartBlock, 0, Epoch);
+    start_log(lanes, 256, 0, Epoch);
+
+    // fill to segment 0, which holds the checkpoint
+    full = 1'b0;
+    fork
+      begin
+        int unsigned count;
+        count = 0;
+        while (!full && fw.up) begin
+          fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(3000, 4000), cmd);
+          if (++count % 32 == 0) fw.fdr_barrier(1'b1, cmd);
+        end
+      end
+      begin
+        wait_status(StatusLogFull, 4_000_000, full);
+        if (!full) begin
+          rfdr_log::error("the log never became full at the checkpoint's segment");
+          full = 1'b1;
+        end
+      end
+    join
+    check_irq(IrqLogFull, 1'b1, "IRQ_STATUS.LOG_FULL");
+    apb.read(RegHead, head);
+    rfdr_log::info($sformatf("log full with the head at %0d/%0d", head[15:0], head[23:16]));
+
+    // appends until staging is full, then a durable barrier that must wait
+    fork
+      begin
+        for (int i = 0; i < 24; i++) begin
+          fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 4000, cmd);
+          held.push_back(cmd);
+        end
+        fw.fdr_barrier(1'b1, barrier);
+        for (int i = 0; i < 4; i++) fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 500, cmd);
+      end
+    join_none
+    env.idle(60_000);
+    waiting = 0;
+    foreach (held[i]) if (!held[i].done) waiting++;
+    if (waiting == 0) rfdr_log::error("every append completed although the log is full");
+    if (barrier == null || barrier.done)
+      rfdr_log::error("the durable barrier was not held by the full log");
+    apb.check(RegStatus, 32'h1 << StatusLogFull, 32'h1 << StatusLogFull, "STATUS.LOG_FULL");
+
+    // release: the erase of segment 0 starts, and a second checkpoint lands during it
+    checkpoint(StartBlock + 4, StartLsn + 8, 1'b0, "behind the head");
+    erasing = 1'b0;
+    for (int i = 0; i < 200 && !erasing; i++) begin
+      env.idle(10);
+      erasing = env.lanes[0].erase_active;
+    end
+    if (!erasing) rfdr_log::error("no erase started after the checkpoint write");
+    checkpoint(StartBlock + 8, StartLsn + 16, 1'b0, "during the erase");
+    if (!env.lanes[0].erase_active)
+      rfdr_log::error("the erase ended before the second checkpoint write");
+    checkpoint(StartBlock + 6, StartLsn + 24, 1'b1, "moving backward");
+
+    fw.wait_cmd(barrier, 1_000_000);
+    fw.wait_all();
+    apb.check(RegStatus, 32'h0, 32'h1 << StatusLogFull, "STATUS.LOG_FULL after the release");
+
+    // past the head, once the head has wrapped
+    for (int i = 0; i < 40; i++) fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 3000, cmd);
+    flush();
+    apb.read(RegHead, head);
+    if (head[15:0] >= StartBlock) rfdr_log::error($sformatf("head at block %0d did not wrap", head[15:0]));
+    checkpoint(StartBlock / 2, StartLsn + 32, 1'b1, "past the head");
+
+    restart();
+    scan_at(scan, 1'b1, StartBlock, 0, Epoch);
+    if (scan.done && scan.cpl.status == StsOk)
+      sb.check_scan(scan, StartLsn, 1'b1, env.cqmon.scan_writes);
+  endtask
+endclass
+
+// a durable barrier whose cover ends less than the commit and end-of-burst records before a
+// stripe end needs a second stripe
+class rfdr_test_barrier_stripe_end extends rfdr_fault_test;
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 1_500_000;
+  endfunction
+
+  virtual task run();
+    int unsigned room[$];
+    longint unsigned limit;
+    longint unsigned worst;
+    rfdr_cmd scan;
+    room  = '{0, 1, 4, 8, 12, 16, 20, 23};
+    limit = 2 * ProgramCycles + 30;
+    worst = 0;
+    fw.init();
+    for (int unsigned lanes = 1; lanes <= TbCfg.Lanes; lanes++) begin
+      int unsigned stripe;
+      stripe = lanes * UnitBodyBytes;
+      start_log(lanes);
+      fw.wait_quiesced();
+      foreach (room[i]) begin
+        rfdr_cmd append;
+        rfdr_cmd barrier;
+        longint unsigned latency;
+        fw.fdr_append(rng.range(0, 15), rng.range(0, 11), stripe - room[i] - RecOverhead, append);
+        fw.fdr_barrier(1'b1, barrier);
+        fw.wait_cmd(barrier);
+        fw.wait_quiesced();
+        latency = barrier.cq_cycle - append.cq_cycle;
+        rfdr_log::info($sformatf("perf: barrier %0d bytes before the stripe end at %0d lanes: %0d cycles",
+                                 room[i], lanes, latency));
+        if (latency > worst) worst = latency;
+        if (latency > limit)
+          rfdr_log::error($sformatf("barrier %0d bytes before the stripe end at %0d lanes took %0d cycles, bound %0d",
+                                    room[i], lanes, latency, limit));
+      end
+    end
+    rfdr_log::info($sformatf("perf: barrier near a stripe end, worst %0d cycles (bound %0d)", worst, limit));
+    restart();
+    scan_check(scan, 1'b1);
+  endtask
+endclass
+
+// power cuts during an erase-ahead and during the retry of a failed program
+class rfdr_test_power_cut_during extends rfdr_fault_test;
+  bit during_erase;
+
+  function new(rfdr_env env);
+    super.new(env);
+    during_erase = $test$plusargs("erase");
+    if (during_erase) erase_cycles = 150_000;
+  endfunction
+
+  virtual task run();
+    int unsigned lane;
+    int unsigned page;
+    bit reached;
+    rfdr_cmd scan;
+    lanes = pick_lanes();
+    lane  = rng.range(0, lanes - 1);
+    page  = rng.range(2, 8);
+    if (!during_erase) begin
+      env.lanes[lane].program_fails_at[env.lanes[lane].key(0, page)] = 1'b1;
+      rfdr_log::info($sformatf("program fail at lane %0d page 0/%0d of %0d lanes", lane, page, lanes));
+    end
+    env.mem.set_backpressure(10);
+    fw.init();
+    start_log(lanes);
+    reached = 1'b0;
+    fork
+      traffic(100000, 0, 3000, 10, 4, 2, 30);
+      begin
+        longint unsigned start;
+        start = rfdr_log::now();
+        while (!reached && rfdr_log::now() - start < 2_000_000) begin
+          @(posedge env.sys.clk_i);
+          if (during_erase) begin
+            foreach (env.lanes[l]) if (env.lanes[l].erase_active && model.durable_acks > 0) reached = 1'b1;
+          end else begin
+            reached = env.lanes[lane].program_active && env.lanes[lane].program_block == first_spare;
+          end
+        end
+        if (!reached) rfdr_log::error(during_erase ? "no erase in flight after a durable completion"
+                                                   : "no retry into the spare");
+        env.idle(rng.range(0, during_erase ? 20_000 : 1_500));
+        env.power_cut(rng.range(2, 30));
+        stop_traffic();
+      end
+    join
+    after_cut();
+    scan_check(scan, 1'b0);
+  endtask
+endclass
+
+// barrier completions against the appends they cover, with slow payload reads, slow completion
+// writes and a small completion ring
+class rfdr_test_cover_order extends rfdr_fault_test;
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 2_500_000;
+  endfunction
+
+  virtual task run();
+    rfdr_cmd cmd;
+    rfdr_cmd scan;
+    env.mem.set_backpressure(rng.range(10, 30));
+    env.mem.read_jitter = 600;
+    env.mem.write_latency = rng.range(6, 80);
+    fw.cq_log2 = 3;
+    fw.sq_log2 = 6;
+    fw.poll_interval = 150;
+    fw.init();
+    lanes = pick_lanes();
+    start_log(lanes, 256, rng.percent(50) ? 0 : 1024);
+    for (int unsigned phase = 0; phase < 40; phase++) begin
+      int unsigned short_ones;
+      // long reads ahead of short ones, each followed at once by a barrier
+      fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(2000, 9000), cmd);
+      short_ones = rng.range(1, 4);
+      for (int unsigned i = 0; i < short_ones; i++) begin
+        fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 40), cmd);
+        fw.fdr_barrier(rng.percent(30), cmd);
+      end
+      if (rng.percent(20)) env.idle(rng.range(100, 3000));
+    end
+    flush();
+    restart();
+    scan_check(scan, 1'b1);
+  endtask
+endclass
+
+function automatic rfdr_test rfdr_make_corner_test(string name, rfdr_env env);
+  case (name)
+    "log_full": begin
+      rfdr_test_log_full test = new(env);
+      return test;
+    end
+    "barrier_stripe_end": begin
+      rfdr_test_barrier_stripe_end test = new(env);
+      return test;
+    end
+    "power_cut_during": begin
+      rfdr_test_power_cut_during test = new(env);
+      return test;
+    end
+    "cover_order": begin
+      rfdr_test_cover_order test = new(env);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction

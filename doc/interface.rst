@@ -85,9 +85,10 @@ driven as zero.
      - Use
    * - 0-7
      - AR/R
-     - Payload bursts, one burst per ID in flight, split at 256-byte host
-       address boundaries. Read data of different IDs may return in any
-       order.
+     - Payload bursts, one burst per ID in flight. A payload is split into
+       bursts of 32 beats from its first beat, and a burst is cut short only
+       at a 4 KiB boundary or at the end of the payload. Read data of
+       different IDs may return in any order.
    * - 8
      - AR/R
      - Descriptor reads, up to 8 descriptors (32 beats) per burst.
@@ -320,12 +321,13 @@ written).
      - RW
      - 0
      - [7:0] first error since cleared: 1 descriptor read error, 2 host
-       write error. Any write clears ERR_CODE and ERR_ADDR.
+       write error, 3 stray response. Any write clears ERR_CODE and
+       ERR_ADDR.
    * - 0x07C
      - ERR_ADDR
      - RO
      - 0
-     - Host address of that error
+     - Host address of that error, or the AXI ID of a stray response
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~
@@ -807,6 +809,10 @@ Error cases
        CQ_TAIL still advances.
    * - host write error during a scan
      - The scan runs to its end and completes with WRITE_ERROR.
+   * - stray response (a read beat or write response whose ID has no burst
+       of the block outstanding)
+     - The beat or response is accepted and discarded, ERR_CODE 3 with the
+       ID in ERR_ADDR. No interrupt is raised.
    * - program fail
      - Retry at the same page of the next spare, the next stripe waits, up
        to two spares.
@@ -840,6 +846,17 @@ and ready output is low and ``pready`` is low, so no port accepts a transfer.
 The reset is released synchronously, and the first APB access after its
 release is served normally. The flash channel controllers share the block's
 reset.
+
+The host bus need not be reset with the block. For 1,024 cycles after the
+reset is released the block issues no read or write address, while
+``r_ready`` and ``b_ready`` are high, so that bursts issued before the reset
+can finish. Requests from inside the block are accepted in that time and wait.
+Read beats and write responses that arrive then are stray responses (see
+Error cases) and change nothing else. The block cannot tell a late beat of an
+earlier burst from a beat of a new burst on the same ID, so the host bus must
+return every beat and response of the earlier bursts within those 1,024
+cycles. Write data of a burst that the reset cut short is never completed by
+the block, and the host bus must drop it.
 
 Where requests meet
 -------------------

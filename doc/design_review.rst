@@ -66,7 +66,9 @@ second reading of the plan added the cases at the end of the table.
      - high
      - In media fault every barrier and new append completes with a media
        error, staging is dropped and the log counts as quiesced.
-     - ``stripe_writer_faults*`` (unit level only)
+     - ``top_media_fault_*``, ``top_media_fault_early``,
+       ``top_spare_exhausted``, ``top_l2_media_fault``,
+       ``stripe_writer_faults*``
    * - A single header bit flip fails the whole unit's CRC, becomes a
        dropped-unit gap and loses every acknowledged record after it.
      - high
@@ -122,14 +124,16 @@ second reading of the plan added the cases at the end of the table.
      - high
      - The scanner also probes the spares when a unit's body CRC fails and
        uses a spare whose unit continues the log and passes its body CRC.
-     - not yet covered
+     - ``top_program_fail_trailer``
    * - After a media fault the new generation names NEXT_LSN minus one as
        the previous last LSN, which the scanner never recovered, so the new
        generation is unreachable.
      - high
      - The generation start names the last LSN actually programmed, and the
        LSNs lost in the fault are listed as a closed entry, not a gap.
-     - ``scanner*`` (closed dropped-at-media-fault entry, unit level only)
+     - ``top_media_fault_*``, ``top_spare_exhausted`` (closed
+       dropped-at-media-fault entry in a scan over both generations),
+       ``scanner*``
    * - Under load a durable barrier whose commit lands behind a long record
        in a stripe that cannot be flushed misses two program times.
      - high

@@ -30,12 +30,15 @@ Environment
      - ``dv/tb/rfdr_host_mem.svh``
      - AXI4 slave, sparse memory, configurable latency, out-of-order read
        return across IDs, random backpressure on every channel, injected
-       read and write errors, AXI rule checks
+       read and write errors, AXI rule checks, and optionally a bus that
+       is not reset with the block (bursts issued before a reset finish
+       after it, and the quiet time after the reset is checked)
    * - flash lane
      - ``dv/tb/rfdr_flash_lane.svh``
      - channel protocol and timing contract, sparse pages, page-order and
-       reprogram checks, program and erase failures, read bit flips, power
-       cut that tears in-flight programs and erases
+       reprogram checks, program and erase failures, a failed program that
+       keeps its trailer over a damaged body, read bit flips, power cut that
+       tears in-flight programs and erases
    * - drivers
      - ``dv/tb/rfdr_apb_driver.svh``, ``dv/tb/rfdr_ring_driver.svh``
      - APB4 accesses and the firmware calls ``fdr_mode``, ``fdr_append``,
@@ -44,11 +47,37 @@ Environment
      - ``dv/tb/rfdr_ref_pkg.sv``
      - records, SEC-DED, CRC, stripes, units and trailers at every lane
        count, completion and barrier prediction, media image checks, exact
-       scan prediction for any image, the four invariants
+       scan prediction for any image and bad-block table, the four
+       invariants
    * - scoreboard and monitors
      - ``dv/tb/rfdr_scoreboard.svh``, ``dv/tb/rfdr_monitors.svh``
      - completion matching, barrier order, throughput, barrier latency and
        scan rate against their targets
+   * - tests
+     - ``dv/tb/rfdr_tests.svh``, ``dv/tb/rfdr_ref_tests.svh``,
+       ``dv/tb/rfdr_tests_faults.svh``, ``dv/tb/rfdr_tests_corners.svh``
+     - directed and random top-level tests, selected by ``+test=``
+
+The testbench builds the block with four lanes. ``dv/tb/rfdr_tb_top_l2.f``
+builds it with ``Cfg.Lanes`` of two (``RFDR_TB_LANES``) for the
+``top_l2_*`` tests.
+
+Media faults
+~~~~~~~~~~~~
+
+The cycle at which the block enters media fault cannot be predicted from the
+ports, so a test that provokes one opens a window in which every append and
+barrier may complete either as usual or with MEDIA_ERROR. The scoreboard and
+the reference model require the MEDIA_ERROR appends to form a suffix of the
+window in submission order, and the MEDIA_ERROR barriers a suffix in issue
+order, with results of zero for appends and the cover LSN for barriers. Once
+every command of the window has completed, the faulted appends are taken out
+of the log, NEXT_LSN must equal the next LSN so found, and later commands
+must complete with MEDIA_ERROR until the next mode command. The generation
+after the fault is matched on the media with whatever previous last LSN its
+start names, which must not lie before the last acknowledged durable record,
+and the scan must list the LSNs in between as a closed dropped-at-media-fault
+entry.
 
 Invariants
 ----------
@@ -100,6 +129,11 @@ Features and cases
      - ``top_barrier_order*``, ``sequencer_tracker*``
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid_traffic*``, ``top_regs_reset``, ``regs_map*``
+   * - reset in mid-burst with a host bus that keeps its bursts: no address
+       and both response readies high for 1,024 cycles, stray beats and
+       responses discarded with ERR_CODE 3 and their ID, no interrupt, APB
+       access in the first cycle after reset
+     - ``top_reset_mid_burst_*``
    * - register map, reset values, W1C, PSLVERR, PREADY in reset
      - ``regs_map*``, ``top_regs_reset``
    * - power cuts at every lane count under random traffic, lanes at
@@ -118,10 +152,50 @@ Features and cases
    * - program fail and retry into a spare, fail on the first spare and pass
        on the second, power cut before firmware saves the table
      - ``top_program_fail*``, ``stripe_writer_faults*``
-   * - spare pool exhausted, media fault, a mode command after it
-     - ``stripe_writer_faults*`` (unit level only)
-   * - erase fail, log full released by a checkpoint write
-     - ``space_mgr_ring*`` (unit level only)
+   * - program fail on a unit and both its spares under traffic: media
+       fault, MEDIA_ERROR for pending and new barriers and new appends,
+       staging dropped, interrupt and status, then a mode command, a new
+       generation, a power cut and a scan over both generations with the
+       dropped-at-media-fault entry
+     - ``top_media_fault_*``, ``top_l2_media_fault``, ``stripe_writer_faults*``
+   * - a mode command in media fault while records sequenced before the
+       fault may still be framed
+     - ``top_media_fault_early``
+   * - bad-block table exhausted by repeated program fails in one lane,
+       the table saved over APB and loaded before the scan
+     - ``top_spare_exhausted``
+   * - erase fail: the block remapped whole to a spare that is erased
+       before use, BAD_BLOCK, the table entry read back over APB
+     - ``top_erase_fail_*``, ``space_mgr_ring*``
+   * - a failed program whose trailer survives over a bad body, the retry
+       passing in the spare, a power cut before the table is saved
+     - ``top_program_fail_trailer``
+   * - log full at the checkpoint's segment with the staging ring full and
+       a durable barrier waiting, released by a checkpoint write, a second
+       checkpoint write during the erase, refused writes (backward and past
+       the head)
+     - ``top_log_full``, ``space_mgr_ring*``
+   * - mode commands with a lane count or segment size out of range
+     - ``top_bad_mode``, ``top_l2_bad_mode``
+   * - host write error in the scan's replay: the scan runs to its end,
+       WRITE_ERROR, ERR_CODE and ERR_ADDR
+     - ``top_scan_write_error``
+   * - uncorrectable trailer word: dropped unit at the top level
+     - ``top_flip_trailer_two_*``
+   * - durable barrier whose cover ends within 24 bytes of a stripe end, at
+       every lane count, against two program times plus 30 cycles
+     - ``top_barrier_stripe_end``
+   * - power cut during an erase-ahead and during a program retry
+     - ``top_power_cut_erase``, ``top_power_cut_retry``
+   * - a barrier's completion after those of the appends it covers, with
+       slow payload reads, slow completion writes and a small completion
+       ring (checked on every barrier of every test)
+     - ``top_cover_order_*``
+   * - LSNs crossing 2^32 under traffic with a power cut, reached through
+       NEXT_LSN
+     - ``top_lsn_wrap_cut_*``, ``top_lsn_wrap_stale``
+   * - a build with two lanes
+     - ``top_l2_*``
    * - 178-byte burst over three lanes with two pad bytes, zero-length
        records, every burst length mod N, records spanning stripes, close
        before a record that does not fit

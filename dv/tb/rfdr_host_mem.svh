@@ -22,6 +22,8 @@ class rfdr_axi_burst;
   // write side
   axi_w_t data[$];
   logic [1:0] resp;
+  // issued before the block's last reset
+  bit stale;
 endclass
 
 class rfdr_host_mem;
@@ -46,6 +48,9 @@ class rfdr_host_mem;
   // bursts answered with an error, whole
   rfdr_range_t failed_writes[$];
   rfdr_mem_observer observers[$];
+  // the bus is not reset with the block: bursts issued before a reset finish after it
+  bit keep_bursts;
+  int unsigned quiet_cycles = 1024;
 
   // statistics
   longint unsigned read_beats;
@@ -55,6 +60,13 @@ class rfdr_host_mem;
   longint unsigned reordered;
   longint unsigned uninitialized_reads;
   longint unsigned read_error_beats;
+  longint unsigned stray_beats;
+  longint unsigned stray_responses;
+  bit stray_seen;
+  logic [3:0] first_stray_ids[$];
+  longint unsigned stray_cycle;
+  bit in_reset;
+  longint unsigned released_at;
 
   rfdr_axi_burst reads[$];
   rfdr_axi_burst current;
@@ -161,20 +173,34 @@ class rfdr_host_mem;
     if (!vif.rst_ni) begin
       if (req.ar_valid || req.aw_valid || req.w_valid || req.r_ready || req.b_ready)
         rfdr_log::error("axi: valid or ready output high in reset");
-      clear();
-      last_req = req;
-      last_rsp = rsp;
-      return;
+      if (!keep_bursts) begin
+        clear();
+        last_req = req;
+        last_rsp = rsp;
+        return;
+      end
+      if (!in_reset) reset_bursts();
+      in_reset = 1'b1;
+    end else if (in_reset) begin
+      in_reset = 1'b0;
+      released_at = now;
     end
+    if (keep_bursts && vif.rst_ni) check_quiet(req, now);
 
-    check_stable(req);
+    if (vif.rst_ni) check_stable(req);
 
     // transfers at this edge
     if (req.ar_valid && rsp.ar_ready) accept_read(req.ar, now);
-    if (rsp.r_valid && req.r_ready) finish_read_beat();
+    if (rsp.r_valid && req.r_ready) begin
+      if (current.stale) stray(current.ax.id, 1'b1);
+      finish_read_beat();
+    end
     if (req.aw_valid && rsp.aw_ready) accept_write(req.aw, now);
     if (req.w_valid && rsp.w_ready) wbeats.push_back(req.w);
-    if (rsp.b_valid && req.b_ready) finish_response(now);
+    if (rsp.b_valid && req.b_ready) begin
+      if (responses[0].stale) stray(responses[0].ax.id, 1'b0);
+      finish_response(now);
+    end
     match_writes(now);
 
     // next outputs
@@ -185,6 +211,45 @@ class rfdr_host_mem;
     if (!(rsp.b_valid && !req.b_ready)) drive_response(now);
     last_req = req;
     last_rsp = seen;
+  endfunction
+
+  // Write data of a burst cut short is dropped; every other burst is marked as the block's past.
+  function void reset_bursts();
+    writes.delete();
+    wbeats.delete();
+    foreach (reads[i]) reads[i].stale = 1'b1;
+    foreach (responses[i]) responses[i].stale = 1'b1;
+    stray_seen = 1'b0;
+    first_stray_ids.delete();
+  endfunction
+
+  // the first stray handshakes after a reset; a read beat and a response in one cycle are both first
+  function void stray(logic [3:0] id, bit read);
+    if (read) stray_beats++;
+    else stray_responses++;
+    if (!stray_seen || rfdr_log::now() == stray_cycle) begin
+      first_stray_ids.push_back(id);
+      stray_cycle = rfdr_log::now();
+    end
+    stray_seen = 1'b1;
+  endfunction
+
+  // no address and both response readies high in the quiet time after a reset
+  function void check_quiet(axi_req_t req, longint unsigned now);
+    bit stale_left;
+    if (released_at == 0 || now >= released_at + quiet_cycles) return;
+    if (req.ar_valid || req.aw_valid)
+      rfdr_log::error($sformatf("axi: address issued %0d cycles after the reset, within the quiet time",
+                                now - released_at));
+    if (now >= released_at + 4 && now + 4 < released_at + quiet_cycles && (!req.r_ready || !req.b_ready))
+      rfdr_log::error($sformatf("axi: r_ready %0d b_ready %0d %0d cycles after the reset",
+                                req.r_ready, req.b_ready, now - released_at));
+    if (now + 1 == released_at + quiet_cycles) begin
+      stale_left = 1'b0;
+      foreach (reads[i]) if (reads[i].stale) stale_left = 1'b1;
+      foreach (responses[i]) if (responses[i].stale) stale_left = 1'b1;
+      if (stale_left) rfdr_log::error("axi model: a burst from before the reset outlasted the quiet time");
+    end
   endfunction
 
   function void check_stable(axi_req_t req);

@@ -57,6 +57,7 @@ package rfdr_regs_pkg;
   // ERR_CODE
   localparam logic [7:0] ErrDescRead = 8'd1;
   localparam logic [7:0] ErrHostWrite = 8'd2;
+  localparam logic [7:0] ErrStray = 8'd3;
 
   // every mapped offset, for the unmapped-offset sweep
   localparam logic [11:0] MappedOffsets[27] = '{

@@ -34,7 +34,7 @@ class rfdr_test_log_full extends rfdr_fault_test;
     rfdr_cmd scan;
     rfdr_cmd held[$];
     logic [31:0] head;
-    logic [31:0] irq;
+    block_t head_block;
     bit full;
     bit erasing;
     int unsigned waiting;
@@ -50,13 +50,17 @@ class rfdr_test_log_full extends rfdr_fault_test;
     model.set_walk_start(StartBlock, 0, Epoch);
     start_log(lanes, 256, 0, Epoch);
 
-    // fill to segment 0, which holds the checkpoint
+    // fill to segment 0, which holds the checkpoint, keeping room in the submission ring
     full = 1'b0;
     fork
       begin
         int unsigned count;
         count = 0;
         while (!full && fw.up) begin
+          if (sb.pending() > 40) begin
+            env.idle(50);
+            continue;
+          end
           fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(3000, 4000), cmd);
           if (++count % 32 == 0) fw.fdr_barrier(1'b1, cmd);
         end
@@ -71,50 +75,52 @@ class rfdr_test_log_full extends rfdr_fault_test;
     join
     check_irq(IrqLogFull, 1'b1, "IRQ_STATUS.LOG_FULL");
     apb.read(RegHead, head);
+    head_block = head[15:0];
     rfdr_log::info($sformatf("log full with the head at %0d/%0d", head[15:0], head[23:16]));
 
     // appends until staging is full, then a durable barrier that must wait
-    fork
-      begin
-        for (int i = 0; i < 24; i++) begin
-          fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 4000, cmd);
-          held.push_back(cmd);
-        end
-        fw.fdr_barrier(1'b1, barrier);
-        for (int i = 0; i < 4; i++) fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 500, cmd);
-      end
-    join_none
+    for (int i = 0; i < 24; i++) begin
+      fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 4000, cmd);
+      held.push_back(cmd);
+    end
+    fw.fdr_barrier(1'b1, barrier);
+    for (int i = 0; i < 4; i++) fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 500, cmd);
     env.idle(60_000);
     waiting = 0;
     foreach (held[i]) if (!held[i].done) waiting++;
     if (waiting == 0) rfdr_log::error("every append completed although the log is full");
-    if (barrier == null || barrier.done)
-      rfdr_log::error("the durable barrier was not held by the full log");
+    if (barrier.done) rfdr_log::error("the durable barrier was not held by the full log");
     apb.check(RegStatus, 32'h1 << StatusLogFull, 32'h1 << StatusLogFull, "STATUS.LOG_FULL");
 
-    // release: the erase of segment 0 starts, and a second checkpoint lands during it
-    checkpoint(StartBlock + 4, StartLsn + 8, 1'b0, "behind the head");
+    // refused past the head, then the release: the checkpoint moves to the head's block, which
+    // lets the head's segment be erased, and a second checkpoint lands during that erase
+    checkpoint(block_t'((head_block + 100) % StartBlock), StartLsn + 4, 1'b1, "past the head");
+    apb.check(RegStatus, 32'h1 << StatusLogFull, 32'h1 << StatusLogFull, "STATUS.LOG_FULL after a refused checkpoint");
+    checkpoint(head_block, StartLsn + 8, 1'b0, "at the head");
     erasing = 1'b0;
-    for (int i = 0; i < 200 && !erasing; i++) begin
+    for (int i = 0; i < 400 && !erasing; i++) begin
       env.idle(10);
       erasing = env.lanes[0].erase_active;
     end
     if (!erasing) rfdr_log::error("no erase started after the checkpoint write");
-    checkpoint(StartBlock + 8, StartLsn + 16, 1'b0, "during the erase");
+    checkpoint(head_block, StartLsn + 16, 1'b0, "during the erase");
     if (!env.lanes[0].erase_active)
       rfdr_log::error("the erase ended before the second checkpoint write");
-    checkpoint(StartBlock + 6, StartLsn + 24, 1'b1, "moving backward");
 
     fw.wait_cmd(barrier, 1_000_000);
     fw.wait_all();
     apb.check(RegStatus, 32'h0, 32'h1 << StatusLogFull, "STATUS.LOG_FULL after the release");
 
-    // past the head, once the head has wrapped
-    for (int i = 0; i < 40; i++) fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 3000, cmd);
+    // forward within the log, then backward and past the head once the head has moved on
+    for (int i = 0; i < 80; i++) fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 3000, cmd);
     flush();
     apb.read(RegHead, head);
-    if (head[15:0] >= StartBlock) rfdr_log::error($sformatf("head at block %0d did not wrap", head[15:0]));
-    checkpoint(StartBlock / 2, StartLsn + 32, 1'b1, "past the head");
+    rfdr_log::info($sformatf("head at %0d/%0d", head[15:0], head[23:16]));
+    if (head[15:0] >= StartBlock || head[15:0] == head_block)
+      rfdr_log::error($sformatf("head at block %0d did not move past block %0d", head[15:0], head_block));
+    checkpoint(block_t'(head_block + 1), StartLsn + 24, 1'b0, "forward");
+    checkpoint(head_block, StartLsn + 32, 1'b1, "backward");
+    checkpoint(block_t'(head[15:0] + 100), StartLsn + 40, 1'b1, "past the head");
 
     restart();
     scan_at(scan, 1'b1, StartBlock, 0, Epoch);
@@ -256,6 +262,76 @@ class rfdr_test_cover_order extends rfdr_fault_test;
   endtask
 endclass
 
+// a reset of the block in mid-burst while the host bus finishes the bursts issued before it
+class rfdr_test_reset_mid_burst extends rfdr_fault_test;
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 2_500_000;
+  endfunction
+
+  virtual task run();
+    rfdr_cmd scan;
+    bit stray_first;
+    logic [31:0] err_addr;
+    env.mem.keep_bursts = 1'b1;
+    env.mem.set_backpressure(10);
+    env.mem.read_jitter = 150;
+    fw.init();
+    lanes = pick_lanes();
+    start_log(lanes);
+    fork
+      traffic(100000, 0, 3000, 8, 4, 2, 30);
+      begin
+        bit busy;
+        env.idle(rng.range(3000, 30000));
+        // at a cycle with payload reads and a write under way
+        busy = 1'b0;
+        while (!busy) begin
+          @(posedge env.sys.clk_i);
+          busy = env.mem.reads.size() >= 2 &&
+              (env.mem.responses.size() > 0 || env.mem.writes.size() > 0 || env.mem.wbeats.size() > 0);
+        end
+        rfdr_log::info($sformatf("reset with %0d read bursts, %0d write responses and %0d write bursts open",
+                                 env.mem.reads.size(), env.mem.responses.size(), env.mem.writes.size()));
+        env.reset(rng.range(1, 6));
+        apb.max_wait = 3;
+        apb.check(RegId, IdValue, 32'hFFFF_FFFF, "ID in the first cycle after reset");
+        apb.max_wait = 0;
+        stop_traffic();
+      end
+    join
+
+    // the quiet time, in which the stray beats and responses arrive
+    env.idle(env.mem.quiet_cycles + 50);
+    if (env.mem.stray_beats + env.mem.stray_responses == 0) begin
+      rfdr_log::error("scenario not reached: nothing of the earlier bursts arrived after the reset");
+    end else begin
+      rfdr_log::info($sformatf("%0d stray read beats and %0d stray write responses after the reset",
+                               env.mem.stray_beats, env.mem.stray_responses));
+      apb.check(RegErrCode, ErrStray, 32'hFF, "ERR_CODE after stray responses");
+      apb.read(RegErrAddr, err_addr);
+      stray_first = 1'b0;
+      foreach (env.mem.first_stray_ids[i]) if (err_addr == {28'd0, env.mem.first_stray_ids[i]}) stray_first = 1'b1;
+      if (!stray_first)
+        rfdr_log::error($sformatf("ERR_ADDR 0x%08x, the first stray response had ID %0d", err_addr,
+                                  env.mem.first_stray_ids[0]));
+    end
+    apb.check(RegIrqStatus, 32'h0, 32'hFF, "IRQ_STATUS after stray responses");
+    apb.write(RegErrCode, 32'h0);
+
+    // the log as the reset left it, then logging resumes
+    fw.init();
+    scan_check(scan, 1'b0);
+    if (!scan.done || scan.cpl.status != StsOk) return;
+    resume(scan);
+    start_log(lanes);
+    traffic(60, 0, 2000, 8, 4, 3, 30);
+    flush();
+    restart();
+    scan_check(scan, 1'b1);
+  endtask
+endclass
+
 function automatic rfdr_test rfdr_make_corner_test(string name, rfdr_env env);
   case (name)
     "log_full": begin
@@ -268,6 +344,10 @@ function automatic rfdr_test rfdr_make_corner_test(string name, rfdr_env env);
     end
     "power_cut_during": begin
       rfdr_test_power_cut_during test = new(env);
+      return test;
+    end
+    "reset_mid_burst": begin
+      rfdr_test_reset_mid_burst test = new(env);
       return test;
     end
     "cover_order": begin

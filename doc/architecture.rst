@@ -113,8 +113,10 @@ lies wholly below it. Commit and end-of-burst records
 skip the check, and the 64 bytes kept free make room for them.
 
 Because ``staged_pos`` moves only after the append's completion has been
-accepted by the rings, a lazy barrier that completes on ``staged_pos`` can
-never be written to the completion ring ahead of its cover.
+accepted by the rings, and every barrier, lazy or durable, waits for
+``staged_pos`` to reach its cover, a barrier can never be written to the
+completion ring ahead of its cover. The rings therefore serve their four
+completion sources in plain round-robin order, through one queue.
 
 Append path
 -----------

@@ -56,7 +56,6 @@ module rfdr_rings
   localparam int unsigned BeatsPerDesc = DescBytes / 8;
   localparam int unsigned TrackDepth = 4;
   localparam int unsigned Sources = 4;
-  localparam int unsigned SourceBarrier = 2;
   localparam int unsigned CplDepth = 4;
   localparam int unsigned CplCountWidth = $clog2(CplDepth + 1);
   localparam int unsigned WriteDepth = 2;
@@ -368,12 +367,7 @@ module rfdr_rings
   };
   assign source_cpl = {scan_cpl_i, barrier_cpl_i, framer_cpl_i, seq_cpl_i};
   assign push = |(grant_q & source_valid);
-  // a durable barrier can be done before the rings take its cover's append completion, which
-  // then waits at the framer, so the barrier source is held while the framer offers one
-  always_comb begin
-    candidates = source_valid & ~grant_q;
-    if (framer_cpl_valid_i) candidates[SourceBarrier] = 1'b0;
-  end
+  assign candidates = source_valid & ~grant_q;
 
   always_comb begin
     push_cpl = '0;
@@ -544,7 +538,6 @@ module rfdr_rings
   assert property (out_valid_q == (stored_q != '0));
   assert property ($onehot0(grant_q));
   assert property ((grant_q & ~source_valid) == '0);
-  assert property (barrier_cpl_ready_o |-> $past(!framer_cpl_valid_i));
   assert property (push |-> queue_ready);
   assert property (cmd_fire |-> write_ready);
   assert property (load |-> room);

@@ -63,25 +63,25 @@ module tb_rfdr_rings;
     desc_t       data[8];
   } fetch_t;
 
-  fetch_t             fetches          [      $];
+  fetch_t             fetches             [      $];
   int unsigned        beat_index;
   int unsigned        fetch_rate;
   int unsigned        beat_rate;
   int unsigned        accept_rate;
 
-  int unsigned        cpl_sent         [Sources];
-  logic               framer_was_valid;
-  cpl_req_t           accepted         [      $];
+  int unsigned        cpl_sent            [Sources];
+  int unsigned        served_while_waiting[Sources] [Sources];
+  cpl_req_t           accepted            [      $];
   int unsigned        writes_done;
   int unsigned        writes_expected;
-  addr_t              cq_cmd_addrs     [      $];
+  addr_t              cq_cmd_addrs        [      $];
   logic        [63:0] cq_first_beat;
   logic               cq_second;
-  int unsigned        rsp_due          [      $];
+  int unsigned        rsp_due             [      $];
   int unsigned        rsp_sent;
   int unsigned        written_pulses;
-  cpl_t               cq_mem           [ CqSize];
-  logic               cq_unread        [ CqSize];
+  cpl_t               cq_mem              [ CqSize];
+  logic               cq_unread           [ CqSize];
   int unsigned        cq_head;
   logic               cq_head_phase;
   int unsigned        consumer_rate;
@@ -274,8 +274,6 @@ module tb_rfdr_rings;
         cpl_valid[source] <= 1'b0;
       end else begin
         if (cpl_valid[source] && cpl_ready[source]) begin
-          if (source == 2 && framer_was_valid)
-            fail("barrier completion taken while the framer offered one");
           accepted.push_back(cpl[source]);
           cpl_valid[source] <= 1'b0;
         end
@@ -294,8 +292,23 @@ module tb_rfdr_rings;
     end
   end
 
-  // the barrier source may only win while the framer offers nothing
-  always @(posedge clk) framer_was_valid <= rst_n && cpl_valid[1];
+  // round robin: no source is served twice while another waits
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int waiting = 0; waiting < Sources; waiting++) begin
+        for (int other = 0; other < Sources; other++) begin
+          if (!cpl_valid[waiting] || cpl_ready[waiting]) begin
+            served_while_waiting[waiting][other] = 0;
+          end else if (other != waiting && cpl_valid[other] && cpl_ready[other]) begin
+            served_while_waiting[waiting][other]++;
+            if (served_while_waiting[waiting][other] > 1) begin
+              fail($sformatf("source %0d served twice while source %0d waited", other, waiting));
+            end
+          end
+        end
+      end
+    end
+  end
 
   // replay dma stand-in: command, two beats, then a response after a delay
   always @(posedge clk) begin
@@ -407,7 +420,10 @@ module tb_rfdr_rings;
     beat_rate = 80;
     accept_rate = 50;
     consumer_rate = 30;
-    for (int i = 0; i < Sources; i++) cpl_sent[i] = 0;
+    for (int i = 0; i < Sources; i++) begin
+      cpl_sent[i] = 0;
+      for (int j = 0; j < Sources; j++) served_while_waiting[i][j] = 0;
+    end
     for (int i = 0; i < CqSize; i++) cq_unread[i] = 1'b0;
     for (int i = 0; i < int'(desc_total); i++) posted.push_back(random_desc(i));
     writes_expected = Sources * cpl_per_source;

@@ -222,6 +222,13 @@ Features and cases
        models
      - ``common_*``
 
+LSNs are carried past 2^32 by writing NEXT_LSN while the log is quiesced.
+Stream byte positions cannot be set from the ports: HEAD and NEXT_LSN are the
+only positions software writes, and the trailers show byte offsets only
+within one stripe. Carrying a stream byte position past 2^32 takes 4 GiB of
+logging, about 690 million cycles at the throughput target, which no test in
+CI can run, so that case is not covered at the top level.
+
 Figures
 -------
 

@@ -162,7 +162,9 @@ Features and cases
        fault may still be framed
      - ``top_media_fault_early``
    * - bad-block table exhausted by repeated program fails in one lane,
-       the table saved over APB and loaded before the scan
+       the table saved over APB and loaded before the scan (with eight
+       entries and 16 spares per lane the table runs out before the spare
+       pool, so the pool itself cannot be emptied)
      - ``top_spare_exhausted``
    * - erase fail: the block remapped whole to a spare that is erased
        before use, BAD_BLOCK, the table entry read back over APB
@@ -182,6 +184,10 @@ Features and cases
      - ``top_scan_write_error``
    * - uncorrectable trailer word: dropped unit at the top level
      - ``top_flip_trailer_two_*``
+   * - page reads that fail during a scan (status fail, the data unusable)
+       on one lane and on several: the units are lost and classified as
+       dropped units or a torn tail
+     - ``top_scan_read_fail``, ``top_scan_read_fail_several``
    * - durable barrier whose cover ends within 24 bytes of a stripe end, at
        every lane count, against two program times plus 30 cycles
      - ``top_barrier_stripe_end``
@@ -313,7 +319,7 @@ environment sees at the block's ports, never from RTL internals.
      - environment, power cut
    * - injected_fault
      - program fail, erase fail, header single flip, header double flip,
-       trailer flip, host read error, host write error
+       trailer flip, host read error, host write error, lane read fail
      - lane models, host memory model, bit-flip test
 
 Mutants

@@ -26,7 +26,8 @@ class rfdr_coverage;
     FaultHeaderDouble,
     FaultTrailer,
     FaultHostRead,
-    FaultHostWrite
+    FaultHostWrite,
+    FaultLaneRead
   } fault_e;
 
   covergroup mode_cg;
@@ -97,6 +98,7 @@ class rfdr_coverage;
       bins trailer_flip = {FaultTrailer};
       bins host_read_error = {FaultHostRead};
       bins host_write_error = {FaultHostWrite};
+      bins lane_read_fail = {FaultLaneRead};
     }
   endgroup
 

@@ -8,6 +8,7 @@ class rfdr_flash_read;
   longint unsigned data_at;
   int unsigned beat;
   rfdr_page data;
+  bit fail;
 endclass
 
 class rfdr_flash_lane;
@@ -31,6 +32,7 @@ class rfdr_flash_lane;
   // fault injection
   bit program_fails_at[int unsigned];
   bit erase_fails_at[int unsigned];
+  bit read_fails_at[int unsigned];
   int unsigned program_fail_permille;
   int unsigned erase_fail_permille;
   int unsigned read_flip_permille;
@@ -95,6 +97,11 @@ class rfdr_flash_lane;
       return;
     end
     store[key(block, page)].word[bit_index/32][bit_index%32] ^= 1'b1;
+  endfunction
+
+  // what a failed read returns, the same on every read of the page
+  static function logic [31:0] failed_word(int unsigned k, int unsigned beat);
+    return {16'(k) ^ 16'hA5C3, 16'(beat) ^ 16'h3C5A};
   endfunction
 
   function rfdr_page random_page();
@@ -263,7 +270,10 @@ class rfdr_flash_lane;
         if (reads.size() > 0 && read.data_at < reads[0].data_at + UnitBeats)
           read.data_at = reads[0].data_at + UnitBeats;
         read.data = new();
-        foreach (read.data.word[i]) read.data.word[i] = peek(cmd.block, cmd.page, i);
+        read.fail = read_fails_at.exists(k);
+        if (read.fail) rfdr_coverage::get().injected(rfdr_coverage::FaultLaneRead);
+        foreach (read.data.word[i])
+          read.data.word[i] = read.fail ? failed_word(k, i) : peek(cmd.block, cmd.page, i);
         if (read_flips.exists(k)) begin
           foreach (read_flips[k][i])
           read.data.word[read_flips[k][i]/32][read_flips[k][i]%32] ^= 1'b1;
@@ -350,8 +360,8 @@ class rfdr_flash_lane;
     last_read_cycle = now;
     reads[0].beat++;
     if (reads[0].beat == UnitBeats) begin
+      statuses.push_back('{op: FlRead, fail: reads[0].fail});
       void'(reads.pop_front());
-      statuses.push_back('{op: FlRead, fail: 1'b0});
     end
   endfunction
 endclass

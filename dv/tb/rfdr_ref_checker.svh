@@ -15,6 +15,14 @@ class rfdr_ref_flash_media extends rfdr_ref_media;
     if (lane >= MaxLanes || block >= lanes[lane].blocks || page >= lanes[lane].pages_per_block)
       return super.read_page(lane, block, page);
     k = lanes[lane].key(block, page);
+    if (with_flips && lanes[lane].read_fails_at.exists(k)) begin
+      for (int unsigned beat = 0; beat < UnitBeats; beat++) begin
+        logic [31:0] word;
+        word = rfdr_flash_lane::failed_word(k, beat);
+        for (int i = 0; i < 4; i++) bytes.push_back(word[8*i+:8]);
+      end
+      return bytes;
+    end
     if (!lanes[lane].store.exists(k)) return super.read_page(lane, block, page);
     for (int unsigned beat = 0; beat < UnitBeats; beat++) begin
       logic [31:0] word;

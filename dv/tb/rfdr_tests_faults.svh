@@ -438,6 +438,63 @@ class rfdr_test_media_fault extends rfdr_fault_test;
   endtask
 endclass
 
+// page reads that fail during a scan, on one lane or on several: the units read as lost
+class rfdr_test_scan_read_fail extends rfdr_fault_test;
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 1_500_000;
+  endfunction
+
+  virtual task run();
+    rfdr_cmd cmd;
+    rfdr_cmd scan;
+    rfdr_ref_scan_result walked;
+    bit several;
+    int unsigned failures;
+    int unsigned first_stripe;
+    several = $test$plusargs("several");
+    lanes = several ? rng.range(2, TbCfg.Lanes) : pick_lanes();
+    fw.init();
+    start_log(lanes);
+    for (int i = 0; i < 60; i++) begin
+      fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 3000), cmd);
+      if (rng.percent(15)) fw.fdr_barrier(1'b1, cmd);
+    end
+    flush();
+    restart();
+
+    walked = model.walk(0, 0, 0, 1'b0);
+    if (walked.stripes.size() < 4) begin
+      rfdr_log::error($sformatf("no log to fail reads in: %s", walked.summary()));
+      return;
+    end
+    // one unit of one stripe, or units on several lanes of one stripe and of a later one
+    failures = several ? rng.range(2, lanes) : 1;
+    first_stripe = rng.range(1, walked.stripes.size() - 3);
+    for (int unsigned i = 0; i < failures; i++) begin
+      int unsigned stripe;
+      int unsigned lane;
+      stripe = (several && i == failures - 1) ? first_stripe + 2 : first_stripe;
+      lane = several ? i % lanes : rng.range(0, lanes - 1);
+      env.lanes[lane].read_fails_at[env.lanes[lane].key(walked.stripes[stripe].units[lane].block,
+                                                        walked.stripes[stripe].page)] = 1'b1;
+      rfdr_log::info($sformatf("read of %s fails on lane %0d", walked.stripes[stripe].where(), lane));
+    end
+    model.declare_fault(walked.stripes[first_stripe].head.first_lsn);
+
+    fw.fdr_scan(1'b0, scan);
+    fw.wait_cmd(scan, 4_000_000);
+    if (!scan.done || scan.cpl.status != StsOk) begin
+      rfdr_log::error("scan did not complete with OK");
+      return;
+    end
+    if (model.last_prediction == null) return;
+    if (model.last_prediction.entries.size() == 0 ||
+        !(model.last_prediction.entries[0].cause inside {CauseDroppedUnit, CauseTornTail}))
+      rfdr_log::error({"a failed read must lose its unit: ", model.last_prediction.summary()});
+  endtask
+endclass
+
 function automatic rfdr_test rfdr_make_fault_test(string name, rfdr_env env);
   case (name)
     "bad_mode": begin
@@ -454,6 +511,10 @@ function automatic rfdr_test rfdr_make_fault_test(string name, rfdr_env env);
     end
     "program_fail_trailer": begin
       rfdr_test_program_fail_trailer test = new(env);
+      return test;
+    end
+    "scan_read_fail": begin
+      rfdr_test_scan_read_fail test = new(env);
       return test;
     end
     "media_fault": begin

@@ -93,9 +93,13 @@ scans.
    * - After a power cut at any cycle the scan recovers every record covered
        by an acknowledged durable barrier, bit-exact and in LSN order.
      - ``top_power_cut_*``, ``top_power_cut_ack_*``, ``top_power_cut_twice_*``,
-       ``top_reset_mid_traffic*``, ``top_program_fail*``
+       ``top_reset_mid_traffic*``, ``top_program_fail*``,
+       ``top_power_cut_erase``, ``top_power_cut_retry``,
+       ``top_media_fault_*``, ``top_spare_exhausted``, ``top_lsn_wrap_cut_*``,
+       ``top_l2_power_cut``
    * - The scan recovers nothing past the first gap.
-     - the same, ``top_flip_header_two_*``, ``top_lsn_wrap_stale``
+     - the same, ``top_flip_header_two_*``, ``top_flip_trailer_two_*``,
+       ``top_scan_read_fail*``, ``top_lsn_wrap_stale``
    * - No LSN is issued twice or skipped.
      - every top-level test (completion check); the sequencer proof
    * - Barriers complete in issue order.

@@ -1,13 +1,14 @@
 // the head reaches the checkpoint's segment: appends fill the staging ring, a durable barrier
 // waits, and checkpoint writes release the log
 class rfdr_test_log_full extends rfdr_fault_test;
-  localparam block_t StartBlock = 224;
+  localparam block_t CkptBlock = 2;
+  localparam int unsigned LogBlocks = RfdrDefaultCfg.BlocksPerLane - RfdrDefaultCfg.SpareBlocks;
   localparam epoch_t Epoch = 16'd5;
   localparam lsn_t StartLsn = 32'h0000_1000;
 
   function new(rfdr_env env);
     super.new(env);
-    max_cycles   = 6_000_000;
+    max_cycles   = 2_000_000;
     erase_cycles = 30_000;
   endfunction
 
@@ -42,12 +43,16 @@ class rfdr_test_log_full extends rfdr_fault_test;
     fw.sq_log2 = 7;
     fw.init();
 
-    // a generation near the end of the ring, with the checkpoint at block 0 from reset
+    // The checkpoint is moved two blocks ahead of the log while the head register points there,
+    // and the head is then set back to block 0, so that the log fills up after two blocks
+    // instead of a whole lap of the ring.
     apb.write(RegNextLsn, StartLsn);
-    apb.write(RegHead, {16'd0, StartBlock});
     sb.resume(StartLsn);
-    model.set_head(StartBlock, 0);
-    model.set_walk_start(StartBlock, 0, Epoch);
+    apb.write(RegHead, {16'd0, CkptBlock});
+    checkpoint(CkptBlock, StartLsn, 1'b0, "ahead of the log");
+    apb.write(RegHead, 32'h0);
+    model.set_head(0, 0);
+    model.set_walk_start(0, 0, Epoch);
     start_log(lanes, 256, 0, Epoch);
 
     // fill to segment 0, which holds the checkpoint, keeping room in the submission ring
@@ -92,10 +97,12 @@ class rfdr_test_log_full extends rfdr_fault_test;
     if (barrier.done) rfdr_log::error("the durable barrier was not held by the full log");
     apb.check(RegStatus, 32'h1 << StatusLogFull, 32'h1 << StatusLogFull, "STATUS.LOG_FULL");
 
-    // refused past the head, then the release: the checkpoint moves to the head's block, which
-    // lets the head's segment be erased, and a second checkpoint lands during that erase
-    checkpoint(block_t'((head_block + 100) % StartBlock), StartLsn + 4, 1'b1, "past the head");
-    apb.check(RegStatus, 32'h1 << StatusLogFull, 32'h1 << StatusLogFull, "STATUS.LOG_FULL after a refused checkpoint");
+    // The whole ring is live once the head has come a full lap around to the checkpoint, so the
+    // release moves the checkpoint onto the head block, which empties the live part and lets
+    // the segment be erased; a second checkpoint lands during that erase.
+    if (head_block != CkptBlock)
+      rfdr_log::error($sformatf("log full with the head at block %0d, the checkpoint is at %0d",
+                                head_block, CkptBlock));
     checkpoint(head_block, StartLsn + 8, 1'b0, "at the head");
     erasing = 1'b0;
     for (int i = 0; i < 400 && !erasing; i++) begin
@@ -116,14 +123,14 @@ class rfdr_test_log_full extends rfdr_fault_test;
     flush();
     apb.read(RegHead, head);
     rfdr_log::info($sformatf("head at %0d/%0d", head[15:0], head[23:16]));
-    if (head[15:0] >= StartBlock || head[15:0] == head_block)
+    if (head[15:0] == head_block)
       rfdr_log::error($sformatf("head at block %0d did not move past block %0d", head[15:0], head_block));
     checkpoint(block_t'(head_block + 1), StartLsn + 24, 1'b0, "forward");
     checkpoint(head_block, StartLsn + 32, 1'b1, "backward");
-    checkpoint(block_t'(head[15:0] + 100), StartLsn + 40, 1'b1, "past the head");
+    checkpoint(block_t'((head[15:0] + 100) % LogBlocks), StartLsn + 40, 1'b1, "past the head");
 
     restart();
-    scan_at(scan, 1'b1, StartBlock, 0, Epoch);
+    scan_at(scan, 1'b1, 0, 0, Epoch);
     if (scan.done && scan.cpl.status == StsOk)
       sb.check_scan(scan, StartLsn, 1'b1, env.cqmon.scan_writes);
   endtask

@@ -122,7 +122,11 @@ Append path
 -----------
 
 The rings fetch up to eight descriptors in one burst and queue them for the
-sequencer. The sequencer keeps a short input queue so that it can see a
+sequencer. The batch size is decided over two cycles: the room up to the tail
+and to the ring end is registered first, and the free slots are applied in the
+next cycle, so a batch is issued at most every other cycle. The eight slots
+keep only the descriptor words that a command reads (168 of 256 bits). The
+sequencer keeps a short input queue so that it can see a
 durable barrier behind the append it is placing. For an append it checks the
 type, takes the LSN, fixes the extent ``[seq_pos, seq_pos + 12 + len)`` and
 sends the record command to the framer and the payload command to the fetch

@@ -12,7 +12,8 @@ module rfdr_rings
     output desc_rd_req_t desc_rd_o,
     input  logic         desc_beat_valid_i,
     output logic         desc_beat_ready_o,
-    // batch ends are counted from the request, so the last flag is not needed
+    // batch ends are counted from the request, and the descriptor words that no command reads are
+    // dropped, so the last flag and those bits are not needed
     /* verilator lint_off UNUSEDSIGNAL */
     input  rd_beat_t     desc_beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -64,7 +65,7 @@ module rfdr_rings
 
   typedef logic [IndexWidth-1:0] index_t;
   typedef logic [CountWidth-1:0] count_t;
-  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [SlotWidth-1:0] slot_index_t;
   typedef logic [$clog2(TrackDepth+1)-1:0] track_count_t;
 
   typedef struct packed {
@@ -77,96 +78,108 @@ module rfdr_rings
     logic [4:0] size_log2;
   } ring_geom_t;
 
+  // the words of a descriptor that some command reads, w4, w7 and the top of w5 and w6 are not kept
+  typedef struct packed {
+    logic [15:0] w6;
+    logic [23:0] w5;
+    logic [63:0] w3_w2;
+    logic [63:0] w1_w0;
+  } slot_t;
+
   // ring geometry
-  ring_geom_t                               sq_geom;
-  ring_geom_t                               sq_geom_q;
-  ring_geom_t                               cq_geom;
-  ring_geom_t                               cq_geom_q;
-  logic                                     sq_reconfig;
-  logic                                     cq_reconfig;
-  index_t                                   sq_mask;
-  index_t                                   cq_mask;
+  ring_geom_t                         sq_geom;
+  ring_geom_t                         sq_geom_q;
+  ring_geom_t                         cq_geom;
+  ring_geom_t                         cq_geom_q;
+  logic                               sq_reconfig;
+  logic                               cq_reconfig;
+  index_t                             sq_mask;
+  index_t                             cq_mask;
 
   // submission fetch
-  index_t                                   sq_head_q;
-  index_t                                   fetch_index_q;
-  logic                                     sq_stopped_q;
-  logic                                     enable_q;
-  track_count_t                             stale_q;
-  logic                                     req_valid_q;
-  desc_rd_req_t                             req_q;
-  index_t                                   avail;
-  logic         [               16:0]       to_end;
-  count_t                                   want;
-  count_t                                   free_slots;
-  count_t                                   batch_count;
-  logic                                     issue;
-  count_t                                   used_q;
-  count_t                                   used_d;
+  index_t                             sq_head_q;
+  index_t                             fetch_index_q;
+  logic                               sq_stopped_q;
+  logic                               enable_q;
+  track_count_t                       stale_q;
+  logic                               req_valid_q;
+  desc_rd_req_t                       req_q;
+  index_t                             avail;
+  logic         [               16:0] to_end;
+  count_t                             want;
+  count_t                             want_q;
+  logic                               want_fresh_q;
+  addr_t                              batch_addr_q;
+  count_t                             free_slots;
+  count_t                             batch_count;
+  logic                               issue;
+  count_t                             used_q;
+  count_t                             used_d;
 
   // batch tracking
-  logic                                     track_ready;
-  track_count_t                             track_count;
-  logic                                     track_valid;
-  batch_t                                   track_push;
-  batch_t                                   track_head;
-  logic                                     beat_ready_q;
-  logic                                     beat_fire;
-  logic         [                1:0]       beat_q;
-  slot_t                                    desc_index_q;
-  logic                                     batch_error_q;
-  logic                                     batch_end;
-  logic                                     batch_stale;
-  logic                                     batch_fail;
-  logic                                     batch_commit;
-  logic                                     batch_drop;
-  logic                                     desc_error_q;
-  addr_t                                    desc_error_addr_q;
+  logic                               track_ready;
+  track_count_t                       track_count;
+  logic                               track_valid;
+  batch_t                             track_push;
+  batch_t                             track_head;
+  logic                               beat_ready_q;
+  logic                               beat_fire;
+  logic         [                1:0] beat_q;
+  slot_index_t                        desc_index_q;
+  logic                               batch_error_q;
+  logic                               batch_end;
+  logic                               batch_stale;
+  logic                               batch_fail;
+  logic                               batch_commit;
+  logic                               batch_drop;
+  logic                               desc_error_q;
+  addr_t                              desc_error_addr_q;
 
   // descriptor slots
-  logic         [   BeatsPerDesc-1:0][63:0] slots_q           [DescSlots];
-  slot_t                                    start_ptr_q;
-  slot_t                                    read_ptr_q;
-  slot_t                                    write_slot;
-  count_t                                   stored_q;
-  count_t                                   stored_d;
-  logic                                     out_valid_q;
-  logic                                     out_pop;
+  slot_t                              slots_q           [DescSlots];
+  slot_t                              slot_out;
+  slot_index_t                        start_ptr_q;
+  slot_index_t                        read_ptr_q;
+  slot_index_t                        write_slot;
+  count_t                             stored_q;
+  count_t                             stored_d;
+  logic                               out_valid_q;
+  logic                               out_pop;
 
   // completion arbiter
-  logic         [        Sources-1:0]       source_valid;
-  logic         [        Sources-1:0]       grant_q;
-  logic         [        Sources-1:0]       grant_d;
-  logic         [        Sources-1:0]       candidates;
-  logic         [                1:0]       rr_q;
-  logic         [                1:0]       rr_d;
-  cpl_req_t     [        Sources-1:0]       source_cpl;
-  cpl_req_t                                 push_cpl;
-  logic                                     push;
-  logic                                     queue_ready;
-  logic                                     queue_valid;
-  logic                                     queue_pop;
-  cpl_req_t                                 queue_cpl;
-  logic         [  CplCountWidth-1:0]       queue_count;
+  logic         [        Sources-1:0] source_valid;
+  logic         [        Sources-1:0] grant_q;
+  logic         [        Sources-1:0] grant_d;
+  logic         [        Sources-1:0] candidates;
+  logic         [                1:0] rr_q;
+  logic         [                1:0] rr_d;
+  cpl_req_t     [        Sources-1:0] source_cpl;
+  cpl_req_t                           push_cpl;
+  logic                               push;
+  logic                               queue_ready;
+  logic                               queue_valid;
+  logic                               queue_pop;
+  cpl_req_t                           queue_cpl;
+  logic         [  CplCountWidth-1:0] queue_count;
 
   // completion writes
-  index_t                                   cq_tail_q;
-  index_t                                   cq_tail_next;
-  logic                                     phase_q;
-  logic                                     room;
-  logic                                     cmd_valid_q;
-  addr_t                                    cmd_addr_q;
-  cpl_t                                     cmd_cpl_q;
-  cpl_t                                     load_cpl;
-  logic                                     cmd_fire;
-  logic                                     load;
-  logic                                     write_ready;
-  logic                                     write_valid;
-  logic         [       CplWidth-1:0]       write_data;
-  logic         [WriteCountWidth-1:0]       write_count;
-  logic                                     beat_sel_q;
-  logic                                     beat_out_fire;
-  logic                                     cpl_written_q;
+  index_t                             cq_tail_q;
+  index_t                             cq_tail_next;
+  logic                               phase_q;
+  logic                               room;
+  logic                               cmd_valid_q;
+  addr_t                              cmd_addr_q;
+  cpl_t                               cmd_cpl_q;
+  cpl_t                               load_cpl;
+  logic                               cmd_fire;
+  logic                               load;
+  logic                               write_ready;
+  logic                               write_valid;
+  logic         [       CplWidth-1:0] write_data;
+  logic         [WriteCountWidth-1:0] write_count;
+  logic                               beat_sel_q;
+  logic                               beat_out_fire;
+  logic                               cpl_written_q;
 
   // geometry changes restart the ring pointers
   assign sq_geom = '{base: ring_cfg_i.sq_base, size_log2: ring_cfg_i.sq_size_log2};
@@ -186,27 +199,40 @@ module rfdr_rings
     end
   end
 
-  // batch size: up to the tail, the ring end, eight entries and the free slots
-  assign avail = ((ring_cfg_i.sq_tail & sq_mask) - fetch_index_q) & sq_mask;
+  // batch size over two cycles: the ring limits are registered, then the free slots are applied.
+  // the registered size is stale for a cycle after the fetch index moves, so no batch is issued then
+  assign avail  = ((ring_cfg_i.sq_tail & sq_mask) - fetch_index_q) & sq_mask;
   assign to_end = {1'b0, sq_mask} + 17'd1 - {1'b0, fetch_index_q};
-  assign free_slots = count_t'(DescSlots) - used_q;
 
   always_comb begin
     want = count_t'(BatchMax);
     if (avail < index_t'(want)) want = count_t'(avail);
     if (to_end < 17'(want)) want = count_t'(to_end);
-    batch_count = (free_slots < want) ? free_slots : want;
   end
 
-  // a partial batch waits until half the slots are free
-  assign issue = ring_cfg_i.enable && !sq_stopped_q && !sq_reconfig && (avail != '0)
-      && (32'(track_count) < TrackDepth) && (!req_valid_q || desc_rd_ready_i)
-      && (free_slots >= want || free_slots >= count_t'(BatchMin));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q       <= '0;
+      want_fresh_q <= 1'b0;
+    end else begin
+      want_q       <= want;
+      want_fresh_q <= !(issue || sq_stopped_q || sq_reconfig);
+    end
+  end
 
-  assign track_push = '{
-          addr: ring_cfg_i.sq_base + {11'd0, fetch_index_q, 5'd0},
-          count: 4'(batch_count)
-      };
+  always_ff @(posedge clk_i) begin
+    batch_addr_q <= ring_cfg_i.sq_base + {11'd0, fetch_index_q, 5'd0};
+  end
+
+  assign free_slots = count_t'(DescSlots) - used_q;
+  assign batch_count = (free_slots < want_q) ? free_slots : want_q;
+
+  // a partial batch waits until half the slots are free
+  assign issue = want_fresh_q && ring_cfg_i.enable && !sq_stopped_q && !sq_reconfig
+      && (want_q != '0) && (32'(track_count) < TrackDepth) && (!req_valid_q || desc_rd_ready_i)
+      && (free_slots >= want_q || free_slots >= count_t'(BatchMin));
+
+  assign track_push = '{addr: batch_addr_q, count: 4'(batch_count)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,7 +304,12 @@ module rfdr_rings
 
   always_ff @(posedge clk_i) begin
     if (beat_fire && !batch_stale) begin
-      slots_q[write_slot][beat_q] <= desc_beat_i.data;
+      case (beat_q)
+        2'd0: slots_q[write_slot].w1_w0 <= desc_beat_i.data;
+        2'd1: slots_q[write_slot].w3_w2 <= desc_beat_i.data;
+        2'd2: slots_q[write_slot].w5 <= desc_beat_i.data[55:32];
+        default: slots_q[write_slot].w6 <= desc_beat_i.data[15:0];
+      endcase
     end
   end
 
@@ -353,7 +384,7 @@ module rfdr_rings
       stored_q    <= stored_d;
       out_valid_q <= stored_d != '0;
       if (batch_commit) begin
-        start_ptr_q <= start_ptr_q + slot_t'(track_head.count);
+        start_ptr_q <= start_ptr_q + slot_index_t'(track_head.count);
       end
       if (out_pop) begin
         read_ptr_q <= read_ptr_q + 1'b1;
@@ -500,7 +531,13 @@ module rfdr_rings
   assign desc_rd_o = req_q;
   assign desc_beat_ready_o = beat_ready_q;
   assign desc_valid_o = out_valid_q;
-  assign desc_o = desc_t'(slots_q[read_ptr_q]);
+  assign slot_out = slots_q[read_ptr_q];
+
+  always_comb begin
+    desc_o = desc_t'({slot_out.w3_w2, slot_out.w1_w0});
+    desc_o.w5[23:0] = slot_out.w5;
+    desc_o.w6[15:0] = slot_out.w6;
+  end
   assign desc_error_o = desc_error_q;
   assign desc_error_addr_o = desc_error_addr_q;
 

@@ -146,6 +146,15 @@ module tb_rfdr_rings;
     return value;
   endfunction
 
+  // the rings keep only the descriptor words that a command reads and return zeros elsewhere
+  function automatic desc_t kept_fields(input desc_t value);
+    value.w4 = '0;
+    value.w5[31:24] = '0;
+    value.w6[31:16] = '0;
+    value.w7 = '0;
+    return value;
+  endfunction
+
   task automatic fail(input string message);
     errors++;
     $display("ERROR at cycle %0d: %s", cycle, message);
@@ -253,7 +262,7 @@ module tb_rfdr_rings;
       if (desc_valid && desc_ready) begin
         if (desc_seen >= desc_total) begin
           fail("more descriptors than posted");
-        end else if (desc !== posted[desc_seen]) begin
+        end else if (desc !== kept_fields(posted[desc_seen])) begin
           fail($sformatf(
                "descriptor %0d wrong: tag %0d, expected tag %0d",
                desc_seen,

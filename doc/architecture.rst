@@ -223,7 +223,14 @@ Space and erase
 The space manager holds the head as a block and page, so a change of segment
 size never moves it. Erase-ahead uses one erase slot per lane beside the
 programs. The bad-block table is a register array per lane, compared in
-parallel on every address lookup. A lookup answers in the next cycle.
+parallel on every address lookup. A lookup answers in the next cycle. A lane
+engine leaves a cycle between its map requests, and the space manager looks
+up the erase pointer with the same comparators in that cycle and keeps the
+result until the table or the pointer changes. The spares in use are kept as
+a bitmap per lane, set on an allocation and rebuilt from the entries of the
+lane that firmware writes, so the spare list needs no compare of its own. An
+erase fail with no spare or entry left stops the generation and puts the
+stripe writer into media fault once no stripe is being programmed.
 
 Scan
 ----

@@ -354,7 +354,7 @@ Interrupt causes
      - The block entered media fault (rising edge of STATUS.MEDIA_FAULT).
    * - 5
      - BAD_BLOCK
-     - A bad-block table entry was added by the block.
+     - A bad-block table entry was added or changed by the block.
    * - 6
      - CKPT_REFUSED
      - A checkpoint submission was refused.
@@ -781,9 +781,15 @@ lane's next unused spare (the lowest spare block not in the table), adds an
 entry with first page p, raises IRQ_STATUS.BAD_BLOCK and programs the unit
 again at page p of the spare. At most two spares are tried for one unit. After
 the second failure, or with no spare or entry left, the block enters media
-fault. An erase fail remaps the whole block (first page 0) to a spare, which is
-erased before use. Firmware saves the table and loads it through the BBT
-registers before a scan.
+fault. An erase fail remaps the whole block (first page 0) to the lane's next
+unused spare, which is erased before use, and raises IRQ_STATUS.BAD_BLOCK. An
+erase fail on that spare takes the next one in the same way. With no spare or
+entry left the block enters media fault, and the failed block is never
+programmed. When the erase-ahead reaches a block whose entry starts at a page
+above 0, it erases the spare only and sets the entry's first page to 0, so
+the whole block is then read and programmed in the spare, and it raises
+IRQ_STATUS.BAD_BLOCK because the table changed. Firmware saves the table and
+loads it through the BBT registers before a scan.
 
 Error cases
 -----------
@@ -812,7 +818,8 @@ Error cases
        to two spares.
    * - erase fail
      - The block is remapped whole to a spare, which is erased.
-   * - spare pool empty, or two spares failed
+   * - spare pool empty or table full at a program or erase fail, or two
+       spares failed for one unit
      - Media fault: every pending and new barrier and every new append
        completes with MEDIA_ERROR, staged bytes are dropped, the log counts
        as quiesced, MEDIA_FAULT raised. The next mode command clears it and

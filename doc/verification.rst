@@ -119,8 +119,11 @@ Features and cases
        on the second, power cut before firmware saves the table
      - ``top_program_fail*``, ``stripe_writer_faults*``
    * - spare pool exhausted, media fault, a mode command after it
-     - ``stripe_writer_faults*`` (unit level only)
-   * - erase fail, log full released by a checkpoint write
+     - ``stripe_writer_faults*`` for program fails, ``space_mgr_ring*`` for
+       an erase fail with no entry left (unit level only)
+   * - erase fail, an erase fail on the replacing spare, the table read
+       back, log full released by a checkpoint write, a checkpoint accepted
+       while an erase is in flight
      - ``space_mgr_ring*`` (unit level only)
    * - 178-byte burst over three lanes with two pad bytes, zero-length
        records, every burst length mod N, records spanning stripes, close
@@ -136,7 +139,8 @@ Features and cases
      - ``framer_random*``, ``ref_model_selftest``
    * - staging port arbitration and read latency
      - ``staging_random*``
-   * - ring fetch in batches, completion writes with the phase bit
+   * - ring fetch in batches, completion writes with the phase bit,
+       round-robin service of the completion sources
      - ``rings_traffic*``
    * - segment ring, erase-ahead, checkpoint, bad-block table, generation
        placement

@@ -45,6 +45,7 @@ module rfdr_space_mgr
     output bbt_entry_t                      bbt_rdata_o,
     output logic                            bad_block_o,
     output logic                            log_full_o,
+    output logic                            erase_fault_o,
     output logic                            idle_o
 );
 
@@ -52,8 +53,11 @@ module rfdr_space_mgr
   localparam int unsigned Entries = Cfg.BbtEntries;
   localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
   localparam int unsigned Spares = Cfg.SpareBlocks;
+  localparam int unsigned SpareWidth = (Spares > 1) ? $clog2(Spares) : 1;
   localparam int unsigned LogBlocks = Cfg.BlocksPerLane - Cfg.SpareBlocks;
   localparam block_t LastLogBlock = block_t'(LogBlocks - 1);
+  localparam block_t FirstSpare = block_t'(LogBlocks);
+  localparam block_t LastSpare = block_t'(Cfg.BlocksPerLane - 1);
   localparam page_t LastPage = page_t'(Cfg.PagesPerBlock - 1);
   localparam int unsigned BlockKibLog2 = $clog2(Cfg.PagesPerBlock * PageBytes / 1024);
   localparam logic [1:0] SegmentsAhead = 2'd2;
@@ -76,92 +80,117 @@ module rfdr_space_mgr
   } lane_state_e;
 
   // run-time geometry
-  logic        [      2:0]                 lanes_q;
-  logic        [      3:0]                 seg_log2_q;
-  logic        [      3:0]                 seg_log2_new;
-  epoch_t                                  epoch_new_q;
-  block_t                                  seg_mask;
+  logic        [        2:0]                 lanes_q;
+  logic        [        3:0]                 seg_log2_q;
+  logic        [        3:0]                 seg_log2_new;
+  epoch_t                                    epoch_new_q;
+  block_t                                    seg_mask;
 
   // head and generation
-  head_t                                   head_q;
-  head_t                                   head_d;
-  logic                                    gen_active_q;
-  logic                                    gen_active_d;
-  logic                                    gen_first_q;
-  logic                                    gen_first_d;
-  logic                                    loc_valid_q;
-  logic                                    take;
-  logic                                    leave_block;
-  block_t                                  take_block;
-  logic                                    enter_segment;
-  logic                                    head_write;
+  head_t                                     head_q;
+  head_t                                     head_d;
+  logic                                      gen_active_q;
+  logic                                      gen_active_d;
+  logic                                      gen_first_q;
+  logic                                      gen_first_d;
+  logic                                      loc_valid_q;
+  logic                                      take;
+  logic                                      leave_block;
+  block_t                                    take_block;
+  logic                                      enter_segment;
+  logic                                      head_write;
 
   // mode command placement
-  mode_state_e                             mode_state_q;
-  mode_state_e                             mode_state_d;
-  block_t                                  cand_q;
-  block_t                                  cand_d;
-  logic                                    at_boundary;
-  logic                                    ckpt_skipped;
-  logic                                    cand_free;
-  logic                                    mode_blocked;
+  mode_state_e                               mode_state_q;
+  mode_state_e                               mode_state_d;
+  block_t                                    cand_q;
+  block_t                                    cand_d;
+  logic                                      at_boundary;
+  logic                                      ckpt_skipped;
+  logic                                      cand_free;
+  logic                                      mode_blocked;
 
   // erase-ahead
-  block_t                                  erase_ptr_q;
-  block_t                                  erase_ptr_d;
-  block_t                                  erase_next;
-  logic        [      1:0]                 todo_q;
-  logic        [      1:0]                 todo_d;
-  block_t                                  ready_q;
-  block_t                                  ready_d;
-  logic                                    step_active_q;
-  logic                                    step_start;
-  logic                                    step_done;
-  logic                                    refused;
-  logic                                    lanes_idle;
-  lane_state_e [Lanes-1:0]                 lane_state_q;
-  logic        [Lanes-1:0]                 lane_active;
-  logic        [Lanes-1:0]                 erase_valid_q;
-  block_t      [Lanes-1:0]                 erase_block_q;
-  logic                                    log_full_q;
-  logic                                    idle_q;
+  block_t                                    erase_ptr_q;
+  block_t                                    erase_ptr_d;
+  block_t                                    erase_next;
+  logic        [        1:0]                 todo_q;
+  logic        [        1:0]                 todo_d;
+  block_t                                    ready_q;
+  block_t                                    ready_d;
+  logic                                      step_active_q;
+  logic                                      step_start;
+  logic                                      step_done;
+  logic                                      refused;
+  logic                                      lanes_idle;
+  lane_state_e [  Lanes-1:0]                 lane_state_q;
+  logic        [  Lanes-1:0]                 lane_active;
+  logic        [  Lanes-1:0]                 erase_valid_q;
+  block_t      [  Lanes-1:0]                 erase_block_q;
+  logic                                      log_full_q;
+  logic                                      erase_fault_q;
+  logic                                      erase_fault;
+  logic                                      idle_q;
 
   // checkpoint
-  ckpt_t                                   ckpt_q;
-  logic                                    ckpt_accept;
-  logic                                    ckpt_current_q;
-  logic                                    erase_in_ckpt_segment;
-  logic                                    erase_in_head_segment;
-  logic                                    ckpt_in_head_segment;
-  logic                                    ckpt_behind_head;
-  logic                                    ckpt_refused_q;
+  ckpt_t                                     ckpt_q;
+  logic                                      ckpt_accept;
+  logic                                      ckpt_current_q;
+  logic                                      erase_in_ckpt_segment;
+  logic                                      erase_in_head_segment;
+  logic                                      ckpt_in_head_segment;
+  logic                                      ckpt_behind_head;
+  logic                                      ckpt_refused_q;
 
   // bad-block table
-  bbt_entry_t                              table_q               [Lanes][Entries];
-  block_t      [Lanes-1:0]                 map_block;
-  logic        [Lanes-1:0]                 map_rsp_valid_q;
-  block_t      [Lanes-1:0]                 map_rsp_block_q;
-  block_t      [Lanes-1:0]                 erase_phys;
-  logic        [Lanes-1:0]                 erase_hit;
-  logic        [Lanes-1:0][EntryWidth-1:0] erase_hit_index;
-  logic        [Lanes-1:0]                 convert;
-  logic        [Lanes-1:0][EntryWidth-1:0] append_index;
-  logic        [Lanes-1:0]                 table_full;
-  logic        [Lanes-1:0][    Spares-1:0] spare_used;
-  block_t      [Lanes-1:0][           1:0] spare_next_d;
-  logic        [Lanes-1:0][           1:0] spare_next_valid_d;
-  block_t      [Lanes-1:0][           1:0] spare_next_q;
-  logic        [Lanes-1:0][           1:0] spare_next_valid_q;
-  logic        [Lanes-1:0]                 alloc;
-  logic        [Lanes-1:0]                 alloc_ok;
-  logic        [Lanes-1:0]                 alloc_erase;
-  logic        [Lanes-1:0]                 alloc_done_q;
-  block_t      [Lanes-1:0]                 alloc_spare;
-  block_t      [Lanes-1:0]                 alloc_logical;
-  page_t       [Lanes-1:0]                 alloc_page;
-  logic        [Lanes-1:0]                 spare_rsp_valid_q;
-  spare_rsp_t  [Lanes-1:0]                 spare_rsp_q;
-  logic                                    bad_block_q;
+  bbt_entry_t                                table_q               [Lanes][Entries];
+  block_t      [  Lanes-1:0]                 map_block;
+  block_t      [  Lanes-1:0]                 lookup_block;
+  page_t       [  Lanes-1:0]                 lookup_page;
+  logic        [  Lanes-1:0]                 lookup_hit;
+  logic        [  Lanes-1:0][EntryWidth-1:0] lookup_index;
+  logic        [  Lanes-1:0]                 lookup_partial;
+  logic        [  Lanes-1:0]                 lookup_fresh;
+  logic        [  Lanes-1:0]                 erase_fresh_q;
+  logic        [  Lanes-1:0]                 erase_partial_q;
+  logic                                      erase_ptr_moves;
+  logic                                      lookups_ready;
+  logic        [  Lanes-1:0]                 map_rsp_valid_q;
+  block_t      [  Lanes-1:0]                 map_rsp_block_q;
+  block_t      [  Lanes-1:0]                 erase_phys_q;
+  logic        [  Lanes-1:0]                 erase_hit_q;
+  logic        [  Lanes-1:0][EntryWidth-1:0] erase_hit_index_q;
+  logic        [  Lanes-1:0]                 convert;
+  logic        [  Lanes-1:0][EntryWidth-1:0] append_index;
+  logic        [  Lanes-1:0]                 table_full;
+  logic        [  Lanes-1:0][    Spares-1:0] spare_used_q;
+  logic        [  Lanes-1:0][    Spares-1:0] spare_used_d;
+  logic        [ Spares-1:0]                 spare_used_written;
+  logic        [Entries-1:0]                 written_valid;
+  block_t      [Entries-1:0]                 written_spare;
+  logic        [  Lanes-1:0]                 table_write;
+  block_t      [  Lanes-1:0][           1:0] spare_next_d;
+  logic        [  Lanes-1:0][           1:0] spare_next_valid_d;
+  block_t      [  Lanes-1:0][           1:0] spare_next_q;
+  logic        [  Lanes-1:0][           1:0] spare_next_valid_q;
+  logic        [  Lanes-1:0]                 alloc;
+  logic        [  Lanes-1:0]                 alloc_ok;
+  logic        [  Lanes-1:0]                 alloc_erase;
+  logic        [  Lanes-1:0]                 alloc_done_q;
+  block_t      [  Lanes-1:0]                 alloc_spare;
+  block_t      [  Lanes-1:0]                 alloc_logical;
+  page_t       [  Lanes-1:0]                 alloc_page;
+  logic        [  Lanes-1:0]                 spare_rsp_valid_q;
+  spare_rsp_t  [  Lanes-1:0]                 spare_rsp_q;
+  logic                                      bad_block_q;
+
+  // spare pool slot that an entry holds, none for an invalid entry or a block outside the pool
+  function automatic logic [Spares-1:0] spare_slot(input logic valid, input block_t spare);
+    logic [SpareWidth-1:0] offset;
+    offset = SpareWidth'(spare - FirstSpare);
+    spare_slot = '0;
+    if (valid && (spare >= FirstSpare) && (spare <= LastSpare)) spare_slot[offset] = 1'b1;
+  endfunction
 
   // segment arithmetic, a segment is 2^seg_log2 blocks and the last one may be short
   function automatic block_t next_segment(input block_t block, input block_t mask);
@@ -212,7 +241,7 @@ module rfdr_space_mgr
 
   assign lanes_idle = lane_state_q == {Lanes{LaneIdle}};
   assign step_start = (mode_state_q == ModeIdle) && gen_active_q && (todo_q != '0) && !refused
-      && !step_active_q;
+      && !step_active_q && lookups_ready;
   assign step_done = step_active_q && lanes_idle;
   assign erase_next = next_block(erase_ptr_q);
 
@@ -313,6 +342,11 @@ module rfdr_space_mgr
       ready_d      = '0;
       if (mode_state_q != ModeIdle) mode_state_d = ModeDrain;
     end
+    if (erase_fault) begin
+      gen_active_d = 1'b0;
+      gen_first_d  = 1'b0;
+      todo_d       = '0;
+    end
     if (mode_set_i) begin
       gen_active_d = 1'b0;
       gen_first_d  = 1'b0;
@@ -335,6 +369,7 @@ module rfdr_space_mgr
       step_active_q <= 1'b0;
       log_full_q    <= 1'b0;
       idle_q        <= 1'b0;
+      erase_fault_q <= 1'b0;
     end else begin
       mode_state_q <= mode_state_d;
       cand_q       <= cand_d;
@@ -345,6 +380,11 @@ module rfdr_space_mgr
       todo_q       <= todo_d;
       ready_q      <= ready_d;
       loc_valid_q  <= gen_active_d && (mode_state_d == ModeIdle) && (ready_d != '0);
+      if (mode_set_i) begin
+        erase_fault_q <= 1'b0;
+      end else if (erase_fault) begin
+        erase_fault_q <= 1'b1;
+      end
       if (step_start) begin
         step_active_q <= 1'b1;
       end else if (step_done) begin
@@ -391,32 +431,63 @@ module rfdr_space_mgr
     end
   end
 
-  // table lookups, the highest matching index is the latest remap
+  // table lookups, the highest matching index is the latest remap. a lane engine leaves a cycle
+  // between its map requests, and the erase pointer is looked up in that cycle as a page past
+  // every first page, with the result kept until the table or the pointer changes
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      map_block[lane]       = map_req_i[lane].block;
-      erase_phys[lane]      = erase_ptr_q;
-      erase_hit[lane]       = 1'b0;
-      erase_hit_index[lane] = '0;
-      append_index[lane]    = '0;
-      table_full[lane]      = table_q[lane][Entries-1].valid;
-      spare_used[lane]      = '0;
+      lookup_block[lane]   = map_req_valid_i[lane] ? map_req_i[lane].block : erase_ptr_q;
+      lookup_page[lane]    = map_req_valid_i[lane] ? map_req_i[lane].page : '1;
+      map_block[lane]      = lookup_block[lane];
+      lookup_hit[lane]     = 1'b0;
+      lookup_index[lane]   = '0;
+      lookup_partial[lane] = 1'b0;
+      append_index[lane]   = '0;
+      table_full[lane]     = table_q[lane][Entries-1].valid;
       for (int unsigned i = 0; i < Entries; i++) begin
         if (table_q[lane][i].valid) begin
-          if ((table_q[lane][i].logical == map_req_i[lane].block)
-              && (map_req_i[lane].page >= table_q[lane][i].first_page)) begin
-            map_block[lane] = table_q[lane][i].spare;
-          end
-          if (table_q[lane][i].logical == erase_ptr_q) begin
-            erase_phys[lane]      = table_q[lane][i].spare;
-            erase_hit[lane]       = 1'b1;
-            erase_hit_index[lane] = EntryWidth'(i);
+          if ((table_q[lane][i].logical == lookup_block[lane])
+              && (lookup_page[lane] >= table_q[lane][i].first_page)) begin
+            map_block[lane]      = table_q[lane][i].spare;
+            lookup_hit[lane]     = 1'b1;
+            lookup_index[lane]   = EntryWidth'(i);
+            lookup_partial[lane] = table_q[lane][i].first_page != '0;
           end
           append_index[lane] = EntryWidth'(i + 1);
-          for (int unsigned j = 0; j < Spares; j++) begin
-            if (table_q[lane][i].spare == block_t'(LogBlocks + j)) spare_used[lane][j] = 1'b1;
-          end
         end
+      end
+    end
+  end
+
+  assign erase_ptr_moves = erase_ptr_d != erase_ptr_q;
+  assign lookups_ready   = &(erase_fresh_q | ~lane_active);
+
+  // the spares in use are kept per lane, set on an allocation and rebuilt for the lane that
+  // firmware writes from its entries with the written one replaced
+  always_comb begin
+    spare_used_written = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      written_valid[i] = 1'b0;
+      written_spare[i] = '0;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (bbt_lane_i == 2'(lane)) begin
+          written_valid[i] = table_q[lane][i].valid;
+          written_spare[i] = table_q[lane][i].spare;
+        end
+      end
+      if (bbt_index_i == 4'(i)) begin
+        written_valid[i] = bbt_wdata_i.valid;
+        written_spare[i] = bbt_wdata_i.spare;
+      end
+      spare_used_written |= spare_slot(written_valid[i], written_spare[i]);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      spare_used_d[lane] = table_write[lane] ? spare_used_written : spare_used_q[lane];
+      if (alloc[lane] && alloc_ok[lane]) begin
+        spare_used_d[lane] |= spare_slot(1'b1, alloc_spare[lane]);
       end
     end
   end
@@ -427,7 +498,7 @@ module rfdr_space_mgr
       spare_next_d[lane]       = '0;
       spare_next_valid_d[lane] = '0;
       for (int unsigned j = 0; j < Spares; j++) begin
-        if (!spare_used[lane][j]) begin
+        if (!spare_used_q[lane][j]) begin
           if (!spare_next_valid_d[lane][0]) begin
             spare_next_d[lane][0]       = block_t'(LogBlocks + j);
             spare_next_valid_d[lane][0] = 1'b1;
@@ -451,10 +522,20 @@ module rfdr_space_mgr
       alloc_logical[lane] = spare_req_valid_i[lane] ? spare_req_i[lane].block : erase_ptr_q;
       alloc_page[lane] = spare_req_valid_i[lane] ? spare_req_i[lane].page : '0;
       lane_active[lane] = 3'(lane) < lanes_q;
-      convert[lane]       = step_start && lane_active[lane] && erase_hit[lane]
-          && (table_q[lane][erase_hit_index[lane]].first_page != '0);
+      convert[lane] = step_start && lane_active[lane] && erase_hit_q[lane] && erase_partial_q[lane];
+      // a firmware write loses to an allocation or conversion of the same entry
+      table_write[lane] = bbt_wr_i && (bbt_lane_i == 2'(lane)) && (32'(bbt_index_i) < Entries)
+          && !(alloc[lane] && alloc_ok[lane] && (32'(append_index[lane]) == 32'(bbt_index_i)))
+          && !(convert[lane] && (32'(erase_hit_index_q[lane]) == 32'(bbt_index_i)));
+      lookup_fresh[lane] = (!map_req_valid_i[lane] || erase_fresh_q[lane]) && !erase_ptr_moves
+          && !(alloc[lane] && alloc_ok[lane]) && !convert[lane]
+          && !(bbt_wr_i && (bbt_lane_i == 2'(lane)));
     end
   end
+
+  // a failed erase with no spare or entry left ends the generation. one that fails while a mode
+  // command drains the lanes is dropped, because the new generation erases the block again
+  assign erase_fault = |(alloc_erase & ~alloc_ok) && (mode_state_q == ModeIdle);
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
 
@@ -470,7 +551,7 @@ module rfdr_space_mgr
               first_page: alloc_page[lane],
               spare: alloc_spare[lane]
           };
-        end else if (convert[lane] && (erase_hit_index[lane] == EntryWidth'(i))) begin
+        end else if (convert[lane] && (erase_hit_index_q[lane] == EntryWidth'(i))) begin
           table_q[lane][i].first_page <= '0;
         end else if (bbt_wr_i && (bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i))) begin
           table_q[lane][i] <= bbt_wdata_i;
@@ -490,7 +571,7 @@ module rfdr_space_mgr
             if (step_start && lane_active[lane]) begin
               lane_state_q[lane]  <= LaneRequest;
               erase_valid_q[lane] <= 1'b1;
-              erase_block_q[lane] <= erase_phys[lane];
+              erase_block_q[lane] <= erase_phys_q[lane];
             end
           end
           LaneRequest: begin
@@ -519,14 +600,26 @@ module rfdr_space_mgr
       end
     end
 
-    // map, spare responses and the spare list
+    // map and spare responses, the spare list and the erase lookup
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         map_rsp_valid_q[lane]    <= 1'b0;
         spare_rsp_valid_q[lane]  <= 1'b0;
         spare_next_valid_q[lane] <= '0;
         alloc_done_q[lane]       <= 1'b0;
+        spare_used_q[lane]       <= '0;
+        erase_fresh_q[lane]      <= 1'b0;
+        erase_hit_q[lane]        <= 1'b0;
+        erase_hit_index_q[lane]  <= '0;
+        erase_partial_q[lane]    <= 1'b0;
       end else begin
+        erase_fresh_q[lane] <= lookup_fresh[lane];
+        if (!map_req_valid_i[lane]) begin
+          erase_hit_q[lane]       <= lookup_hit[lane];
+          erase_hit_index_q[lane] <= lookup_index[lane];
+          erase_partial_q[lane]   <= lookup_partial[lane];
+        end
+        spare_used_q[lane]       <= spare_used_d[lane];
         map_rsp_valid_q[lane]    <= map_req_valid_i[lane];
         spare_rsp_valid_q[lane]  <= spare_req_valid_i[lane];
         spare_next_valid_q[lane] <= spare_next_valid_d[lane];
@@ -536,8 +629,11 @@ module rfdr_space_mgr
 
     always_ff @(posedge clk_i) begin
       map_rsp_block_q[lane] <= map_block[lane];
+      if (!map_req_valid_i[lane]) begin
+        erase_phys_q[lane] <= map_block[lane];
+      end
       spare_next_q[lane] <= spare_next_d[lane];
-      spare_rsp_q[lane] <= '{ok: alloc_ok[lane], spare: alloc_ok[lane] ? alloc_spare[lane] : '0};
+      spare_rsp_q[lane]  <= '{ok: alloc_ok[lane], spare: alloc_ok[lane] ? alloc_spare[lane] : '0};
     end
 
   end
@@ -594,9 +690,17 @@ module rfdr_space_mgr
   assign ckpt_refused_o = ckpt_refused_q;
   assign bad_block_o = bad_block_q;
   assign log_full_o = log_full_q;
+  assign erase_fault_o = erase_fault_q;
   assign idle_o = idle_q;
 
   // assertions
+  function automatic logic [Spares-1:0] spare_used_of(input logic [1:0] lane);
+    spare_used_of = '0;
+    for (int unsigned i = 0; i < Entries; i++) begin
+      spare_used_of |= spare_slot(table_q[lane][i].valid, table_q[lane][i].spare);
+    end
+  endfunction
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -629,7 +733,9 @@ module rfdr_space_mgr
     assert property (erase_done_valid_i[lane] |-> lane_state_q[lane] == LaneWait);
     assert property (erase_valid_o[lane] == (lane_state_q[lane] == LaneRequest));
     assert property (map_req_valid_i[lane] |=> map_rsp_valid_o[lane]);
+    assert property (map_req_valid_i[lane] |=> !map_req_valid_i[lane]);
     assert property (spare_req_valid_i[lane] |=> spare_rsp_valid_o[lane]);
+    assert property (spare_used_q[lane] == spare_used_of(2'(lane)));
   end
 
 endmodule

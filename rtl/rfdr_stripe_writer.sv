@@ -33,6 +33,7 @@ module rfdr_stripe_writer
     input  logic        [MaxLanes-1:0]       done_valid_i,
     input  prog_done_t  [MaxLanes-1:0]       done_i,
     input  logic        [MaxLanes-1:0]       replay_req_i,
+    input  logic                             erase_fault_i,
     output pos_t                             prog_pos_o,
     output logic                             media_fault_o,
     output logic                             idle_o
@@ -191,7 +192,7 @@ module rfdr_stripe_writer
 
   assign third_product = 32'(seal_valid_bytes) * 32'(ThirdScale);
 
-  assign seal_ready = (state_q == StIdle) && !fault_q && !mode_set_i;
+  assign seal_ready = (state_q == StIdle) && !fault_q && !erase_fault_i && !mode_set_i;
 
   // program start
   assign data_ready = $signed(wr_pos_q - cur_end_q) >= 0;
@@ -383,7 +384,7 @@ module rfdr_stripe_writer
 
       if (mode_set_i) begin
         fault_q <= 1'b0;
-      end else if (release_now && fail_q) begin
+      end else if ((release_now && fail_q) || (erase_fault_i && (state_q != StRun))) begin
         fault_q <= 1'b1;
       end
 

@@ -29,6 +29,7 @@ module rfdr_top
   logic quiesced;
   logic media_fault;
   logic log_full;
+  logic erase_fault;
   logic [IrqCount-1:0] irq_event;
   logic err_valid;
   logic [7:0] err_code;
@@ -509,6 +510,7 @@ module rfdr_top
       .done_valid_i (done_valid),
       .done_i       (done),
       .replay_req_i (replay_req),
+      .erase_fault_i(erase_fault),
       .prog_pos_o   (prog_pos),
       .media_fault_o(media_fault),
       .idle_o       (writer_idle)
@@ -599,6 +601,7 @@ module rfdr_top
       .bbt_rdata_o       (bbt_rdata),
       .bad_block_o       (bad_block),
       .log_full_o        (log_full),
+      .erase_fault_o     (erase_fault),
       .idle_o            (space_idle)
   );
 

@@ -58,20 +58,22 @@ module tb_rfdr_space_mgr;
   bbt_entry_t                      bbt_rdata;
   logic                            bad_block;
   logic                            log_full;
+  logic                            erase_fault;
   logic                            idle;
 
   // reference state
-  bbt_entry_t                      ref_table        [MaxLanes] [         Entries];
-  logic                            erased           [MaxLanes] [       LogBlocks];
-  logic                            erase_fail_once  [MaxLanes] [LogBlocks+Spares];
-  int                              lane_step_block  [MaxLanes];
-  logic                            lane_failed      [MaxLanes];
-  int                              lane_erase_due   [MaxLanes];
-  logic                            lane_erase_busy  [MaxLanes];
-  block_t                          lane_erase_phys  [MaxLanes];
+  bbt_entry_t                      ref_table         [MaxLanes] [         Entries];
+  logic                            erased            [MaxLanes] [       LogBlocks];
+  logic                            erase_fail_once   [MaxLanes] [LogBlocks+Spares];
+  int                              lane_step_block   [MaxLanes];
+  logic                            lane_failed       [MaxLanes];
+  int                              lane_erase_due    [MaxLanes];
+  logic                            lane_erase_busy   [MaxLanes];
+  block_t                          lane_erase_phys   [MaxLanes];
   int                              active_lanes;
   int                              step_block;
   int                              step_lanes;
+  int                              step_accepted;
   int                              expect_step;
   head_t                           expect_head;
   logic                            expect_gen_start;
@@ -83,6 +85,9 @@ module tb_rfdr_space_mgr;
   int                              steps;
   int                              bad_block_pulses;
   int                              refused_pulses;
+  int                              erase_fails;
+  int                              ckpt_during_erase;
+  logic                            fault_expected;
   logic                            take_enable;
   int                              take_rate;
 
@@ -131,6 +136,7 @@ module tb_rfdr_space_mgr;
       .bbt_rdata_o       (bbt_rdata),
       .bad_block_o       (bad_block),
       .log_full_o        (log_full),
+      .erase_fault_o     (erase_fault),
       .idle_o            (idle)
   );
 
@@ -225,6 +231,7 @@ module tb_rfdr_space_mgr;
     end else begin
       if (bad_block) bad_block_pulses++;
       if (ckpt_refused) refused_pulses++;
+      if (erase_fault && !fault_expected) fail("erase fault with a spare and an entry left");
 
       // erases: step order, live range, checkpoint segment, physical block
       for (int lane = 0; lane < MaxLanes; lane++) begin
@@ -250,7 +257,10 @@ module tb_rfdr_space_mgr;
             lane_failed[lane] = 1'b0;
           end else begin
             int entry;
-            if (step_lanes == 0) begin
+            // a step asks every active lane at once, and a lane can finish before another
+            // accepts, so a step is counted by its accepts
+            if (step_accepted == 0) begin
+              if (step_lanes != 0) fail("erase step started before the last one ended");
               step_block = (erase_block[lane] < LogBlocks) ? int'(erase_block[lane]) : -1;
               for (int i = 0; i < Entries; i++) begin
                 if (ref_table[lane][i].valid && ref_table[lane][i].spare == erase_block[lane]) begin
@@ -294,6 +304,7 @@ module tb_rfdr_space_mgr;
             logical = step_block;
             lane_step_block[lane] = logical;
             step_lanes++;
+            step_accepted = (step_accepted + 1) % active_lanes;
             entry = ref_entry(lane, logical);
             expect_phys = (entry >= 0) ? int'(ref_table[lane][entry].spare) : logical;
             if (int'(erase_block[lane]) != expect_phys) begin
@@ -319,6 +330,7 @@ module tb_rfdr_space_mgr;
           erase_done[lane].fail  <= fail_now;
           lane_erase_busy[lane] = 1'b0;
           if (fail_now) begin
+            erase_fails++;
             lane_failed[lane] = 1'b1;
           end else begin
             erased[lane][lane_step_block[lane]] = 1'b1;
@@ -379,8 +391,12 @@ module tb_rfdr_space_mgr;
     repeat (count) @(negedge clk);
   endtask
 
-  task automatic write_ckpt(input int block, input logic expect_accept);
+  // optionally with a program fail's spare request on alloc_lane in the same cycle
+  task automatic write_ckpt(input int block, input logic expect_accept, input int alloc_lane = -1,
+                            input int alloc_block = 0, input int alloc_page = 0);
     int pulses_before;
+    int spare;
+    int index;
     ckpt_t old;
     head_t head_then;
     old = ckpt;
@@ -389,8 +405,33 @@ module tb_rfdr_space_mgr;
     ckpt_wr = 1'b1;
     ckpt_wdata = '{block: 16'(block), lsn: $urandom, epoch: 16'($urandom)};
     head_then = head;
+    if (expect_accept && erase_in_flight()) ckpt_during_erase++;
+    if (alloc_lane >= 0) begin
+      spare = ref_free_spare(alloc_lane);
+      index = ref_append_index(alloc_lane);
+      spare_req_valid[alloc_lane] = 1'b1;
+      spare_req[alloc_lane] = '{block: 16'(alloc_block), page: 8'(alloc_page)};
+    end
     @(negedge clk);
     ckpt_wr = 1'b0;
+    if (alloc_lane >= 0) begin
+      spare_req_valid[alloc_lane] = 1'b0;
+      if (spare < 0 || index < 0) begin
+        fail("spare request planted with no spare left");
+      end else begin
+        if (!spare_rsp_valid[alloc_lane] || !spare_rsp[alloc_lane].ok
+            || int'(spare_rsp[alloc_lane].spare) != spare) begin
+          fail($sformatf(
+               "lane %0d spare %0d, expected %0d", alloc_lane, spare_rsp[alloc_lane].spare, spare));
+        end
+        ref_table[alloc_lane][index] = '{
+            valid: 1'b1,
+            logical: 16'(alloc_block),
+            first_page: 8'(alloc_page),
+            spare: 16'(spare)
+        };
+      end
+    end
     if (expect_accept) live_empty = (block == int'(head_then.block)) && head == head_then;
     cycles(2);
     if (expect_accept) begin
@@ -410,6 +451,29 @@ module tb_rfdr_space_mgr;
              head.block,
              old.block
              ));
+      end
+    end
+  endtask
+
+  function automatic logic erase_in_flight();
+    for (int lane = 0; lane < MaxLanes; lane++) begin
+      if (lane_erase_busy[lane] || erase_valid[lane]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // every entry of every lane reads back as the reference table holds it
+  task automatic check_table();
+    for (int lane = 0; lane < MaxLanes; lane++) begin
+      for (int i = 0; i < Entries; i++) begin
+        @(negedge clk);
+        bbt_lane  = 2'(lane);
+        bbt_index = 4'(i);
+        #1;
+        if (bbt_rdata != ref_table[lane][i]) begin
+          fail($sformatf(
+               "lane %0d entry %0d reads %p, expected %p", lane, i, bbt_rdata, ref_table[lane][i]));
+        end
       end
     end
   endtask
@@ -565,6 +629,7 @@ module tb_rfdr_space_mgr;
     expect_gen_start = 1'b1;
     expect_step = expect_block;
     step_lanes = 0;
+    step_accepted = 0;
     for (int lane = 0; lane < MaxLanes; lane++) begin
       for (int block = 0; block < LogBlocks; block++) erased[lane][block] = 1'b0;
     end
@@ -622,11 +687,15 @@ module tb_rfdr_space_mgr;
     steps = 0;
     bad_block_pulses = 0;
     refused_pulses = 0;
+    erase_fails = 0;
+    ckpt_during_erase = 0;
+    fault_expected = 1'b0;
     take_enable = 1'b0;
     take_rate = 50;
     active_lanes = 1;
     expect_step = -1;
     step_lanes = 0;
+    step_accepted = 0;
     expect_gen_start = 1'b0;
     expect_head = '0;
     live_empty = 1'b1;
@@ -693,9 +762,29 @@ module tb_rfdr_space_mgr;
 
     // first generation at the empty head, where the checkpoint is
     erase_fail_once[2][9] = 1'b1;
+    erase_fail_once[1][5] = 1'b1;
+    erase_fail_once[1][LogBlocks+1] = 1'b1;
     mode_command(3, 5, 0);
     run_stripes(30, 1'b1);
+    check_spare_next(1);
     check_spare_next(2);
+    check_table();
+
+    // a checkpoint accepted while an erase is in flight
+    take_enable = 1'b1;
+    begin
+      int limit;
+      limit = 0;
+      while (!erase_in_flight() && limit < 20000) begin
+        cycles(1);
+        limit++;
+      end
+    end
+    take_enable = 1'b0;
+    if (!erase_in_flight()) fail("no erase in flight to meet a checkpoint write");
+    write_ckpt((ckpt.block + $urandom_range(distance(ckpt.block, head.block), 0)) % LogBlocks,
+               1'b1);
+    run_stripes(12, 1'b1);
 
     // a program fail on lane 0, then laps with conversions and an erase fail
     program_fail(0, head.block, 2);
@@ -709,11 +798,7 @@ module tb_rfdr_space_mgr;
         for (int page = 0; page < Pages; page += 3) check_map(lane, block, page);
       end
     end
-    @(negedge clk);
-    bbt_lane  = 2'd1;
-    bbt_index = 4'd0;
-    #1;
-    if (bbt_rdata != ref_table[1][0]) fail("converted entry does not read back");
+    check_table();
 
     // log full: the checkpoint stops, the head stalls and the interrupt level rises
     take_enable = 1'b1;
@@ -738,9 +823,10 @@ module tb_rfdr_space_mgr;
       fail($sformatf(
            "log full with head %0d/%0d and checkpoint %0d", head.block, head.page, ckpt.block));
     end
-    write_ckpt(ckpt.block + 1 == LogBlocks ? 0 : ckpt.block + 1, 1'b1);
-    cycles(3);
-    write_ckpt(head.block, 1'b1);
+
+    // an allocation for the block at the waiting erase pointer, in the cycle of the checkpoint
+    // write that releases that erase, redirects it
+    write_ckpt(head.block, 1'b1, 0, expect_step, 2);
     run_stripes(12, 1'b0);
     if (log_full) fail("log full after the checkpoint moved");
 
@@ -835,9 +921,50 @@ module tb_rfdr_space_mgr;
       check_spare_next(3);
     end
 
-    $display("%0d stripes, %0d erase steps, %0d bad-block pulses, %0d refusals", takes, steps,
-             bad_block_pulses, refused_pulses);
+    // firmware clears an entry, and its spare is free again
+    write_bbt(3, 1,
+              '{valid: 1'b0, logical: 16'd5, first_page: 8'd1, spare: ref_table[3][1].spare});
+    cycles(2);
+    check_spare_next(3);
+    check_table();
+
+    // an erase fail on lane 3, whose last entry is taken, stops the log until a mode command
+    begin
+      int entry;
+      int limit;
+      int pulses_before;
+      entry = ref_entry(3, expect_step);
+      erase_fail_once[3][(entry>=0)?int'(ref_table[3][entry].spare) : expect_step] = 1'b1;
+      pulses_before = bad_block_pulses;
+      fault_expected = 1'b1;
+      write_ckpt(head.block, 1'b1);
+      take_enable = 1'b1;
+      limit = 0;
+      while (!erase_fault && limit < 20000) begin
+        cycles(1);
+        limit++;
+      end
+      take_enable = 1'b0;
+      if (!erase_fault) fail("no erase fault after an erase fail with no entry left");
+      wait_idle();
+      cycles(50);
+      if (!erase_fault || loc_valid || erase_valid != '0)
+        fail("log not stopped by the erase fault");
+      if (bad_block_pulses != pulses_before) fail("bad-block pulse without a table entry");
+      check_table();
+      lane_failed[3] = 1'b0;
+      mode_command(2, 18, place(head.block, head.page));
+      cycles(2);
+      if (erase_fault) fail("erase fault not cleared by the mode command");
+      fault_expected = 1'b0;
+      run_stripes(12, 1'b1);
+    end
+
+    $display("%0d stripes, %0d erase steps, %0d erase fails, %0d bad-block pulses, %0d refusals",
+             takes, steps, erase_fails, bad_block_pulses, refused_pulses);
     if (steps < 3 * LogBlocks) fail("too few erase steps to cover the ring");
+    if (erase_fails < 3) fail("fewer erase fails than planted");
+    if (ckpt_during_erase == 0) fail("no checkpoint was accepted while an erase was in flight");
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -216,6 +216,7 @@ module tb_rfdr_stripe_writer;
       .done_valid_i (done_valid),
       .done_i       (done),
       .replay_req_i (replay_req),
+      .erase_fault_i(1'b0),
       .prog_pos_o   (prog_pos),
       .media_fault_o(media_fault),
       .idle_o       (writer_idle)

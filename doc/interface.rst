@@ -381,6 +381,18 @@ head block. Otherwise it is refused (IRQ_STATUS.CKPT_REFUSED) and the
 checkpoint is unchanged. An erase that was refused because its segment held
 the checkpoint is tried again after every accepted checkpoint write.
 
+The live part of the log runs from the checkpoint block forward to the head.
+When the checkpoint block equals the head block, it is empty while the head
+is still in the checkpoint's lap, and it is the whole ring once the head has
+come a full lap around to the checkpoint block. The head is in the
+checkpoint's lap from the moment the checkpoint and the head are on the same
+block (after reset, a checkpoint write, a HEAD write or the start of a
+generation) until the head leaves that block. So with the checkpoint on the
+head block, a submission for the head block is always accepted, and one for
+any other log block is accepted only after the head has come a full lap
+around (for example the checkpoint at block 0 and the head wrapped from the
+last log block to block 0, page 0).
+
 A descriptor read error stops the submission ring at the failed batch. SQ_HEAD
 stays at the first descriptor of that batch. Writing CTRL.ENABLE to 0 and then
 to 1 clears STATUS.SQ_STOPPED and fetches the batch again.
@@ -764,9 +776,12 @@ log block to block 0.
 
 Erase-ahead: when the head enters a segment, the blocks of the next segment
 are erased on every active lane, one block at a time per lane, beside the
-programs. A segment that holds the checkpoint block is not erased, unless the
-checkpoint equals the head, because then nothing live is left in it. The erase
-is tried again after each accepted checkpoint write. When the head needs a
+programs. A segment that holds the checkpoint block is not erased, because it
+can hold live records, unless nothing live is left in it: the checkpoint
+block equals the head block in the checkpoint's lap (see Register rules), or
+the checkpoint lies behind the head in the head's own segment in the same
+lap, and then only the blocks from the head on are erased. The erase is
+tried again after each accepted checkpoint write. When the head needs a
 segment that is not erased because of the checkpoint, programs stall and
 STATUS.LOG_FULL is set. A program never waits on an erase as long as the erase
 time t_e meets t_e <= F (2k' - 1) / k'^2, where k' = 2^k blocks and F is the

@@ -122,7 +122,11 @@ Append path
 -----------
 
 The rings fetch up to eight descriptors in one burst and queue them for the
-sequencer. The sequencer keeps a short input queue so that it can see a
+sequencer. The batch size is decided over two cycles: the room up to the tail
+and to the ring end is registered first, and the free slots are applied in the
+next cycle, so a batch is issued at most every other cycle. The eight slots
+keep only the descriptor words that a command reads (168 of 256 bits). The
+sequencer keeps a short input queue so that it can see a
 durable barrier behind the append it is placing. For an append it checks the
 type, takes the LSN, fixes the extent ``[seq_pos, seq_pos + 12 + len)`` and
 sends the record command to the framer and the payload command to the fetch
@@ -219,7 +223,14 @@ Space and erase
 The space manager holds the head as a block and page, so a change of segment
 size never moves it. Erase-ahead uses one erase slot per lane beside the
 programs. The bad-block table is a register array per lane, compared in
-parallel on every address lookup. A lookup answers in the next cycle.
+parallel on every address lookup. A lookup answers in the next cycle. A lane
+engine leaves a cycle between its map requests, and the space manager looks
+up the erase pointer with the same comparators in that cycle and keeps the
+result until the table or the pointer changes. The spares in use are kept as
+a bitmap per lane, set on an allocation and rebuilt from the entries of the
+lane that firmware writes, so the spare list needs no compare of its own. An
+erase fail with no spare or entry left stops the generation and puts the
+stripe writer into media fault once no stripe is being programmed.
 
 Scan
 ----

@@ -356,7 +356,7 @@ Interrupt causes
      - The block entered media fault (rising edge of STATUS.MEDIA_FAULT).
    * - 5
      - BAD_BLOCK
-     - A bad-block table entry was added by the block.
+     - A bad-block table entry was added or changed by the block.
    * - 6
      - CKPT_REFUSED
      - A checkpoint submission was refused.
@@ -382,6 +382,18 @@ forward, in ring order from the current checkpoint block, and not past the
 head block. Otherwise it is refused (IRQ_STATUS.CKPT_REFUSED) and the
 checkpoint is unchanged. An erase that was refused because its segment held
 the checkpoint is tried again after every accepted checkpoint write.
+
+The live part of the log runs from the checkpoint block forward to the head.
+When the checkpoint block equals the head block, it is empty while the head
+is still in the checkpoint's lap, and it is the whole ring once the head has
+come a full lap around to the checkpoint block. The head is in the
+checkpoint's lap from the moment the checkpoint and the head are on the same
+block (after reset, a checkpoint write, a HEAD write or the start of a
+generation) until the head leaves that block. So with the checkpoint on the
+head block, a submission for the head block is always accepted, and one for
+any other log block is accepted only after the head has come a full lap
+around (for example the checkpoint at block 0 and the head wrapped from the
+last log block to block 0, page 0).
 
 A descriptor read error stops the submission ring at the failed batch. SQ_HEAD
 stays at the first descriptor of that batch. Writing CTRL.ENABLE to 0 and then
@@ -766,9 +778,12 @@ log block to block 0.
 
 Erase-ahead: when the head enters a segment, the blocks of the next segment
 are erased on every active lane, one block at a time per lane, beside the
-programs. A segment that holds the checkpoint block is not erased, unless the
-checkpoint equals the head, because then nothing live is left in it. The erase
-is tried again after each accepted checkpoint write. When the head needs a
+programs. A segment that holds the checkpoint block is not erased, because it
+can hold live records, unless nothing live is left in it: the checkpoint
+block equals the head block in the checkpoint's lap (see Register rules), or
+the checkpoint lies behind the head in the head's own segment in the same
+lap, and then only the blocks from the head on are erased. The erase is
+tried again after each accepted checkpoint write. When the head needs a
 segment that is not erased because of the checkpoint, programs stall and
 STATUS.LOG_FULL is set. A program never waits on an erase as long as the erase
 time t_e meets t_e <= F (2k' - 1) / k'^2, where k' = 2^k blocks and F is the
@@ -783,9 +798,15 @@ lane's next unused spare (the lowest spare block not in the table), adds an
 entry with first page p, raises IRQ_STATUS.BAD_BLOCK and programs the unit
 again at page p of the spare. At most two spares are tried for one unit. After
 the second failure, or with no spare or entry left, the block enters media
-fault. An erase fail remaps the whole block (first page 0) to a spare, which is
-erased before use. Firmware saves the table and loads it through the BBT
-registers before a scan.
+fault. An erase fail remaps the whole block (first page 0) to the lane's next
+unused spare, which is erased before use, and raises IRQ_STATUS.BAD_BLOCK. An
+erase fail on that spare takes the next one in the same way. With no spare or
+entry left the block enters media fault, and the failed block is never
+programmed. When the erase-ahead reaches a block whose entry starts at a page
+above 0, it erases the spare only and sets the entry's first page to 0, so
+the whole block is then read and programmed in the spare, and it raises
+IRQ_STATUS.BAD_BLOCK because the table changed. Firmware saves the table and
+loads it through the BBT registers before a scan.
 
 Error cases
 -----------
@@ -818,7 +839,8 @@ Error cases
        to two spares.
    * - erase fail
      - The block is remapped whole to a spare, which is erased.
-   * - spare pool empty, or two spares failed
+   * - spare pool empty or table full at a program or erase fail, or two
+       spares failed for one unit
      - Media fault: every pending and new barrier and every new append
        completes with MEDIA_ERROR, staged bytes are dropped, the log counts
        as quiesced, MEDIA_FAULT raised. The next mode command clears it and

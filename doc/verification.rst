@@ -169,10 +169,13 @@ Features and cases
        the table saved over APB and loaded before the scan (with eight
        entries and 16 spares per lane the table runs out before the spare
        pool, so the pool itself cannot be emptied)
-     - ``top_spare_exhausted``
+     - ``top_spare_exhausted``; ``space_mgr_ring*`` for an erase fail with
+       no entry left (unit level only)
    * - erase fail: the block remapped whole to a spare that is erased
        before use, BAD_BLOCK, the table entry read back over APB
      - ``top_erase_fail_*``, ``space_mgr_ring*``
+   * - an erase fail on the replacing spare
+     - ``space_mgr_ring*`` (unit level only)
    * - a failed program whose trailer survives over a bad body, the retry
        passing in the spare, a power cut before the table is saved
      - ``top_program_fail_trailer``
@@ -220,7 +223,8 @@ Features and cases
      - ``framer_random*``, ``ref_model_selftest``
    * - staging port arbitration and read latency
      - ``staging_random*``
-   * - ring fetch in batches, completion writes with the phase bit
+   * - ring fetch in batches, completion writes with the phase bit,
+       round-robin service of the completion sources
      - ``rings_traffic*``
    * - segment ring, erase-ahead, checkpoint, bad-block table, generation
        placement

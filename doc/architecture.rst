@@ -126,12 +126,17 @@ type, takes the LSN, fixes the extent ``[seq_pos, seq_pos + 12 + len)`` and
 sends the record command to the framer and the payload command to the fetch
 DMA on separate channels. Both consume in sequence order.
 
-The fetch DMA splits a payload at 256-byte host address boundaries, so no
-burst is longer than 32 beats, and issues up to eight bursts on IDs 0 to 7.
-Each ID owns one 32-beat slot of the reorder buffer, which is two 256 x 32
-two-port macros side by side. Beats are written as they return and drained in
-submission order at one beat a cycle. Eight bursts of about 230 bytes cover
-200 cycles of host latency at 8 bytes a cycle.
+The fetch DMA splits a payload into bursts of 32 beats from its first beat,
+cut short only at a 4 KiB boundary or at the payload's end, and issues up to
+eight bursts on IDs 0 to 7. The reorder buffer is a ring of 256 beats in two
+256 x 32 two-port macros side by side. A burst is given the lowest free ID
+and as many ring beats as it has when its address is issued. Beats are
+written at the burst's base plus the beats received so far, each with a
+valid flag, and drained in issue order at one beat a cycle. An ID is free
+again as soon as its last beat is written, so a burst that returns early
+never waits for the drain of an earlier one, and a short burst holds only the
+ring space it needs. Eight bursts of about 230 bytes cover 200 cycles of host
+latency at 8 bytes a cycle.
 
 The framer writes the header line first, then rotates the payload from its
 host alignment to its stream offset, runs the CRC and writes 32-byte lines
@@ -230,6 +235,15 @@ de-striper reads the regions line by line and rebuilds the stream at 8 bytes
 a cycle. The record parser checks headers and CRCs and hands records to the
 replay DMA, which writes long address-sequential bursts with the write
 address issued ahead of the data and at least eight bursts outstanding.
+
+The replay DMA has a splitter per client, and the write address goes to the
+client that has a burst and room for its response, alternating when both
+have, so a scan whose responses lag never holds back a completion write. A
+burst waiting for its response keeps only its length and two flags. The
+address reported with a write error follows from the end of the burst before
+it, and only a command that does not start where the client's previous one
+ended leaves its address in a queue of eight. The address, write data and
+response channels are registered at the port.
 
 Budgets
 -------

@@ -46,7 +46,8 @@ second reading of the plan added the cases at the end of the table.
        beats and overwrites the next reorder slot, storing wrong bytes under
        a valid CRC.
      - high
-     - Bursts are split at 256-byte host address boundaries.
+     - A burst is at most 32 beats counted from its first beat, and it takes
+       reorder space by its beat count.
      - ``fetch_dma*`` (256 bytes at offset 4 in every seed)
    * - A segment of two blocks erased one block after another stalls programs
        when the erase takes 2 ms, dropping four lanes to about 520 MB/s.

@@ -127,9 +127,13 @@ Features and cases
        before a record that does not fit
      - ``stripe_writer_*``
    * - out-of-order read return, unaligned addresses, 256 bytes at offset 4,
-       4 KiB crossings, read errors, reset in mid-burst
+       4 KiB crossings, read errors, reset in mid-burst with the slave's
+       bursts returned after it as stray beats, requests in the first cycle
+       after reset, no address in the quiet time
      - ``fetch_dma*``
-   * - replay writes, write errors, response order
+   * - replay writes, write errors and their addresses, response order,
+       stray responses after a reset, commands in the first cycle after
+       reset, completions beside a scan client whose responses are held
      - ``replay_dma*``
    * - CRC against zlib over lengths 0 to 65,535 at every alignment, SEC-DED
        against an independent encoder

@@ -3,40 +3,42 @@ module rfdr_fetch_dma
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  logic         desc_rd_valid_i,
-    output logic         desc_rd_ready_o,
-    input  desc_rd_req_t desc_rd_i,
-    output logic         desc_beat_valid_o,
-    input  logic         desc_beat_ready_i,
-    output rd_beat_t     desc_beat_o,
-    input  logic         pay_cmd_valid_i,
-    output logic         pay_cmd_ready_o,
-    input  pay_cmd_t     pay_cmd_i,
-    input  pos_t         admit_pos_i,
-    output logic         pay_valid_o,
-    input  logic         pay_ready_i,
-    output rd_beat_t     pay_o,
-    output logic         ar_valid_o,
-    input  logic         ar_ready_i,
-    output axi_ax_t      ar_o,
-    input  logic         r_valid_i,
-    output logic         r_ready_o,
-    input  axi_r_t       r_i,
-    output logic         idle_o
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  logic               desc_rd_valid_i,
+    output logic               desc_rd_ready_o,
+    input  desc_rd_req_t       desc_rd_i,
+    output logic               desc_beat_valid_o,
+    input  logic               desc_beat_ready_i,
+    output rd_beat_t           desc_beat_o,
+    input  logic               pay_cmd_valid_i,
+    output logic               pay_cmd_ready_o,
+    input  pay_cmd_t           pay_cmd_i,
+    input  pos_t               admit_pos_i,
+    output logic               pay_valid_o,
+    input  logic               pay_ready_i,
+    output rd_beat_t           pay_o,
+    output logic               ar_valid_o,
+    input  logic               ar_ready_i,
+    output axi_ax_t            ar_o,
+    input  logic               r_valid_i,
+    output logic               r_ready_o,
+    input  axi_r_t             r_i,
+    output logic               stray_o,
+    output logic         [3:0] stray_id_o,
+    output logic               idle_o
 );
 
-  // reorder buffer geometry
-  localparam int unsigned Slots = Cfg.BurstsInFlight;
-  localparam int unsigned SlotWidth = 3;
-  localparam int unsigned SlotBeats = BurstBytes / 8;
-  localparam int unsigned BeatWidth = $clog2(SlotBeats);
-  localparam int unsigned RobAddrWidth = SlotWidth + BeatWidth;
-  localparam int unsigned RobWords = 2 ** RobAddrWidth;
-  localparam int unsigned UsedWidth = SlotWidth + 1;
-  localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(Slots - 1);
-  localparam logic [UsedWidth-1:0] AllSlots = UsedWidth'(Slots);
+  // reorder buffer, a ring of beats shared by the ids
+  localparam int unsigned Ids = Cfg.BurstsInFlight;
+  localparam int unsigned IdWidth = 3;
+  localparam int unsigned BurstBeats = BurstBytes / 8;
+  localparam int unsigned BeatWidth = $clog2(BurstBeats);
+  localparam int unsigned RobBeats = 256;
+  localparam int unsigned RobAddrWidth = $clog2(RobBeats);
+  localparam int unsigned RestWidth = 14;
+  localparam logic [BeatWidth-1:0] LongestBurst = '1;
+  localparam int unsigned QuietCountWidth = $clog2(BusQuietCycles + 1);
 
   // output buffers
   localparam int unsigned PayDepth = 4;
@@ -67,22 +69,24 @@ module rfdr_fetch_dma
   logic                                prep_valid_q;
   prep_t                               prep_q;
   logic                                prep_advance;
+  logic         [       RestWidth-1:0] prep_rest_m1;
 
   // burst splitter
   logic                                split_valid_q;
   logic         [                31:3] split_addr_q;
-  logic         [                31:3] split_last_q;
-  logic         [                31:3] prep_last;
+  logic         [       RestWidth-1:0] split_rest_m1_q;
   pos_t                                split_delta_q;
+  logic         [                 8:0] split_to_page_m1;
+  logic         [       BeatWidth-1:0] split_cap_m1;
   logic                                split_final;
-  logic         [                 7:3] split_end;
   logic                                split_advance;
   burst_t                              split_burst;
 
-  // burst waiting for a slot and admission
+  // burst waiting for an id, reorder space and admission
   logic                                cand_valid_q;
   burst_t                              cand_q;
   logic                                cand_admitted;
+  logic                                cand_fits;
 
   // descriptor read request
   logic                                desc_req_valid_q;
@@ -90,6 +94,8 @@ module rfdr_fetch_dma
   logic         [DescPendingWidth-1:0] desc_pending_q;
 
   // read address arbitration
+  logic                                quiet;
+  logic         [ QuietCountWidth-1:0] quiet_count_q;
   logic                                ar_valid_q;
   axi_ax_t                             ar_q;
   logic                                ar_free;
@@ -98,33 +104,40 @@ module rfdr_fetch_dma
   logic                                grant_pay;
   logic                                last_grant_desc_q;
 
-  // slot table
-  logic         [       SlotWidth-1:0] alloc_ptr_q;
-  logic         [       SlotWidth-1:0] drain_ptr_q;
-  logic         [       UsedWidth-1:0] slots_used_q;
-  logic         [           Slots-1:0] slot_busy_q;
-  logic         [       BeatWidth-1:0] slot_beats_m1_q   [Slots];
-  logic         [           Slots-1:0] slot_rec_last_q;
-  logic         [         BeatWidth:0] slot_recv_q       [Slots];
-  logic         [        RobWords-1:0] beat_err_q;
+  // ids in flight
+  logic         [             Ids-1:0] id_busy_q;
+  logic         [         IdWidth-1:0] free_id;
+  logic                                id_available;
+  logic         [    RobAddrWidth-1:0] id_base_q         [Ids];
+  logic         [       BeatWidth-1:0] id_recv_q         [Ids];
+  logic         [       BeatWidth-1:0] id_beats_m1_q     [Ids];
+  logic         [             Ids-1:0] id_rec_last_q;
+
+  // reorder ring
+  logic         [      RobAddrWidth:0] alloc_ptr_q;
+  logic         [      RobAddrWidth:0] drain_ptr_q;
+  logic         [      RobAddrWidth:0] rob_used;
+  logic         [        RobBeats-1:0] beat_valid_q;
+  logic         [        RobBeats-1:0] beat_err_q;
+  logic         [        RobBeats-1:0] beat_last_q;
 
   // returned beats
   logic                                resp_valid;
   logic                                resp_ready;
   axi_r_t                              resp;
   logic                                resp_desc;
+  logic                                resp_pay;
+  logic                                resp_stray;
   logic                                resp_error;
   logic         [                63:0] resp_data;
   logic                                rob_write;
-  logic         [       SlotWidth-1:0] rob_slot;
+  logic         [         IdWidth-1:0] rob_id;
   logic         [    RobAddrWidth-1:0] rob_write_addr;
+  logic                                stray_q;
+  logic         [                 3:0] stray_id_q;
 
   // drain
-  logic         [       BeatWidth-1:0] drain_beat_q;
-  logic                                drain_avail;
   logic                                drain_read;
-  logic                                drain_final;
-  logic                                drain_release;
   logic         [    RobAddrWidth-1:0] drain_addr;
   logic         [                 1:0] pipe_valid_q;
   logic         [                 1:0] pipe_err_q;
@@ -141,16 +154,8 @@ module rfdr_fetch_dma
   rd_beat_t                            desc_push_beat;
   logic         [  DescCountWidth-1:0] desc_count;
 
-  function automatic logic [SlotWidth-1:0] next_slot(input logic [SlotWidth-1:0] slot);
-    return (slot == LastSlot) ? '0 : slot + 1'b1;
-  endfunction
-
-  function automatic logic [SlotWidth-1:0] previous_slot(input logic [SlotWidth-1:0] slot);
-    return (slot == '0) ? LastSlot : slot - 1'b1;
-  endfunction
-
   // no request is taken while in reset
-  logic running_q;
+  logic                                running_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -159,6 +164,18 @@ module rfdr_fetch_dma
       running_q <= 1'b1;
     end
   end
+
+  // The host bus may still return beats of bursts issued before a reset, so no address goes out
+  // for BusQuietCycles after it and whatever returns meanwhile is discarded as stray.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_count_q <= '0;
+    end else if (quiet) begin
+      quiet_count_q <= quiet_count_q + 1'b1;
+    end
+  end
+
+  assign quiet = quiet_count_q != QuietCountWidth'(BusQuietCycles);
 
   // command input, whose ready comes from flops alone so that ar_ready never reaches the sequencer
   assign pay_cmd_ready_o = running_q && !prep_valid_q;
@@ -181,14 +198,18 @@ module rfdr_fetch_dma
     end
   end
 
-  // burst splitter, cutting at every 256-byte host boundary
-  assign prep_last   = 29'((prep_q.addr + addr_t'(prep_q.len_m1)) >> 3);
-  assign split_final = split_last_q[31:8] == split_addr_q[31:8];
-  assign split_end   = split_final ? split_last_q[7:3] : 5'h1F;
+  // beats after the first, from the byte offset and the length
+  assign prep_rest_m1 = RestWidth'(({14'd0, prep_q.addr[2:0]} + 17'(prep_q.len_m1)) >> 3);
+
+  // burst splitter, cutting only where 32 beats or a 4 KiB page end binds
+  assign split_to_page_m1 = ~split_addr_q[11:3];
+  assign split_cap_m1 = (split_to_page_m1 < 9'(LongestBurst)) ? split_to_page_m1[BeatWidth-1:0] :
+      LongestBurst;
+  assign split_final = split_rest_m1_q <= RestWidth'(split_cap_m1);
 
   always_comb begin
     split_burst.addr      = {split_addr_q, 3'b000};
-    split_burst.beats_m1  = split_end - split_addr_q[7:3];
+    split_burst.beats_m1  = split_final ? split_rest_m1_q[BeatWidth-1:0] : split_cap_m1;
     split_burst.first_pos = {split_addr_q, 3'b000} + split_delta_q;
     split_burst.rec_last  = split_final;
   end
@@ -208,11 +229,12 @@ module rfdr_fetch_dma
 
   always_ff @(posedge clk_i) begin
     if (prep_advance) begin
-      split_addr_q  <= prep_q.addr[31:3];
-      split_last_q  <= prep_last;
-      split_delta_q <= prep_q.delta;
+      split_addr_q    <= prep_q.addr[31:3];
+      split_rest_m1_q <= prep_rest_m1;
+      split_delta_q   <= prep_q.delta;
     end else if (split_advance) begin
-      split_addr_q <= {split_addr_q[31:8] + 24'd1, 5'd0};
+      split_addr_q    <= split_addr_q + 29'(split_cap_m1) + 29'd1;
+      split_rest_m1_q <= split_rest_m1_q - RestWidth'(split_cap_m1) - RestWidth'(1);
     end
   end
 
@@ -235,7 +257,22 @@ module rfdr_fetch_dma
 
   // a burst goes once its first byte is admitted, so the open stripe can fill to its end; a
   // record is still staged only below admit_pos, because the framer holds its crc back
-  assign cand_admitted   = cand_valid_q && ($signed(cand_q.first_pos - admit_pos_i) < 0);
+  assign cand_admitted = cand_valid_q && ($signed(cand_q.first_pos - admit_pos_i) < 0);
+  assign rob_used = alloc_ptr_q - drain_ptr_q;
+  assign cand_fits = rob_used + (RobAddrWidth + 1)'(cand_q.beats_m1) <
+      (RobAddrWidth + 1)'(RobBeats);
+
+  // lowest free id
+  always_comb begin
+    free_id = '0;
+    for (int id = Ids - 1; id >= 0; id--) begin
+      if (!id_busy_q[id]) begin
+        free_id = IdWidth'(id);
+      end
+    end
+  end
+
+  assign id_available = !(&id_busy_q);
 
   // descriptor read request
   assign desc_rd_ready_o = running_q && !desc_req_valid_q && (desc_pending_q != DescPendingMax);
@@ -257,8 +294,8 @@ module rfdr_fetch_dma
   end
 
   // read address, descriptors first but alternating under contention
-  assign ar_free = !ar_valid_q || ar_ready_i;
-  assign pay_want = cand_admitted && (slots_used_q != AllSlots);
+  assign ar_free = !quiet && (!ar_valid_q || ar_ready_i);
+  assign pay_want = cand_admitted && cand_fits && id_available;
   assign grant_desc = ar_free && desc_req_valid_q && (!pay_want || !last_grant_desc_q);
   assign grant_pay = ar_free && pay_want && !grant_desc;
 
@@ -289,7 +326,7 @@ module rfdr_fetch_dma
         ar_q.addr <= desc_req_q.addr;
         ar_q.len  <= {2'b00, desc_req_q.count - 4'd1, 2'b11};
       end else begin
-        ar_q.id   <= 4'(alloc_ptr_q);
+        ar_q.id   <= 4'(free_id);
         ar_q.addr <= cand_q.addr;
         ar_q.len  <= 8'(cand_q.beats_m1);
       end
@@ -313,74 +350,91 @@ module rfdr_fetch_dma
       .data_o (resp)
   );
 
-  assign resp_desc = resp.id == AxiIdDescRead;
+  // a beat of no burst in flight is taken and dropped
+  assign rob_id = resp.id[IdWidth-1:0];
+  assign resp_desc = resp.id == AxiIdDescRead && desc_pending_q != '0;
+  assign resp_pay = resp.id < 4'(Ids) && id_busy_q[rob_id];
+  assign resp_stray = !resp_desc && !resp_pay;
   assign resp_error = resp.resp[1];
   assign resp_data = resp_error ? '0 : resp.data;
   assign resp_ready = !resp_desc || desc_push_ready;
 
-  // reorder buffer write, one slot per id
-  assign rob_slot = resp.id[SlotWidth-1:0];
-  assign rob_write = resp_valid && !resp_desc;
-  assign rob_write_addr = {rob_slot, slot_recv_q[rob_slot][BeatWidth-1:0]};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_q    <= 1'b0;
+      stray_id_q <= '0;
+    end else begin
+      stray_q <= resp_valid && resp_stray;
+      if (resp_valid && resp_stray) begin
+        stray_id_q <= resp.id;
+      end
+    end
+  end
 
-  // slot table
-  assign drain_release = drain_read && drain_final;
+  assign stray_o    = stray_q;
+  assign stray_id_o = stray_id_q;
+
+  // reorder ring write at the id's base plus the beats it has received
+  assign rob_write = resp_valid && resp_pay;
+  assign rob_write_addr = id_base_q[rob_id] + RobAddrWidth'(id_recv_q[rob_id]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_ptr_q     <= '0;
-      drain_ptr_q     <= '0;
-      drain_beat_q    <= '0;
-      slots_used_q    <= '0;
-      slot_busy_q     <= '0;
-      slot_rec_last_q <= '0;
-      for (int unsigned slot = 0; slot < Slots; slot++) begin
-        slot_beats_m1_q[slot] <= '0;
-        slot_recv_q[slot]     <= '0;
+      id_busy_q     <= '0;
+      id_rec_last_q <= '0;
+      alloc_ptr_q   <= '0;
+      for (int unsigned id = 0; id < Ids; id++) begin
+        id_base_q[id]     <= '0;
+        id_recv_q[id]     <= '0;
+        id_beats_m1_q[id] <= '0;
       end
     end else begin
       if (rob_write) begin
-        slot_recv_q[rob_slot] <= slot_recv_q[rob_slot] + 1'b1;
+        id_recv_q[rob_id] <= id_recv_q[rob_id] + 1'b1;
+        if (resp.last) begin
+          id_busy_q[rob_id] <= 1'b0;
+        end
       end
 
       if (grant_pay) begin
-        alloc_ptr_q                  <= next_slot(alloc_ptr_q);
-        slot_busy_q[alloc_ptr_q]     <= 1'b1;
-        slot_beats_m1_q[alloc_ptr_q] <= cand_q.beats_m1;
-        slot_rec_last_q[alloc_ptr_q] <= cand_q.rec_last;
-        slot_recv_q[alloc_ptr_q]     <= '0;
+        alloc_ptr_q            <= alloc_ptr_q + (RobAddrWidth + 1)'(cand_q.beats_m1) + 1'b1;
+        id_busy_q[free_id]     <= 1'b1;
+        id_base_q[free_id]     <= alloc_ptr_q[RobAddrWidth-1:0];
+        id_recv_q[free_id]     <= '0;
+        id_beats_m1_q[free_id] <= cand_q.beats_m1;
+        id_rec_last_q[free_id] <= cand_q.rec_last;
       end
+    end
+  end
 
+  // beat flags, valid from write to drain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= '0;
+      drain_ptr_q  <= '0;
+    end else begin
+      if (rob_write) begin
+        beat_valid_q[rob_write_addr] <= 1'b1;
+      end
       if (drain_read) begin
-        drain_beat_q <= drain_final ? '0 : drain_beat_q + 1'b1;
-      end
-      if (drain_release) begin
-        drain_ptr_q              <= next_slot(drain_ptr_q);
-        slot_busy_q[drain_ptr_q] <= 1'b0;
-      end
-
-      if (grant_pay && !drain_release) begin
-        slots_used_q <= slots_used_q + 1'b1;
-      end else if (drain_release && !grant_pay) begin
-        slots_used_q <= slots_used_q - 1'b1;
+        beat_valid_q[drain_addr] <= 1'b0;
+        drain_ptr_q              <= drain_ptr_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rob_write) begin
-      beat_err_q[rob_write_addr] <= resp_error;
+      beat_err_q[rob_write_addr]  <= resp_error;
+      beat_last_q[rob_write_addr] <= resp.last && id_rec_last_q[rob_id];
     end
   end
 
-  // drain in submission order, reads limited by the room left in the output buffer
-  assign drain_avail = slot_busy_q[drain_ptr_q] &&
-      ({1'b0, drain_beat_q} < slot_recv_q[drain_ptr_q]);
+  // drain in issue order, reads limited by the room left in the output buffer
+  assign drain_addr = drain_ptr_q[RobAddrWidth-1:0];
   assign pay_committed = pay_count + PayCountWidth'(pipe_valid_q[0]) +
       PayCountWidth'(pipe_valid_q[1]);
-  assign drain_read = drain_avail && (pay_committed < PayCountWidth'(PayDepth));
-  assign drain_final = drain_beat_q == slot_beats_m1_q[drain_ptr_q];
-  assign drain_addr = {drain_ptr_q, drain_beat_q};
+  assign drain_read = beat_valid_q[drain_addr] && (pay_committed < PayCountWidth'(PayDepth));
 
   for (genvar half = 0; half < 2; half++) begin : g_rob_ram
     rfdr_ram_2p u_ram (
@@ -406,7 +460,7 @@ module rfdr_fetch_dma
 
   always_ff @(posedge clk_i) begin
     pipe_err_q  <= {pipe_err_q[0], beat_err_q[drain_addr]};
-    pipe_last_q <= {pipe_last_q[0], drain_final && slot_rec_last_q[drain_ptr_q]};
+    pipe_last_q <= {pipe_last_q[0], beat_last_q[drain_addr]};
   end
 
   assign pay_push.data = rob_rdata;
@@ -463,15 +517,15 @@ module rfdr_fetch_dma
   end
 
   assign idle_o = !prep_valid_q && !split_valid_q && !cand_valid_q && !desc_req_valid_q &&
-      !ar_valid_q && (slots_used_q == '0) && (desc_pending_q == '0) && !resp_valid &&
-      (pipe_valid_q == '0) && (pay_count == '0) && (desc_count == '0);
+      !ar_valid_q && (id_busy_q == '0) && (rob_used == '0) && (desc_pending_q == '0) &&
+      !resp_valid && (pipe_valid_q == '0) && (pay_count == '0) && (desc_count == '0);
 
   // assertions
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
-  if (Slots < 1 || Slots > 2 ** SlotWidth) begin : gen_slots_check
+  if (Ids < 1 || Ids > 2 ** IdWidth) begin : gen_ids_check
     $error("rfdr_fetch_dma supports one to eight bursts in flight");
   end
 
@@ -488,29 +542,23 @@ module rfdr_fetch_dma
   assert property (desc_rd_valid_i |-> desc_rd_i.addr[2:0] == 3'b000);
 
   // burst rules
-  assert property (ar_valid_o |-> ar_o.len < 8'(SlotBeats));
+  assert property (ar_valid_o |-> ar_o.len < 8'(BurstBeats));
   assert property (ar_valid_o |-> {1'b0, ar_o.addr[11:3]} + 10'(ar_o.len) < 10'd512);
-  assert property (ar_valid_o |-> ar_o.id == AxiIdDescRead || ar_o.id < 4'(Slots));
+  assert property (ar_valid_o |-> ar_o.id == AxiIdDescRead || ar_o.id < 4'(Ids));
+  assert property (quiet |-> !ar_valid_o);
 
-  // slot ownership
-  assert property (grant_pay |-> !slot_busy_q[alloc_ptr_q]);
-  assert property (slots_used_q <= AllSlots);
-  assert property ($countones(slot_busy_q) == int'(slots_used_q));
-  assert property (slots_used_q != '0 |-> slot_busy_q[drain_ptr_q]);
-  assert property (slots_used_q != AllSlots |-> !slot_busy_q[alloc_ptr_q]);
-  assert property (slots_used_q != AllSlots |-> !slot_busy_q[previous_slot(drain_ptr_q)]);
+  // id ownership
+  assert property (grant_pay |-> !id_busy_q[free_id]);
+  assert property (rob_write |-> id_recv_q[rob_id] <= id_beats_m1_q[rob_id]);
+  assert property (rob_write |-> resp.last == (id_recv_q[rob_id] == id_beats_m1_q[rob_id]));
 
-  // reorder slot write bounds
-  assert property (resp_valid |-> resp_desc || resp.id < 4'(Slots));
-  assert property (rob_write |-> slot_busy_q[rob_slot]);
-  assert property (rob_write |-> slot_recv_q[rob_slot] <= {1'b0, slot_beats_m1_q[rob_slot]});
-  assert property (rob_write |-> resp.last ==
-                   (slot_recv_q[rob_slot] == {1'b0, slot_beats_m1_q[rob_slot]}));
-
-  // in-order drain
-  assert property (drain_read |-> slot_busy_q[drain_ptr_q]);
-  assert property (drain_read |-> drain_beat_q <= slot_beats_m1_q[drain_ptr_q]);
+  // reorder ring
+  assert property (rob_used <= (RobAddrWidth + 1)'(RobBeats));
+  assert property (rob_write |-> !beat_valid_q[rob_write_addr]);
+  assert property (rob_write |-> (rob_write_addr - drain_addr) < rob_used[RobAddrWidth-1:0] ||
+                   rob_used == (RobAddrWidth + 1)'(RobBeats));
+  assert property (drain_read |-> rob_used != '0);
   assert property (pipe_valid_q[1] |-> pay_push_ready);
-  assert property (desc_pending_q == '0 |-> !desc_push);
+  assert property (!resp_valid || !resp_stray || resp_ready);
 
 endmodule

@@ -47,6 +47,7 @@ package rfdr_pkg;
   localparam int unsigned GapEntryBytes = 16;
   localparam int unsigned StagingReadLatency = 3;
   localparam int unsigned ProgramCycles = 1966;
+  localparam int unsigned BusQuietCycles = 1024;
 
   // axi ids
   localparam logic [3:0] AxiIdDescRead = 4'd8;

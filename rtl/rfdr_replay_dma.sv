@@ -3,39 +3,41 @@ module rfdr_replay_dma
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     cq_cmd_valid_i,
-    output logic     cq_cmd_ready_o,
-    input  wr_cmd_t  cq_cmd_i,
-    input  logic     cq_beat_valid_i,
-    output logic     cq_beat_ready_o,
-    input  wr_beat_t cq_beat_i,
-    output logic     cq_rsp_valid_o,
-    output wr_rsp_t  cq_rsp_o,
-    input  logic     scan_cmd_valid_i,
-    output logic     scan_cmd_ready_o,
-    input  wr_cmd_t  scan_cmd_i,
-    input  logic     scan_beat_valid_i,
-    output logic     scan_beat_ready_o,
-    input  wr_beat_t scan_beat_i,
-    output logic     scan_rsp_valid_o,
-    output wr_rsp_t  scan_rsp_o,
-    output logic     aw_valid_o,
-    input  logic     aw_ready_i,
-    output axi_ax_t  aw_o,
-    output logic     w_valid_o,
-    input  logic     w_ready_i,
-    output axi_w_t   w_o,
-    input  logic     b_valid_i,
-    output logic     b_ready_o,
-    input  axi_b_t   b_i,
-    output logic     write_error_o,
-    output addr_t    write_error_addr_o,
-    output logic     idle_o
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           cq_cmd_valid_i,
+    output logic           cq_cmd_ready_o,
+    input  wr_cmd_t        cq_cmd_i,
+    input  logic           cq_beat_valid_i,
+    output logic           cq_beat_ready_o,
+    input  wr_beat_t       cq_beat_i,
+    output logic           cq_rsp_valid_o,
+    output wr_rsp_t        cq_rsp_o,
+    input  logic           scan_cmd_valid_i,
+    output logic           scan_cmd_ready_o,
+    input  wr_cmd_t        scan_cmd_i,
+    input  logic           scan_beat_valid_i,
+    output logic           scan_beat_ready_o,
+    input  wr_beat_t       scan_beat_i,
+    output logic           scan_rsp_valid_o,
+    output wr_rsp_t        scan_rsp_o,
+    output logic           aw_valid_o,
+    input  logic           aw_ready_i,
+    output axi_ax_t        aw_o,
+    output logic           w_valid_o,
+    input  logic           w_ready_i,
+    output axi_w_t         w_o,
+    input  logic           b_valid_i,
+    output logic           b_ready_o,
+    input  axi_b_t         b_i,
+    output logic           write_error_o,
+    output addr_t          write_error_addr_o,
+    output logic           stray_o,
+    output logic     [3:0] stray_id_o,
+    output logic           idle_o
 );
 
-  // clients, the completion queue ahead of the scanner
+  // clients
   localparam int unsigned Clients = 2;
   localparam int unsigned ClientCq = 0;
   localparam int unsigned ClientScan = 1;
@@ -48,9 +50,11 @@ module rfdr_replay_dma
 
   // queue depths
   localparam int unsigned OrderDepth = 8;
+  localparam int unsigned JumpDepth = 8;
   localparam int unsigned CqOutstanding = 8;
   localparam int unsigned ScanOutstanding = 32;
   localparam int unsigned OutstandingWidth = $clog2(CqOutstanding + ScanOutstanding + 1);
+  localparam int unsigned QuietCountWidth = $clog2(BusQuietCycles + 1);
 
   // axi constants
   localparam logic [1:0] AxiBurstIncr = 2'b01;
@@ -64,10 +68,12 @@ module rfdr_replay_dma
     logic [2:0]           tail_bytes;
   } order_t;
 
-  // one burst waiting for its write response
+  // One burst waiting for its write response. Its address is the end of the burst before it,
+  // unless it starts a command elsewhere, whose address then waits in the jump queue.
   typedef struct packed {
-    logic [31:3] addr;
-    logic        cmd_last;
+    logic                 jump;
+    logic                 cmd_last;
+    logic [BeatWidth-1:0] beats_m1;
   } pending_t;
 
   // client inputs
@@ -77,35 +83,35 @@ module rfdr_replay_dma
   logic     [             Clients-1:0] beat_valid;
   logic     [             Clients-1:0] beat_ready;
   wr_beat_t [             Clients-1:0] beat;
-  logic     [             Clients-1:0] pick_open;
-  logic     [        CmdBeatWidth-1:0] split_rest_m1;
-  logic     [             Clients-1:0] pending_room;
-  logic                                pick_client;
-  logic                                pick_valid;
-  logic                                pick_empty;
-  logic                                pick_take;
-  logic     [             Clients-1:0] empty_done;
   logic     [             Clients-1:0] cmd_skid_valid;
   logic     [             Clients-1:0] cmd_skid_ready;
   wr_cmd_t  [             Clients-1:0] cmd_skid;
   logic     [             Clients-1:0] beat_skid_valid;
   logic     [             Clients-1:0] beat_skid_ready;
   wr_beat_t [             Clients-1:0] beat_skid;
+  logic     [             Clients-1:0] cmd_empty;
+  logic     [             Clients-1:0] take;
+  logic     [             Clients-1:0] empty_done;
 
-  // burst splitter
-  logic                                split_valid_q;
-  logic                                split_client_q;
-  logic     [                    31:3] split_addr_q;
-  logic     [        CmdBeatWidth-1:0] split_beats_m1_q;
-  logic     [                     2:0] split_tail_q;
-  logic     [           BeatWidth-1:0] to_boundary_m1;
-  logic                                split_final;
-  logic                                split_free;
+  // burst splitter of each client
+  logic     [             Clients-1:0] split_valid_q;
+  logic     [             Clients-1:0] split_jump_q;
+  logic     [             Clients-1:0] split_final;
+  logic     [             Clients-1:0] split_free;
+  logic     [                    31:3] split_addr          [Clients];
+  logic     [           BeatWidth-1:0] split_beats_m1      [Clients];
+  logic     [                     2:0] split_tail          [Clients];
+  logic     [             Clients-1:0] issue_ok;
+  logic                                issue_client;
+  logic                                last_issue_client_q;
   logic                                aw_issue;
+  logic     [             Clients-1:0] client_issue;
 
   // write address
-  logic                                aw_valid_q;
-  axi_ax_t                             aw_q;
+  logic                                quiet;
+  logic     [     QuietCountWidth-1:0] quiet_count_q;
+  logic                                aw_push_ready;
+  axi_ax_t                             aw_push;
 
   // write data order
   logic                                order_push_ready;
@@ -116,13 +122,12 @@ module rfdr_replay_dma
   logic     [$clog2(OrderDepth+1)-1:0] order_count;
 
   // write data
-  logic                                w_valid_q;
-  axi_w_t                              w_q;
+  logic                                w_push_ready;
+  axi_w_t                              w_push;
   logic     [           BeatWidth-1:0] w_beat_q;
   logic                                w_move;
   logic                                w_burst_last;
   wr_beat_t                            w_source;
-  logic     [                     7:0] w_strobe;
   logic                                w_tail;
 
   // write responses
@@ -130,18 +135,24 @@ module rfdr_replay_dma
   logic     [             Clients-1:0] pending_valid;
   logic     [             Clients-1:0] pending_pop;
   pending_t [             Clients-1:0] pending_head;
+  logic     [             Clients-1:0] jump_valid;
+  logic     [                    31:3] jump_head           [Clients];
+  logic     [                    31:3] resp_next_q         [Clients];
   logic     [    OutstandingWidth-1:0] outstanding_q;
-  pending_t                            pending_push;
   logic                                resp_valid;
   axi_b_t                              resp;
   logic                                resp_client;
+  logic                                resp_known;
+  logic                                resp_taken;
   logic                                resp_error;
-  pending_t                            resp_entry;
+  logic     [                    31:3] resp_addr;
   logic     [             Clients-1:0] err_acc_q;
   logic     [             Clients-1:0] rsp_valid_q;
   logic     [             Clients-1:0] rsp_err_q;
   logic                                write_error_q;
   addr_t                               write_error_addr_q;
+  logic                                stray_q;
+  logic     [                     3:0] stray_id_q;
 
   function automatic logic [7:0] tail_strobe(input logic [2:0] tail_bytes);
     return (tail_bytes == 3'd0) ? 8'hFF : (8'h01 << tail_bytes) - 8'h01;
@@ -161,7 +172,54 @@ module rfdr_replay_dma
   assign cq_beat_ready_o        = beat_ready[ClientCq];
   assign scan_beat_ready_o      = beat_ready[ClientScan];
 
+  // no address goes out for BusQuietCycles after reset, so that bursts issued before it can end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_count_q <= '0;
+    end else if (quiet) begin
+      quiet_count_q <= quiet_count_q + 1'b1;
+    end
+  end
+
+  assign quiet = quiet_count_q != QuietCountWidth'(BusQuietCycles);
+
+  // address pick, alternating between clients that have a burst and room for its response
+  assign issue_ok = split_valid_q & pending_push_ready;
+  assign issue_client = (&issue_ok) ? !last_issue_client_q : issue_ok[ClientScan];
+  assign aw_issue = !quiet && (|issue_ok) && aw_push_ready && order_push_ready;
+
+  always_comb begin
+    client_issue = '0;
+    client_issue[issue_client] = aw_issue;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_issue_client_q <= 1'b0;
+    end else if (aw_issue) begin
+      last_issue_client_q <= issue_client;
+    end
+  end
+
+  // per client: command and beat registers, splitter and bursts waiting for a response
   for (genvar client = 0; client < Clients; client++) begin : g_client
+    localparam int unsigned Depth = (client == ClientCq) ? CqOutstanding : ScanOutstanding;
+
+    logic [                   31:3] addr_q;
+    logic [       CmdBeatWidth-1:0] beats_m1_q;
+    logic [                    2:0] tail_q;
+    logic [          BeatWidth-1:0] to_boundary_m1;
+    logic [       CmdBeatWidth-1:0] rest_m1;
+    logic [                   31:3] expect_q;
+    logic                           expect_valid_q;
+    logic                           cmd_jump;
+    logic [       CmdBeatWidth-1:0] cmd_beats_m1;
+    logic                           jump_push;
+    logic                           jump_pop;
+    logic                           jump_push_ready;
+    logic [$clog2(JumpDepth+1)-1:0] jump_count;
+    logic [    $clog2(Depth+1)-1:0] count;
+
     rfdr_skid #(
         .data_t(wr_cmd_t)
     ) u_cmd_skid (
@@ -187,91 +245,142 @@ module rfdr_replay_dma
         .ready_i(beat_skid_ready[client]),
         .data_o (beat_skid[client])
     );
+
+    // an empty command is answered once the client has no burst waiting for a response
+    assign cmd_empty[client] = cmd_skid[client].bytes == '0;
+    assign split_free[client] = !split_valid_q[client] ||
+        (client_issue[client] && split_final[client]);
+    assign cmd_beats_m1 = CmdBeatWidth'((cmd_skid[client].bytes - 17'd1) >> 3);
+    assign cmd_jump = !expect_valid_q || cmd_skid[client].addr[31:3] != expect_q;
+    assign take[client] = cmd_skid_valid[client] && (cmd_empty[client] ?
+        (!split_valid_q[client] && !client_issue[client] && !pending_valid[client]) :
+        (split_free[client] && (!cmd_jump || int'(jump_count) < int'(JumpDepth))));
+    assign cmd_skid_ready[client] = take[client];
+    assign empty_done[client] = take[client] && cmd_empty[client];
+
+    // splitter, cutting at every 256-byte host boundary
+    assign to_boundary_m1 = ~addr_q[7:3];
+    assign split_final[client] = beats_m1_q <= CmdBeatWidth'(to_boundary_m1);
+    assign split_addr[client] = addr_q;
+    assign split_beats_m1[client] = split_final[client] ? beats_m1_q[BeatWidth-1:0] :
+        to_boundary_m1;
+    assign split_tail[client] = tail_q;
+
+    // adding the sign-extended word offset subtracts the 32 - offset beats of a full burst
+    assign rest_m1 = beats_m1_q + {OffsetSign, addr_q[7:3]};
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        split_valid_q[client] <= 1'b0;
+        split_jump_q[client]  <= 1'b0;
+        expect_valid_q        <= 1'b0;
+        expect_q              <= '0;
+      end else if (take[client] && !cmd_empty[client]) begin
+        split_valid_q[client] <= 1'b1;
+        split_jump_q[client] <= cmd_jump;
+        expect_valid_q <= 1'b1;
+        expect_q <= cmd_skid[client].addr[31:3] + 29'(cmd_beats_m1) + 29'd1;
+      end else if (client_issue[client]) begin
+        split_jump_q[client] <= 1'b0;
+        if (split_final[client]) begin
+          split_valid_q[client] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take[client] && !cmd_empty[client]) begin
+        addr_q     <= cmd_skid[client].addr[31:3];
+        beats_m1_q <= cmd_beats_m1;
+        tail_q     <= cmd_skid[client].bytes[2:0];
+      end else if (client_issue[client]) begin
+        addr_q     <= {addr_q[31:8] + 24'd1, 5'd0};
+        beats_m1_q <= rest_m1;
+      end
+    end
+
+    // start address of each command that does not follow the one before it
+    assign jump_push = take[client] && !cmd_empty[client] && cmd_jump;
+    assign jump_pop  = pending_pop[client] && pending_head[client].jump;
+
+    rfdr_fifo #(
+        .data_t(logic [31:3]),
+        .Depth (JumpDepth)
+    ) u_jump_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(1'b0),
+        .valid_i(jump_push),
+        .ready_o(jump_push_ready),
+        .data_i (cmd_skid[client].addr[31:3]),
+        .valid_o(jump_valid[client]),
+        .ready_i(jump_pop),
+        .data_o (jump_head[client]),
+        .count_o(jump_count)
+    );
+
+    // bursts waiting for their response, in issue order as the id keeps them
+    rfdr_fifo #(
+        .data_t(pending_t),
+        .Depth (Depth)
+    ) u_pending_fifo (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .flush_i(1'b0),
+        .valid_i(client_issue[client]),
+        .ready_o(pending_push_ready[client]),
+        .data_i ({split_jump_q[client], split_final[client], split_beats_m1[client]}),
+        .valid_o(pending_valid[client]),
+        .ready_i(pending_pop[client]),
+        .data_o (pending_head[client]),
+        .count_o(count)
+    );
+
+    // address after the last burst answered
+    always_ff @(posedge clk_i) begin
+      if (pending_pop[client]) begin
+        resp_next_q[client] <= resp_addr + 29'(pending_head[client].beats_m1) + 29'd1;
+      end
+    end
+
+    // client checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni) jump_push |-> jump_push_ready);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pending_valid[client] && pending_head[client].jump |-> jump_valid[client]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count) <= int'(outstanding_q));
   end
 
-  // command pick, where a client with no room for another response waits without holding up
-  // the other
-  assign pick_open = cmd_skid_valid & pending_room;
-  assign pick_client = !pick_open[ClientCq];
-  assign pick_valid = |pick_open;
-  assign pick_empty = cmd_skid[pick_client].bytes == '0;
-
-  // an empty command is answered once the client has no burst waiting for a response
-  assign split_free = !split_valid_q || (aw_issue && split_final);
-  assign pick_take = pick_valid && (pick_empty ?
-      (!split_valid_q && !aw_issue && !pending_valid[pick_client]) : split_free);
-
+  // write address from the picked splitter, registered at the port
   always_comb begin
-    cmd_skid_ready = '0;
-    cmd_skid_ready[pick_client] = pick_take;
-    empty_done = '0;
-    empty_done[pick_client] = pick_take && pick_empty;
+    aw_push.id    = issue_client ? AxiIdScanWrite : AxiIdCplWrite;
+    aw_push.addr  = {split_addr[issue_client], 3'b000};
+    aw_push.len   = 8'(split_beats_m1[issue_client]);
+    aw_push.size  = AxiSizeBeat;
+    aw_push.burst = AxiBurstIncr;
+    aw_push.lock  = 1'b0;
+    aw_push.cache = 4'd0;
+    aw_push.prot  = 3'b000;
+    aw_push.qos   = 4'd0;
   end
 
-  // burst splitter, cutting at every 256-byte host boundary
-  assign to_boundary_m1 = ~split_addr_q[7:3];
-  assign split_final = split_beats_m1_q <= CmdBeatWidth'(to_boundary_m1);
-
-  // adding the sign-extended word offset subtracts the 32 - offset beats of a full burst
-  assign split_rest_m1 = split_beats_m1_q + {OffsetSign, split_addr_q[7:3]};
-  assign aw_issue = split_valid_q && (!aw_valid_q || aw_ready_i) && order_push_ready &&
-      pending_push_ready[split_client_q];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_valid_q <= 1'b0;
-    end else if (pick_take && !pick_empty) begin
-      split_valid_q <= 1'b1;
-    end else if (aw_issue && split_final) begin
-      split_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pick_take && !pick_empty) begin
-      split_client_q   <= pick_client;
-      split_addr_q     <= cmd_skid[pick_client].addr[31:3];
-      split_beats_m1_q <= CmdBeatWidth'((cmd_skid[pick_client].bytes - 17'd1) >> 3);
-      split_tail_q     <= cmd_skid[pick_client].bytes[2:0];
-    end else if (aw_issue) begin
-      split_addr_q <= {split_addr_q[31:8] + 24'd1, 5'd0};
-      split_beats_m1_q <= split_rest_m1;
-    end
-  end
-
-  // write address
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-    end else if (aw_issue) begin
-      aw_valid_q <= 1'b1;
-    end else if (aw_ready_i) begin
-      aw_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (aw_issue) begin
-      aw_q.id    <= split_client_q ? AxiIdScanWrite : AxiIdCplWrite;
-      aw_q.addr  <= {split_addr_q, 3'b000};
-      aw_q.len   <= 8'(order_push.beats_m1);
-      aw_q.size  <= AxiSizeBeat;
-      aw_q.burst <= AxiBurstIncr;
-      aw_q.lock  <= 1'b0;
-      aw_q.cache <= 4'd0;
-      aw_q.prot  <= 3'b000;
-      aw_q.qos   <= 4'd0;
-    end
-  end
-
-  assign aw_valid_o            = aw_valid_q;
-  assign aw_o                  = aw_q;
+  rfdr_skid #(
+      .data_t(axi_ax_t)
+  ) u_aw_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(aw_issue),
+      .ready_o(aw_push_ready),
+      .data_i (aw_push),
+      .valid_o(aw_valid_o),
+      .ready_i(aw_ready_i),
+      .data_o (aw_o)
+  );
 
   // write data order, pushed with the address so data never waits on aw_ready
-  assign order_push.client     = split_client_q;
-  assign order_push.beats_m1   = split_final ? split_beats_m1_q[BeatWidth-1:0] : to_boundary_m1;
-  assign order_push.cmd_last   = split_final;
-  assign order_push.tail_bytes = split_tail_q;
+  assign order_push.client     = issue_client;
+  assign order_push.beats_m1   = split_beats_m1[issue_client];
+  assign order_push.cmd_last   = split_final[issue_client];
+  assign order_push.tail_bytes = split_tail[issue_client];
 
   rfdr_fifo #(
       .data_t(order_t),
@@ -289,13 +398,12 @@ module rfdr_replay_dma
       .count_o(order_count)
   );
 
-  // write data
+  // write data, registered at the port
   assign w_source = beat_skid[order_head.client];
   assign w_burst_last = w_beat_q == order_head.beats_m1;
-  assign w_move = order_valid && beat_skid_valid[order_head.client] && (!w_valid_q || w_ready_i);
+  assign w_move = order_valid && beat_skid_valid[order_head.client] && w_push_ready;
   assign order_pop = w_move && w_burst_last;
   assign w_tail = w_burst_last && order_head.cmd_last;
-  assign w_strobe = w_tail ? tail_strobe(order_head.tail_bytes) : 8'hFF;
 
   always_comb begin
     beat_skid_ready = '0;
@@ -304,69 +412,28 @@ module rfdr_replay_dma
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_valid_q <= 1'b0;
-      w_beat_q  <= '0;
-    end else begin
-      if (w_move) begin
-        w_valid_q <= 1'b1;
-        w_beat_q  <= w_burst_last ? '0 : w_beat_q + 1'b1;
-      end else if (w_ready_i) begin
-        w_valid_q <= 1'b0;
-      end
+      w_beat_q <= '0;
+    end else if (w_move) begin
+      w_beat_q <= w_burst_last ? '0 : w_beat_q + 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (w_move) begin
-      w_q.data <= w_source.data;
-      w_q.strb <= w_strobe;
-      w_q.last <= w_burst_last;
-    end
-  end
+  assign w_push.data = w_source.data;
+  assign w_push.strb = w_tail ? tail_strobe(order_head.tail_bytes) : 8'hFF;
+  assign w_push.last = w_burst_last;
 
-  assign w_valid_o             = w_valid_q;
-  assign w_o                   = w_q;
-
-  // bursts waiting for their response, one queue per id
-  assign pending_push.addr     = split_addr_q;
-  assign pending_push.cmd_last = split_final;
-
-  for (genvar client = 0; client < Clients; client++) begin : g_pending
-    localparam int unsigned Depth = (client == ClientCq) ? CqOutstanding : ScanOutstanding;
-    logic [$clog2(Depth+1)-1:0] count;
-    logic                       push;
-
-    assign push = aw_issue && (split_client_q == 1'(client));
-
-    // room left after a burst that issues this cycle
-    assign pending_room[client] = int'(count) + int'(push) < int'(Depth);
-
-    rfdr_fifo #(
-        .data_t(pending_t),
-        .Depth (Depth)
-    ) u_pending_fifo (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .flush_i(1'b0),
-        .valid_i(push),
-        .ready_o(pending_push_ready[client]),
-        .data_i (pending_push),
-        .valid_o(pending_valid[client]),
-        .ready_i(pending_pop[client]),
-        .data_o (pending_head[client]),
-        .count_o(count)
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= '0;
-    end else if (aw_issue && !resp_valid) begin
-      outstanding_q <= outstanding_q + 1'b1;
-    end else if (resp_valid && !aw_issue) begin
-      outstanding_q <= outstanding_q - 1'b1;
-    end
-  end
+  rfdr_skid #(
+      .data_t(axi_w_t)
+  ) u_w_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(w_move),
+      .ready_o(w_push_ready),
+      .data_i (w_push),
+      .valid_o(w_valid_o),
+      .ready_i(w_ready_i),
+      .data_o (w_o)
+  );
 
   // write responses, registered before use
   rfdr_skid #(
@@ -382,13 +449,28 @@ module rfdr_replay_dma
       .data_o (resp)
   );
 
+  // a response of no burst waiting is taken and dropped
   assign resp_client = resp.id == AxiIdScanWrite;
-  assign resp_error  = resp.resp[1];
-  assign resp_entry  = pending_head[resp_client];
+  assign resp_known = (resp.id == AxiIdCplWrite || resp.id == AxiIdScanWrite) &&
+      pending_valid[resp_client];
+  assign resp_taken = resp_valid && resp_known;
+  assign resp_error = resp.resp[1];
+  assign resp_addr = pending_head[resp_client].jump ? jump_head[resp_client] :
+      resp_next_q[resp_client];
 
   always_comb begin
     pending_pop = '0;
-    pending_pop[resp_client] = resp_valid;
+    pending_pop[resp_client] = resp_taken;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else if (aw_issue && !resp_taken) begin
+      outstanding_q <= outstanding_q + 1'b1;
+    end else if (resp_taken && !aw_issue) begin
+      outstanding_q <= outstanding_q - 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -397,12 +479,18 @@ module rfdr_replay_dma
       rsp_valid_q   <= '0;
       rsp_err_q     <= '0;
       write_error_q <= 1'b0;
+      stray_q       <= 1'b0;
+      stray_id_q    <= '0;
     end else begin
       rsp_valid_q   <= empty_done;
       rsp_err_q     <= '0;
-      write_error_q <= resp_valid && resp_error;
-      if (resp_valid) begin
-        if (resp_entry.cmd_last) begin
+      write_error_q <= resp_taken && resp_error;
+      stray_q       <= resp_valid && !resp_known;
+      if (resp_valid && !resp_known) begin
+        stray_id_q <= resp.id;
+      end
+      if (resp_taken) begin
+        if (pending_head[resp_client].cmd_last) begin
           rsp_valid_q[resp_client] <= 1'b1;
           rsp_err_q[resp_client]   <= err_acc_q[resp_client] || resp_error;
           err_acc_q[resp_client]   <= 1'b0;
@@ -414,8 +502,8 @@ module rfdr_replay_dma
   end
 
   always_ff @(posedge clk_i) begin
-    if (resp_valid && resp_error) begin
-      write_error_addr_q <= {resp_entry.addr, 3'b000};
+    if (resp_taken && resp_error) begin
+      write_error_addr_q <= {resp_addr, 3'b000};
     end
   end
 
@@ -425,9 +513,12 @@ module rfdr_replay_dma
   assign scan_rsp_o.err = rsp_err_q[ClientScan];
   assign write_error_o = write_error_q;
   assign write_error_addr_o = write_error_addr_q;
+  assign stray_o = stray_q;
+  assign stray_id_o = stray_id_q;
 
-  assign idle_o = !(|cmd_skid_valid) && !(|beat_skid_valid) && !split_valid_q && !aw_valid_q &&
-      !order_valid && !w_valid_q && (outstanding_q == '0) && !resp_valid && !(|rsp_valid_q);
+  assign idle_o = !(|cmd_skid_valid) && !(|beat_skid_valid) && !(|split_valid_q) &&
+      !aw_valid_o && !order_valid && !w_valid_o && (outstanding_q == '0) && !resp_valid &&
+      !(|rsp_valid_q);
 
   // assertions
   default clocking @(posedge clk_i);
@@ -452,18 +543,15 @@ module rfdr_replay_dma
   assert property (aw_valid_o |-> {1'b0, aw_o.addr[11:3]} + 10'(aw_o.len) < 10'd512);
   assert property (aw_valid_o |-> aw_o.addr[2:0] == 3'b000);
   assert property (w_valid_o && w_o.strb != 8'hFF |-> w_o.last);
+  assert property (aw_issue |-> issue_ok[issue_client]);
+  assert property (quiet |-> !aw_valid_o && !w_valid_o);
 
   // outstanding bursts
   assert property (outstanding_q <= OutstandingWidth'(CqOutstanding + ScanOutstanding));
   assert property (outstanding_q == '0 |-> pending_valid == '0);
   assert property (OutstandingWidth'(order_count) <= outstanding_q);
-  for (genvar client = 0; client < Clients; client++) begin : g_outstanding_check
-    assert property (int'(g_pending[client].count) <= int'(outstanding_q));
-  end
 
-  // responses arrive in issue order per id, never unasked
-  assert property (resp_valid |-> resp.id inside {AxiIdCplWrite, AxiIdScanWrite});
-  assert property (resp_valid |-> pending_valid[resp_client]);
-  assert property (resp_valid |-> !empty_done[resp_client]);
+  // responses of one client in issue order, empty commands answered after them
+  assert property (resp_taken |-> !empty_done[resp_client]);
 
 endmodule

@@ -209,6 +209,10 @@ module rfdr_top
   axi_b_t b;
   logic write_error;
   addr_t write_error_addr;
+  logic read_stray;
+  logic [3:0] read_stray_id;
+  logic write_stray;
+  logic [3:0] write_stray_id;
 
   // idle flags
   logic seq_idle;
@@ -261,9 +265,27 @@ module rfdr_top
     irq_event[IrqScanDone]    = scan_cpl_valid && scan_cpl_ready;
   end
 
-  assign err_valid = desc_error || write_error;
-  assign err_code  = desc_error ? 8'd1 : 8'd2;
-  assign err_addr  = desc_error ? desc_error_addr : write_error_addr;
+  // error capture, in order of code
+  always_comb begin
+    err_valid = 1'b1;
+    err_code  = 8'd0;
+    err_addr  = '0;
+    if (desc_error) begin
+      err_code = 8'd1;
+      err_addr = desc_error_addr;
+    end else if (write_error) begin
+      err_code = 8'd2;
+      err_addr = write_error_addr;
+    end else if (read_stray) begin
+      err_code = 8'd3;
+      err_addr = addr_t'(read_stray_id);
+    end else if (write_stray) begin
+      err_code = 8'd3;
+      err_addr = addr_t'(write_stray_id);
+    end else begin
+      err_valid = 1'b0;
+    end
+  end
 
   rfdr_regs #(
       .Cfg      (Cfg),
@@ -380,6 +402,8 @@ module rfdr_top
       .r_valid_i        (r_valid),
       .r_ready_o        (r_ready),
       .r_i              (r),
+      .stray_o          (read_stray),
+      .stray_id_o       (read_stray_id),
       .idle_o           (fetch_idle)
   );
 
@@ -696,6 +720,8 @@ module rfdr_top
       .b_i               (b),
       .write_error_o     (write_error),
       .write_error_addr_o(write_error_addr),
+      .stray_o           (write_stray),
+      .stray_id_o        (write_stray_id),
       .idle_o            (replay_idle)
   );
 

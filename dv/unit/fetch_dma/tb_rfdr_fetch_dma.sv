@@ -19,6 +19,8 @@ module tb_rfdr_fetch_dma;
     addr_t             end_byte;
     pos_t              last_pos;
     bit                rec_last;
+    // issued before the last reset and still owed by the slave
+    bit                stale;
   endclass
 
   // expected payload burst from the splitting rules
@@ -53,6 +55,8 @@ module tb_rfdr_fetch_dma;
     int unsigned admit_pct;
     bit          admit_exact;
     bit          reset;
+    bit          keep_bursts;
+    bit          first_access;
   } phase_t;
 
   logic         clk;
@@ -78,6 +82,8 @@ module tb_rfdr_fetch_dma;
   logic         r_ready;
   axi_r_t       r;
   logic         idle;
+  logic         stray;
+  logic   [3:0] stray_id;
 
   rfdr_fetch_dma #(
       .Cfg(RfdrDefaultCfg)
@@ -103,6 +109,8 @@ module tb_rfdr_fetch_dma;
       .r_valid_i        (r_valid),
       .r_ready_o        (r_ready),
       .r_i              (r),
+      .stray_o          (stray),
+      .stray_id_o       (stray_id),
       .idle_o           (idle)
   );
 
@@ -136,6 +144,9 @@ module tb_rfdr_fetch_dma;
   longint       admit_exact_hits;
   longint       records_done;
   longint       reorders;
+  longint       stray_beats;
+  longint       first_cycle_cmds;
+  logic   [3:0] stray_expect_q     [    $];
   int unsigned  max_len;
 
   // slave and scoreboard
@@ -182,23 +193,27 @@ module tb_rfdr_fetch_dma;
     errors++;
   endtask
 
-  // reference split, written from the rule rather than from the design's datapath
+  // reference split, written from the rule rather than from the design's datapath: up to 32
+  // beats from the current beat, never across a 4 KiB page
   task automatic expect_payload(input pay_cmd_t command);
     longint start;
     longint stop;
+    longint beat;
     longint cut;
     exp_burst_t burst;
     start = longint'(command.addr);
     stop  = start + longint'(command.len);
     while (start < stop) begin
-      cut = (start / 256 + 1) * 256;
+      beat = start / 8 * 8;
+      cut  = beat + 256;
+      if (cut > (beat / 4096 + 1) * 4096) cut = (beat / 4096 + 1) * 4096;
       if (cut > stop) cut = stop;
-      burst.addr = addr_t'(start) & ~addr_t'(7);
-      burst.beats = int'((cut - 1) / 8 - start / 8 + 1);
+      burst.addr = addr_t'(beat);
+      burst.beats = int'((cut - 1) / 8 - beat / 8 + 1);
       burst.first_byte = addr_t'(start);
       burst.end_byte = addr_t'(cut);
       burst.last_pos = command.pos + pos_t'(cut - 1 - longint'(command.addr));
-      burst.first_pos = command.pos + pos_t'((start & ~longint'(7)) - longint'(command.addr));
+      burst.first_pos = command.pos + pos_t'(beat - longint'(command.addr));
       burst.rec_last = (cut == stop);
       exp_pay_q.push_back(burst);
       start = cut;
@@ -261,15 +276,23 @@ module tb_rfdr_fetch_dma;
     return request;
   endfunction
 
-  // reset drops everything in flight on both sides
+  // Reset drops everything in flight in the block. The slave either drops its bursts too or,
+  // as a host bus that is not reset, keeps them and returns them after the reset.
   task automatic reset_models();
-    flight_q.delete();
+    if (ph.keep_bursts) begin
+      foreach (flight_q[i]) begin
+        flight_q[i].stale = 1'b1;
+        flight_q[i].ready_cycle = 0;
+      end
+    end else begin
+      flight_q.delete();
+      r_burst = null;
+    end
     pay_order_q.delete();
     desc_order_q.delete();
     exp_pay_q.delete();
     desc_req_q.delete();
     foreach (id_busy[i]) id_busy[i] = 1'b0;
-    r_burst = null;
     pay_out_beat = 0;
     desc_out_beat = 0;
     next_pos = $urandom_range(3, 0) == 0 ? pos_t'(-$urandom_range(200000, 1)) : pos_t'($urandom);
@@ -280,9 +303,15 @@ module tb_rfdr_fetch_dma;
   endtask
 
   // outstanding work known to the testbench
+  function automatic bit stale_pending();
+    foreach (flight_q[i]) if (flight_q[i].stale) return 1'b1;
+    return stray_expect_q.size() != 0;
+  endfunction
+
   function automatic bit work_pending();
     return pay_cmd_valid || desc_rd_valid || exp_pay_q.size() != 0 ||
-        pay_order_q.size() != 0 || desc_req_q.size() != 0 || desc_order_q.size() != 0;
+        pay_order_q.size() != 0 || desc_req_q.size() != 0 || desc_order_q.size() != 0 ||
+        stale_pending();
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -290,10 +319,18 @@ module tb_rfdr_fetch_dma;
       desc_rd_valid   <= 1'b0;
       pay_cmd_valid   <= 1'b0;
       ar_ready        <= 1'b0;
-      r_valid         <= 1'b0;
       pay_ready       <= 1'b0;
       desc_beat_ready <= 1'b0;
+      // a slave that keeps its bursts also holds the beat it offers
+      if (!ph.keep_bursts || r_burst == null) r_valid <= 1'b0;
       reset_models();
+      // requests that wait through the reset meet the first cycle after it
+      if (ph.first_access && !stop_traffic) begin
+        pay_cmd       <= new_command();
+        pay_cmd_valid <= 1'b1;
+        desc_rd       <= new_desc_read();
+        desc_rd_valid <= 1'b1;
+      end
       admit_pos <= next_pos + pos_t'(ph.window);
       cycles_since_reset <= 0;
       desc_open <= 0;
@@ -304,8 +341,27 @@ module tb_rfdr_fetch_dma;
         error("idle_o high with work in flight");
       end
 
+      // a stray beat is reported with its id, in the order taken
+      if (stray) begin
+        if (stray_expect_q.size() == 0) begin
+          error($sformatf("stray_o for id %0d with no stray beat taken", stray_id));
+        end else begin
+          logic [3:0] expected_id;
+          expected_id = stray_expect_q.pop_front();
+          if (stray_id != expected_id) begin
+            error($sformatf("stray_id_o %0d, expected %0d", stray_id, expected_id));
+          end
+        end
+      end
+
+      // no address within the quiet time after reset
+      if (ar_valid && cycles_since_reset < longint'(BusQuietCycles)) begin
+        error($sformatf("read address %0d cycles after reset", cycles_since_reset));
+      end
+
       // requests taken
       if (pay_cmd_valid && pay_cmd_ready) begin
+        if (cycles_since_reset <= 1) first_cycle_cmds++;
         expect_payload(pay_cmd);
         if (int'(pay_cmd.addr[11:0]) + int'(pay_cmd.len) > 4096) cross_4k_cmds++;
         if (pay_cmd.addr[7:0] == 8'h04 && pay_cmd.len == 16'd256) offset4_cmds++;
@@ -392,6 +448,13 @@ module tb_rfdr_fetch_dma;
       // read data taken
       if (r_valid && r_ready) begin
         r_burst.sent++;
+        if (r_burst.stale) begin
+          stray_expect_q.push_back(r_burst.id);
+          stray_beats++;
+          if (cycles_since_reset >= longint'(BusQuietCycles)) begin
+            error("slave returned a stale beat after the quiet time");
+          end
+        end
         if (r_burst.sent == r_burst.beats) begin
           foreach (flight_q[i]) begin
             if (flight_q[i] == r_burst) begin
@@ -399,7 +462,7 @@ module tb_rfdr_fetch_dma;
               break;
             end
           end
-          if (!r_burst.desc) id_busy[r_burst.id[2:0]] = 1'b0;
+          if (!r_burst.desc && !r_burst.stale) id_busy[r_burst.id[2:0]] = 1'b0;
         end
       end
 
@@ -521,10 +584,20 @@ module tb_rfdr_fetch_dma;
       if (!r_valid || r_ready) begin
         rd_burst eligible[$];
         bit desc_seen;
+        bit stale;
         r_valid <= 1'b0;
         eligible.delete();
         desc_seen = 1'b0;
+        // bursts of before the reset go first and without gaps
+        stale = 1'b0;
         foreach (flight_q[i]) begin
+          if (flight_q[i].stale && flight_q[i].sent != flight_q[i].beats) begin
+            if (!stale || r_burst != flight_q[i]) eligible.delete();
+            if (!stale || eligible.size() == 0) eligible.push_back(flight_q[i]);
+            stale = 1'b1;
+          end
+        end
+        if (!stale) foreach (flight_q[i]) begin
           if (flight_q[i].desc) begin
             if (!desc_seen && flight_q[i].ready_cycle <= cycle) eligible.push_back(flight_q[i]);
             desc_seen = 1'b1;
@@ -532,7 +605,7 @@ module tb_rfdr_fetch_dma;
             eligible.push_back(flight_q[i]);
           end
         end
-        if (eligible.size() != 0 && pct(ph.r_valid_pct)) begin
+        if (eligible.size() != 0 && (stale || pct(ph.r_valid_pct))) begin
           rd_burst pick;
           bit stick;
           pick  = null;
@@ -540,7 +613,9 @@ module tb_rfdr_fetch_dma;
           foreach (eligible[i]) if (stick && eligible[i] == r_burst) pick = r_burst;
           if (pick == null) pick = eligible[$urandom_range(eligible.size()-1, 0)];
           if (r_burst != null && pick != r_burst && r_burst.sent != r_burst.beats) reorders++;
-          if (pick.sent == 0 && pct(ph.err_burst_pct)) begin
+          if (stale) begin
+            // stale beats carry whatever the slave had
+          end else if (pick.sent == 0 && pct(ph.err_burst_pct)) begin
             for (int i = 0; i < 32; i++) pick.err[i] = 1'b1;
           end else if ($urandom_range(999, 0) < ph.err_permille) begin
             pick.err[pick.sent] = 1'b1;
@@ -629,6 +704,8 @@ module tb_rfdr_fetch_dma;
     p.admit_pct = $urandom_range(100, 5);
     p.admit_exact = pct(30);
     p.reset = pct(25) != 0;
+    p.keep_bursts = pct(60) != 0;
+    p.first_access = pct(50) != 0;
     return p;
   endfunction
 
@@ -650,6 +727,7 @@ module tb_rfdr_fetch_dma;
       waited++;
     end
     repeat (10) @(negedge clk);
+    if (stray_expect_q.size() != 0) error("stray beats taken but not reported");
     if (work_pending()) begin
       error($sformatf(
             "phase %s did not drain: %0d bursts to issue, %0d to drain, %0d at the slave",
@@ -735,6 +813,8 @@ module tb_rfdr_fetch_dma;
     admit_exact_hits = 0;
     records_done = 0;
     reorders = 0;
+    stray_beats = 0;
+    first_cycle_cmds = 0;
     max_len = 0;
     ph = random_phase(0);
     rst_n = 1'b0;
@@ -764,8 +844,9 @@ module tb_rfdr_fetch_dma;
     $display("payload: %0d beats checked (%0d with error), %0d bursts, %0d records",
              pay_beats_checked, pay_err_beats, bursts_checked, records_done);
     $display("descriptors: %0d beats checked (%0d with error)", desc_beats_checked, desc_err_beats);
-    $display("cases: %0d across 4 KiB, %0d of 256 B at offset 4, longest %0d B, %0d resets",
-             cross_4k_cmds, offset4_cmds, max_len, resets);
+    $display(
+        "cases: %0d across 4 KiB, %0d of 256 B at offset 4, longest %0d B, %0d resets, %0d stray beats after them, %0d commands in the first cycle after one",
+        cross_4k_cmds, offset4_cmds, max_len, resets, stray_beats, first_cycle_cmds);
     $display(
         "slave: %0d interleaved returns, %0d cycles with a burst held by admission, %0d limits on a burst's last byte",
         reorders, admit_stalls, admit_exact_hits);
@@ -776,7 +857,7 @@ module tb_rfdr_fetch_dma;
 
     if (aligned_rate < 7.92) error("aligned throughput below 8 B/cycle less 1%");
     if (pay_err_beats == 0 || desc_err_beats == 0 || cross_4k_cmds == 0 || offset4_cmds == 0 ||
-        resets == 0 || admit_stalls == 0 || admit_exact_hits == 0 || reorders == 0 ||
+        resets == 0 || stray_beats == 0 || first_cycle_cmds == 0 || admit_stalls == 0 || admit_exact_hits == 0 || reorders == 0 ||
         max_len < 60000) begin
       error("stimulus missed a required case");
     end

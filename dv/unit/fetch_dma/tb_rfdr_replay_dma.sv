@@ -34,6 +34,8 @@ module tb_rfdr_replay_dma;
     logic        [ 7:0] strb        [$];
     longint             ready_cycle;
     bit                 err;
+    // written before the last reset, response still owed by the slave
+    bit                 stale;
   endclass
 
   typedef struct {
@@ -48,6 +50,9 @@ module tb_rfdr_replay_dma;
     int unsigned err_pct;
     int unsigned scan_kind;
     bit          reset;
+    bit          keep_bursts;
+    bit          first_access;
+    bit          hold_scan_b;
   } phase_t;
 
   logic     clk;
@@ -71,6 +76,8 @@ module tb_rfdr_replay_dma;
   axi_b_t   b;
   logic     write_error;
   addr_t    write_error_addr;
+  logic     stray;
+  logic     [3:0] stray_id;
   logic     idle;
 
   rfdr_replay_dma #(
@@ -105,6 +112,8 @@ module tb_rfdr_replay_dma;
       .b_i               (b),
       .write_error_o     (write_error),
       .write_error_addr_o(write_error_addr),
+      .stray_o           (stray),
+      .stray_id_o        (stray_id),
       .idle_o            (idle)
   );
 
@@ -149,6 +158,15 @@ module tb_rfdr_replay_dma;
   longint             early_w_beats;
   int unsigned        max_outstanding;
   longint             cq_wait;
+  longint             cycles_since_reset;
+  longint             stray_responses;
+  longint             first_cycle_cmds;
+  logic        [ 3:0] stray_expect_q  [      $];
+  int unsigned        scan_outstanding;
+  bit                 scan_full_in_hold;
+  longint             cq_hold_worst;
+  longint             cq_hold_responses;
+  longint             cq_hold_stalled;
 
   function automatic bit pct(input int unsigned percent);
     return $urandom_range(99, 0) < percent;
@@ -198,6 +216,8 @@ module tb_rfdr_replay_dma;
     end
   endtask
 
+  // Reset drops everything in flight in the block. The slave drops every burst whose address or
+  // data the reset cut short and either drops or keeps the written bursts whose response is owed.
   task automatic reset_models();
     for (int client = 0; client < Clients; client++) begin
       issued_q[client].delete();
@@ -207,20 +227,34 @@ module tb_rfdr_replay_dma;
     aw_order_q.delete();
     w_group_q.delete();
     w_group_beats = 0;
-    b_wait_q.delete();
+    if (ph.keep_bursts) begin
+      foreach (b_wait_q[i]) begin
+        b_wait_q[i].stale = 1'b1;
+        b_wait_q[i].ready_cycle = 0;
+      end
+    end else begin
+      b_wait_q.delete();
+      b_burst = null;
+    end
     error_addr_q.delete();
     w_data_q.delete();
     w_strb_q.delete();
-    b_burst = null;
     outstanding = 0;
+    scan_outstanding = 0;
   endtask
+
+  function automatic bit stale_pending();
+    foreach (b_wait_q[i]) if (b_wait_q[i].stale) return 1'b1;
+    return stray_expect_q.size() != 0;
+  endfunction
 
   function automatic bit work_pending();
     for (int client = 0; client < Clients; client++) begin
       if (cmd_valid[client] || issued_q[client].size() != 0 || beat_q[client].size() != 0)
         return 1'b1;
     end
-    return aw_order_q.size() != 0 || b_wait_q.size() != 0 || error_addr_q.size() != 0;
+    return aw_order_q.size() != 0 || b_wait_q.size() != 0 || error_addr_q.size() != 0 ||
+        stale_pending();
   endfunction
 
   // the slave writes a burst once its address and all its data are in
@@ -265,9 +299,43 @@ module tb_rfdr_replay_dma;
       end
       aw_ready <= 1'b0;
       w_ready  <= 1'b0;
-      b_valid  <= 1'b0;
+      // a slave that keeps its bursts also holds the response it offers
+      if (!ph.keep_bursts || b_burst == null) b_valid <= 1'b0;
       reset_models();
+      // commands that wait through the reset meet the first cycle after it
+      if (ph.first_access && !stop_traffic) begin
+        for (int client = 0; client < Clients; client++) begin
+          wr_command command;
+          command = new_command(client);
+          offered[client] = command;
+          cmd[client].addr  <= command.addr;
+          cmd[client].bytes <= 17'(command.bytes);
+          cmd_valid[client] <= 1'b1;
+          if (!ph.beats_after_cmd) queue_beats(command);
+        end
+      end
+      cycles_since_reset <= 0;
     end else begin
+      cycles_since_reset <= cycles_since_reset + 1;
+
+      // a stray response is reported with its id, in the order taken
+      if (stray) begin
+        if (stray_expect_q.size() == 0) begin
+          error($sformatf("stray_o for id %0d with no stray response taken", stray_id));
+        end else begin
+          logic [3:0] expected_id;
+          expected_id = stray_expect_q.pop_front();
+          if (stray_id != expected_id) begin
+            error($sformatf("stray_id_o %0d, expected %0d", stray_id, expected_id));
+          end
+        end
+      end
+
+      // no address or data within the quiet time after reset
+      if ((aw_valid || w_valid) && cycles_since_reset < longint'(BusQuietCycles)) begin
+        error($sformatf("write address or data %0d cycles after reset", cycles_since_reset));
+      end
+
       // outstanding commands keep idle_o low
       if (idle && (issued_q[ClientCq].size() != 0 || issued_q[ClientScan].size() != 0)) begin
         error("idle_o high with a command outstanding");
@@ -277,6 +345,7 @@ module tb_rfdr_replay_dma;
         // commands taken
         if (cmd_valid[client] && cmd_ready[client]) begin
           wr_command command;
+          if (cycles_since_reset <= 1) first_cycle_cmds++;
           command = offered[client];
           command.taken = cycle;
           issued_q[client].push_back(command);
@@ -335,6 +404,10 @@ module tb_rfdr_replay_dma;
             end
             responses[client]++;
             if (command.err) error_responses++;
+            if (client == ClientCq && ph.hold_scan_b) begin
+              cq_hold_responses++;
+              if (cycle - command.taken > cq_hold_worst) cq_hold_worst = cycle - command.taken;
+            end
           end
           last_progress = cycle;
         end
@@ -393,6 +466,10 @@ module tb_rfdr_replay_dma;
         burst.command = command;
         aw_order_q.push_back(burst);
         outstanding++;
+        if (client == ClientScan) scan_outstanding++;
+        if (ph.hold_scan_b && scan_outstanding >= 32 && issued_q[ClientCq].size() != 0) begin
+          scan_full_in_hold = 1'b1;
+        end
         if (outstanding > max_outstanding) max_outstanding = outstanding;
       end
 
@@ -431,10 +508,20 @@ module tb_rfdr_replay_dma;
 
       // write response taken
       if (b_valid && b_ready) begin
-        b_burst.command.bursts_done++;
-        if (b_burst.err) begin
-          b_burst.command.err = 1'b1;
-          error_addr_q.push_back(b_burst.addr);
+        if (b_burst.stale) begin
+          stray_expect_q.push_back(b_burst.id);
+          stray_responses++;
+          if (cycles_since_reset >= longint'(BusQuietCycles)) begin
+            error("slave returned a stale response after the quiet time");
+          end
+        end else begin
+          b_burst.command.bursts_done++;
+          if (b_burst.err) begin
+            b_burst.command.err = 1'b1;
+            error_addr_q.push_back(b_burst.addr);
+          end
+          outstanding--;
+          if (b_burst.id == AxiIdScanWrite) scan_outstanding--;
         end
         foreach (b_wait_q[i]) begin
           if (b_wait_q[i] == b_burst) begin
@@ -442,7 +529,6 @@ module tb_rfdr_replay_dma;
             break;
           end
         end
-        outstanding--;
         b_burst = null;
       end
 
@@ -498,13 +584,20 @@ module tb_rfdr_replay_dma;
         eligible.delete();
         seen[ClientCq]   = 1'b0;
         seen[ClientScan] = 1'b0;
+        // responses of before the reset go first and without gaps
         foreach (b_wait_q[i]) begin
+          if (b_wait_q[i].stale && eligible.size() == 0) eligible.push_back(b_wait_q[i]);
+        end
+        if (eligible.size() == 0) foreach (b_wait_q[i]) begin
           int unsigned client;
           client = (b_wait_q[i].id == AxiIdScanWrite) ? ClientScan : ClientCq;
-          if (!seen[client] && b_wait_q[i].ready_cycle <= cycle) eligible.push_back(b_wait_q[i]);
+          if (!seen[client] && b_wait_q[i].ready_cycle <= cycle &&
+              !(ph.hold_scan_b && client == ClientScan)) begin
+            eligible.push_back(b_wait_q[i]);
+          end
           seen[client] = 1'b1;
         end
-        if (eligible.size() != 0 && pct(ph.b_valid_pct)) begin
+        if (eligible.size() != 0 && (eligible[0].stale || pct(ph.b_valid_pct))) begin
           b_burst = eligible[$urandom_range(eligible.size()-1, 0)];
           b_burst.err = pct(ph.err_pct) != 0;
           b_valid <= 1'b1;
@@ -549,6 +642,9 @@ module tb_rfdr_replay_dma;
     p.err_pct = pct(50) ? $urandom_range(20, 1) : 0;
     p.scan_kind = $urandom_range(2, 0);
     p.reset = pct(25) != 0;
+    p.keep_bursts = pct(60) != 0;
+    p.first_access = pct(50) != 0;
+    p.hold_scan_b = 1'b0;
     return p;
   endfunction
 
@@ -566,6 +662,7 @@ module tb_rfdr_replay_dma;
       waited++;
     end
     repeat (10) @(negedge clk);
+    if (stray_expect_q.size() != 0) error("stray responses taken but not reported");
     if (work_pending()) error("traffic did not drain");
     if (!idle) error("idle_o low after the traffic drained");
     stop_traffic = 1'b0;
@@ -619,6 +716,30 @@ module tb_rfdr_replay_dma;
     drain();
   endtask
 
+  // scan responses held while completions go on beside long scan commands
+  task automatic hold_scan_responses();
+    ph = random_phase();
+    ph.cmd_pct[ClientCq] = 2;
+    ph.cmd_pct[ClientScan] = 100;
+    ph.beat_pct[ClientCq] = 100;
+    ph.beat_pct[ClientScan] = 100;
+    ph.beats_after_cmd = 1'b0;
+    ph.aw_ready_pct = 100;
+    ph.w_ready_pct = 100;
+    ph.b_valid_pct = 100;
+    ph.lat_max = 50;
+    ph.err_pct = 0;
+    ph.scan_kind = 1;
+    ph.hold_scan_b = 1'b1;
+    repeat (5000) @(negedge clk);
+    // completions still unanswered long after they were taken
+    foreach (issued_q[ClientCq][i]) begin
+      if (cycle - issued_q[ClientCq][i].taken > 1000) cq_hold_stalled++;
+    end
+    ph.hold_scan_b = 1'b0;
+    drain();
+  endtask
+
   initial begin
     int unsigned phases;
     // the simulator seed drives the stimulus unless +seed picks another
@@ -642,6 +763,14 @@ module tb_rfdr_replay_dma;
     early_w_beats = 0;
     max_outstanding = 0;
     cq_wait = 0;
+    cycles_since_reset = 0;
+    stray_responses = 0;
+    first_cycle_cmds = 0;
+    scan_outstanding = 0;
+    scan_full_in_hold = 1'b0;
+    cq_hold_worst = 0;
+    cq_hold_responses = 0;
+    cq_hold_stalled = 0;
     next_addr[ClientCq] = 32'h4000_0000;
     next_addr[ClientScan] = 32'h9000_0000;
     ph = random_phase();
@@ -660,6 +789,7 @@ module tb_rfdr_replay_dma;
       if (index % 4 == 3) drain();
     end
     drain();
+    hold_scan_responses();
 
     // long scan streams at 200 cycles of write response latency
     measure_scan(1, scan_rate, throughput_outstanding);
@@ -677,10 +807,17 @@ module tb_rfdr_replay_dma;
     $display(
         "completion writes behind the scan stream: first address at most %0d cycles after the command",
         cq_wait);
+    $display(
+        "reset: %0d stray responses after it, %0d commands in the first cycle after it; scan responses held: %0d completions answered, at most %0d cycles after the command, %0d waiting longer",
+        stray_responses, first_cycle_cmds, cq_hold_responses, cq_hold_worst, cq_hold_stalled);
     if (cq_wait > 1500) error("completion writes starved behind the scan stream");
+    if (cq_hold_responses == 0 || cq_hold_worst > 1000 || cq_hold_stalled != 0) begin
+      error("completion writes stalled while the scan client had no response room");
+    end
     if (scan_rate < 0.99) error("scan stream below one W beat per cycle less 1%");
     if (throughput_outstanding < 8) error("fewer than 8 writes outstanding");
     if (error_responses == 0 || partial_beats == 0 || empty_commands == 0 || resets == 0 ||
+        stray_responses == 0 || first_cycle_cmds == 0 || !scan_full_in_hold ||
         early_w_beats == 0 ||
         responses[ClientCq] == 0) begin
       error("stimulus missed a required case");

@@ -136,7 +136,9 @@ valid flag, and drained in issue order at one beat a cycle. An ID is free
 again as soon as its last beat is written, so a burst that returns early
 never waits for the drain of an earlier one, and a short burst holds only the
 ring space it needs. Eight bursts of about 230 bytes cover 200 cycles of host
-latency at 8 bytes a cycle.
+latency at 8 bytes a cycle. The read address is registered at the port, and a
+burst's admission is compared a cycle late, which is safe because
+``admit_pos`` only moves forward.
 
 The framer writes the header line first, then rotates the payload from its
 host alignment to its stream offset, runs the CRC and writes 32-byte lines
@@ -242,7 +244,7 @@ have, so a scan whose responses lag never holds back a completion write. A
 burst waiting for its response keeps only its length and two flags. The
 address reported with a write error follows from the end of the burst before
 it, and only a command that does not start where the client's previous one
-ended leaves its address in a queue of eight. The address, write data and
+ended leaves its address in a queue of four. The address, write data and
 response channels are registered at the port.
 
 Budgets

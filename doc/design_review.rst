@@ -150,3 +150,18 @@ second reading of the plan added the cases at the end of the table.
      - The tracker computes the request after the pulse's bindings, and the
        sequencer ignores the request in the cycle after a commit.
      - ``make model``, ``make formal`` (barrier tracker)
+   * - After a reset of the block alone, read data of a burst issued before
+       the reset lands in the reorder buffer of a burst issued after it.
+     - high
+     - For 1,024 cycles after reset no address is issued, and a read beat or
+       write response of no outstanding burst is dropped and reported as a
+       stray response.
+     - ``fetch_dma*``, ``replay_dma*`` (the slave keeps its bursts across
+       the reset)
+   * - A multi-burst replay command of one client holds the burst splitter
+       while that client has no room for another response, so the other
+       client stalls.
+     - medium
+     - Each client has its own splitter, and the write address goes to a
+       client with room.
+     - ``replay_dma*`` (scan responses held while completions go on)

@@ -85,6 +85,7 @@ module rfdr_fetch_dma
   // burst waiting for an id, reorder space and admission
   logic                                cand_valid_q;
   burst_t                              cand_q;
+  logic                                cand_admitted_q;
   logic                                cand_admitted;
   logic                                cand_fits;
 
@@ -96,8 +97,8 @@ module rfdr_fetch_dma
   // read address arbitration
   logic                                quiet;
   logic         [ QuietCountWidth-1:0] quiet_count_q;
-  logic                                ar_valid_q;
-  axi_ax_t                             ar_q;
+  logic                                ar_push_ready;
+  axi_ax_t                             ar_push;
   logic                                ar_free;
   logic                                pay_want;
   logic                                grant_desc;
@@ -257,7 +258,19 @@ module rfdr_fetch_dma
 
   // a burst goes once its first byte is admitted, so the open stripe can fill to its end; a
   // record is still staged only below admit_pos, because the framer holds its crc back
-  assign cand_admitted = cand_valid_q && ($signed(cand_q.first_pos - admit_pos_i) < 0);
+  // The limit is compared a cycle late, which is safe because admit_pos only moves forward. A
+  // burst is judged as it enters the candidate register, so the compare never waits on a grant.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_admitted_q <= 1'b0;
+    end else if (split_advance) begin
+      cand_admitted_q <= $signed(split_burst.first_pos - admit_pos_i) < 0;
+    end else if (cand_valid_q) begin
+      cand_admitted_q <= cand_admitted_q || ($signed(cand_q.first_pos - admit_pos_i) < 0);
+    end
+  end
+
+  assign cand_admitted = cand_valid_q && cand_admitted_q;
   assign rob_used = alloc_ptr_q - drain_ptr_q;
   assign cand_fits = rob_used + (RobAddrWidth + 1)'(cand_q.beats_m1) <
       (RobAddrWidth + 1)'(RobBeats);
@@ -294,47 +307,50 @@ module rfdr_fetch_dma
   end
 
   // read address, descriptors first but alternating under contention
-  assign ar_free = !quiet && (!ar_valid_q || ar_ready_i);
+  assign ar_free = !quiet && ar_push_ready;
   assign pay_want = cand_admitted && cand_fits && id_available;
   assign grant_desc = ar_free && desc_req_valid_q && (!pay_want || !last_grant_desc_q);
   assign grant_pay = ar_free && pay_want && !grant_desc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ar_valid_q        <= 1'b0;
       last_grant_desc_q <= 1'b0;
+    end else if (grant_desc || grant_pay) begin
+      last_grant_desc_q <= grant_desc;
+    end
+  end
+
+  always_comb begin
+    ar_push.size  = AxiSizeBeat;
+    ar_push.burst = AxiBurstIncr;
+    ar_push.lock  = 1'b0;
+    ar_push.cache = 4'd0;
+    ar_push.prot  = 3'b000;
+    ar_push.qos   = 4'd0;
+    if (grant_desc) begin
+      ar_push.id   = AxiIdDescRead;
+      ar_push.addr = desc_req_q.addr;
+      ar_push.len  = {2'b00, desc_req_q.count - 4'd1, 2'b11};
     end else begin
-      if (grant_desc || grant_pay) begin
-        ar_valid_q        <= 1'b1;
-        last_grant_desc_q <= grant_desc;
-      end else if (ar_ready_i) begin
-        ar_valid_q <= 1'b0;
-      end
+      ar_push.id   = 4'(free_id);
+      ar_push.addr = cand_q.addr;
+      ar_push.len  = 8'(cand_q.beats_m1);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (grant_desc || grant_pay) begin
-      ar_q.size  <= AxiSizeBeat;
-      ar_q.burst <= AxiBurstIncr;
-      ar_q.lock  <= 1'b0;
-      ar_q.cache <= 4'd0;
-      ar_q.prot  <= 3'b000;
-      ar_q.qos   <= 4'd0;
-      if (grant_desc) begin
-        ar_q.id   <= AxiIdDescRead;
-        ar_q.addr <= desc_req_q.addr;
-        ar_q.len  <= {2'b00, desc_req_q.count - 4'd1, 2'b11};
-      end else begin
-        ar_q.id   <= 4'(free_id);
-        ar_q.addr <= cand_q.addr;
-        ar_q.len  <= 8'(cand_q.beats_m1);
-      end
-    end
-  end
-
-  assign ar_valid_o = ar_valid_q;
-  assign ar_o       = ar_q;
+  // read address registered at the port, so ar_ready reaches no further than this buffer
+  rfdr_skid #(
+      .data_t(axi_ax_t)
+  ) u_ar_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(grant_desc || grant_pay),
+      .ready_o(ar_push_ready),
+      .data_i (ar_push),
+      .valid_o(ar_valid_o),
+      .ready_i(ar_ready_i),
+      .data_o (ar_o)
+  );
 
   // returned beats, registered before routing
   rfdr_skid #(
@@ -517,7 +533,7 @@ module rfdr_fetch_dma
   end
 
   assign idle_o = !prep_valid_q && !split_valid_q && !cand_valid_q && !desc_req_valid_q &&
-      !ar_valid_q && (id_busy_q == '0) && (rob_used == '0) && (desc_pending_q == '0) &&
+      !ar_valid_o && (id_busy_q == '0) && (rob_used == '0) && (desc_pending_q == '0) &&
       !resp_valid && (pipe_valid_q == '0) && (pay_count == '0) && (desc_count == '0);
 
   // assertions

@@ -50,7 +50,7 @@ module rfdr_replay_dma
 
   // queue depths
   localparam int unsigned OrderDepth = 8;
-  localparam int unsigned JumpDepth = 8;
+  localparam int unsigned JumpDepth = 4;
   localparam int unsigned CqOutstanding = 8;
   localparam int unsigned ScanOutstanding = 32;
   localparam int unsigned OutstandingWidth = $clog2(CqOutstanding + ScanOutstanding + 1);

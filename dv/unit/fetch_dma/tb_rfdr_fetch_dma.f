@@ -1,5 +1,6 @@
 --timing
 --no-sched-zero-delay
++incdir+dv/unit/fetch_dma
 rtl/rfdr_pkg.sv
 rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv

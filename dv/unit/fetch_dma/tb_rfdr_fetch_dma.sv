@@ -4,6 +4,9 @@ module tb_rfdr_fetch_dma;
   localparam int unsigned Slots = RfdrDefaultCfg.BurstsInFlight;
   localparam int unsigned GapMax = 43;
   localparam int unsigned HangCycles = 20000;
+  localparam longint WatchdogCycles = 2_000_000;
+
+`include "tb_dma_common.svh"
 
   // one burst as the slave sees it
   class rd_burst;
@@ -59,9 +62,6 @@ module tb_rfdr_fetch_dma;
     bit          first_access;
   } phase_t;
 
-  logic         clk;
-  logic         rst_n;
-
   logic         desc_rd_valid;
   logic         desc_rd_ready;
   desc_rd_req_t desc_rd;
@@ -114,23 +114,11 @@ module tb_rfdr_fetch_dma;
       .idle_o           (idle)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+
 
   // test state
   phase_t       ph;
-  int           errors;
-  longint       cycle;
-  longint       cycles_since_reset;
-  longint       last_progress;
-  int unsigned  seed;
-  bit           stop_traffic;
-  bit           measure;
   longint       measured_bytes;
-  longint       measured_cycles;
-  int unsigned  resets;
 
   // coverage counters
   longint       pay_beats_checked;
@@ -145,8 +133,6 @@ module tb_rfdr_fetch_dma;
   longint       records_done;
   longint       reorders;
   longint       stray_beats;
-  longint       first_cycle_cmds;
-  logic   [3:0] stray_expect_q     [    $];
   int unsigned  max_len;
 
   // slave and scoreboard
@@ -184,14 +170,7 @@ module tb_rfdr_fetch_dma;
     return word;
   endfunction
 
-  function automatic bit pct(input int unsigned percent);
-    return $urandom_range(99, 0) < percent;
-  endfunction
 
-  task automatic error(input string message);
-    $display("ERROR: %0t cycle %0d: %s", $time, cycle, message);
-    errors++;
-  endtask
 
   // reference split, written from the rule rather than from the design's datapath: up to 32
   // beats from the current beat, never across a 4 KiB page
@@ -342,17 +321,7 @@ module tb_rfdr_fetch_dma;
       end
 
       // a stray beat is reported with its id, in the order taken
-      if (stray) begin
-        if (stray_expect_q.size() == 0) begin
-          error($sformatf("stray_o for id %0d with no stray beat taken", stray_id));
-        end else begin
-          logic [3:0] expected_id;
-          expected_id = stray_expect_q.pop_front();
-          if (stray_id != expected_id) begin
-            error($sformatf("stray_id_o %0d, expected %0d", stray_id, expected_id));
-          end
-        end
-      end
+      check_stray(stray, stray_id);
 
       // no address within the quiet time after reset
       if (ar_valid && cycles_since_reset < longint'(BusQuietCycles)) begin
@@ -449,11 +418,8 @@ module tb_rfdr_fetch_dma;
       if (r_valid && r_ready) begin
         r_burst.sent++;
         if (r_burst.stale) begin
-          stray_expect_q.push_back(r_burst.id);
+          expect_stray(r_burst.id);
           stray_beats++;
-          if (cycles_since_reset >= longint'(BusQuietCycles)) begin
-            error("slave returned a stale beat after the quiet time");
-          end
         end
         if (r_burst.sent == r_burst.beats) begin
           foreach (flight_q[i]) begin
@@ -613,11 +579,9 @@ module tb_rfdr_fetch_dma;
           foreach (eligible[i]) if (stick && eligible[i] == r_burst) pick = r_burst;
           if (pick == null) pick = eligible[$urandom_range(eligible.size()-1, 0)];
           if (r_burst != null && pick != r_burst && r_burst.sent != r_burst.beats) reorders++;
-          if (stale) begin
-            // stale beats carry whatever the slave had
-          end else if (pick.sent == 0 && pct(ph.err_burst_pct)) begin
+          if (!stale && pick.sent == 0 && pct(ph.err_burst_pct)) begin
             for (int i = 0; i < 32; i++) pick.err[i] = 1'b1;
-          end else if ($urandom_range(999, 0) < ph.err_permille) begin
+          end else if (!stale && $urandom_range(999, 0) < ph.err_permille) begin
             pick.err[pick.sent] = 1'b1;
           end
           r_burst = pick;
@@ -666,10 +630,7 @@ module tb_rfdr_fetch_dma;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (measure) measured_cycles <= measured_cycles + 1;
-  end
+
 
   // nothing is offered or taken while in reset, checked once the flops have seen it
   bit held_in_reset = 1'b0;
@@ -741,13 +702,7 @@ module tb_rfdr_fetch_dma;
     stop_traffic = 1'b0;
   endtask
 
-  task automatic do_reset();
-    #($urandom_range(4, 1));
-    rst_n = 1'b0;
-    resets++;
-    repeat ($urandom_range(3, 1)) @(negedge clk);
-    rst_n = 1'b1;
-  endtask
+
 
   real aligned_rate;
   real unaligned_rate;
@@ -790,18 +745,9 @@ module tb_rfdr_fetch_dma;
 
   initial begin
     int unsigned phases;
-    // the simulator seed drives the stimulus unless +seed picks another
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    else seed = $urandom;
+    init_common();
     if (!$value$plusargs("phases=%d", phases)) phases = 40;
-    errors = 0;
-    cycle = 0;
-    last_progress = 0;
-    resets = 0;
-    stop_traffic = 1'b0;
-    measure = 1'b0;
     measured_bytes = 0;
-    measured_cycles = 0;
     pay_beats_checked = 0;
     pay_err_beats = 0;
     desc_beats_checked = 0;
@@ -814,7 +760,7 @@ module tb_rfdr_fetch_dma;
     records_done = 0;
     reorders = 0;
     stray_beats = 0;
-    first_cycle_cmds = 0;
+
     max_len = 0;
     ph = random_phase(0);
     rst_n = 1'b0;
@@ -861,22 +807,9 @@ module tb_rfdr_fetch_dma;
         max_len < 60000) begin
       error("stimulus missed a required case");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    finish_test();
   end
 
-  // cycle watchdog
-  initial begin
-    longint limit;
-    if (!$value$plusargs("max_cycles=%d", limit)) limit = 2_000_000;
-    wait (cycle > limit);
-    $display("TEST FAILED: watchdog at %0d cycles", cycle);
-    $fatal(1);
-  end
+
 
 endmodule

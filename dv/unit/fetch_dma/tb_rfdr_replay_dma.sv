@@ -5,6 +5,9 @@ module tb_rfdr_replay_dma;
   localparam int unsigned ClientCq = 0;
   localparam int unsigned ClientScan = 1;
   localparam int unsigned HangCycles = 20000;
+  localparam longint WatchdogCycles = 1_000_000;
+
+`include "tb_dma_common.svh"
 
   // one command as a client issued it
   class wr_command;
@@ -54,9 +57,6 @@ module tb_rfdr_replay_dma;
     bit          first_access;
     bit          hold_scan_b;
   } phase_t;
-
-  logic     clk;
-  logic     rst_n;
   logic     cmd_valid        [Clients];
   logic     cmd_ready        [Clients];
   wr_cmd_t  cmd              [Clients];
@@ -117,21 +117,10 @@ module tb_rfdr_replay_dma;
       .idle_o            (idle)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+
 
   phase_t             ph;
-  int                 errors;
-  longint             cycle;
-  longint             last_progress;
-  int unsigned        seed;
-  bit                 stop_traffic;
-  bit                 measure;
   longint             measured_beats;
-  longint             measured_cycles;
-  int unsigned        resets;
 
   // scoreboard
   logic        [ 7:0] memory          [ addr_t];
@@ -158,31 +147,21 @@ module tb_rfdr_replay_dma;
   longint             early_w_beats;
   int unsigned        max_outstanding;
   longint             cq_wait;
-  longint             cycles_since_reset;
   longint             stray_responses;
-  longint             first_cycle_cmds;
-  logic        [ 3:0] stray_expect_q  [      $];
   int unsigned        scan_outstanding;
   bit                 scan_full_in_hold;
   longint             cq_hold_worst;
   longint             cq_hold_responses;
   longint             cq_hold_stalled;
 
-  function automatic bit pct(input int unsigned percent);
-    return $urandom_range(99, 0) < percent;
-  endfunction
 
-  task automatic error(input string message);
-    $display("ERROR: %0t cycle %0d: %s", $time, cycle, message);
-    errors++;
-  endtask
 
   function automatic wr_command new_command(input int unsigned client);
     wr_command command;
     command = new();
     command.client = client;
     if (client == ClientCq) begin
-      command.bytes = pct(80) ? 16 : $urandom_range(64, 1);
+      command.bytes = pct(3) ? 0 : pct(80) ? 16 : $urandom_range(64, 1);
     end else begin
       case (ph.scan_kind)
         1: command.bytes = 4096;
@@ -319,17 +298,7 @@ module tb_rfdr_replay_dma;
       cycles_since_reset <= cycles_since_reset + 1;
 
       // a stray response is reported with its id, in the order taken
-      if (stray) begin
-        if (stray_expect_q.size() == 0) begin
-          error($sformatf("stray_o for id %0d with no stray response taken", stray_id));
-        end else begin
-          logic [3:0] expected_id;
-          expected_id = stray_expect_q.pop_front();
-          if (stray_id != expected_id) begin
-            error($sformatf("stray_id_o %0d, expected %0d", stray_id, expected_id));
-          end
-        end
-      end
+      check_stray(stray, stray_id);
 
       // no address or data within the quiet time after reset
       if ((aw_valid || w_valid) && cycles_since_reset < longint'(BusQuietCycles)) begin
@@ -509,11 +478,8 @@ module tb_rfdr_replay_dma;
       // write response taken
       if (b_valid && b_ready) begin
         if (b_burst.stale) begin
-          stray_expect_q.push_back(b_burst.id);
+          expect_stray(b_burst.id);
           stray_responses++;
-          if (cycles_since_reset >= longint'(BusQuietCycles)) begin
-            error("slave returned a stale response after the quiet time");
-          end
         end else begin
           b_burst.command.bursts_done++;
           if (b_burst.err) begin
@@ -611,10 +577,7 @@ module tb_rfdr_replay_dma;
     end
   end
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (measure) measured_cycles <= measured_cycles + 1;
-  end
+
 
   // nothing is offered or taken while in reset, checked once the flops have seen it
   bit held_in_reset = 1'b0;
@@ -668,13 +631,7 @@ module tb_rfdr_replay_dma;
     stop_traffic = 1'b0;
   endtask
 
-  task automatic do_reset();
-    #($urandom_range(4, 1));
-    rst_n = 1'b0;
-    resets++;
-    repeat ($urandom_range(3, 1)) @(negedge clk);
-    rst_n = 1'b1;
-  endtask
+
 
   real scan_rate;
   real record_rate;
@@ -742,18 +699,9 @@ module tb_rfdr_replay_dma;
 
   initial begin
     int unsigned phases;
-    // the simulator seed drives the stimulus unless +seed picks another
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    else seed = $urandom;
+    init_common();
     if (!$value$plusargs("phases=%d", phases)) phases = 30;
-    errors = 0;
-    cycle = 0;
-    last_progress = 0;
-    resets = 0;
-    stop_traffic = 1'b0;
-    measure = 1'b0;
     measured_beats = 0;
-    measured_cycles = 0;
     responses[0] = 0;
     responses[1] = 0;
     error_responses = 0;
@@ -763,9 +711,7 @@ module tb_rfdr_replay_dma;
     early_w_beats = 0;
     max_outstanding = 0;
     cq_wait = 0;
-    cycles_since_reset = 0;
     stray_responses = 0;
-    first_cycle_cmds = 0;
     scan_outstanding = 0;
     scan_full_in_hold = 1'b0;
     cq_hold_worst = 0;
@@ -822,21 +768,9 @@ module tb_rfdr_replay_dma;
         responses[ClientCq] == 0) begin
       error("stimulus missed a required case");
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    finish_test();
   end
 
-  initial begin
-    longint limit;
-    if (!$value$plusargs("max_cycles=%d", limit)) limit = 1_000_000;
-    wait (cycle > limit);
-    $display("TEST FAILED: watchdog at %0d cycles", cycle);
-    $fatal(1);
-  end
+
 
 endmodule

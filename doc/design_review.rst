@@ -46,7 +46,8 @@ second reading of the plan added the cases at the end of the table.
        beats and overwrites the next reorder slot, storing wrong bytes under
        a valid CRC.
      - high
-     - Bursts are split at 256-byte host address boundaries.
+     - A burst is at most 32 beats counted from its first beat, and it takes
+       reorder space by its beat count.
      - ``fetch_dma*`` (256 bytes at offset 4 in every seed)
    * - A segment of two blocks erased one block after another stalls programs
        when the erase takes 2 ms, dropping four lanes to about 520 MB/s.
@@ -155,3 +156,18 @@ second reading of the plan added the cases at the end of the table.
      - The tracker computes the request after the pulse's bindings, and the
        sequencer ignores the request in the cycle after a commit.
      - ``make model``, ``make formal`` (barrier tracker)
+   * - After a reset of the block alone, read data of a burst issued before
+       the reset lands in the reorder buffer of a burst issued after it.
+     - high
+     - For 1,024 cycles after reset no address is issued, and a read beat or
+       write response of no outstanding burst is dropped and reported as a
+       stray response.
+     - ``fetch_dma*``, ``replay_dma*`` (the slave keeps its bursts across
+       the reset)
+   * - A multi-burst replay command of one client holds the burst splitter
+       while that client has no room for another response, so the other
+       client stalls.
+     - medium
+     - Each client has its own splitter, and the write address goes to a
+       client with room.
+     - ``replay_dma*`` (scan responses held while completions go on)

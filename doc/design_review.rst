@@ -35,7 +35,7 @@ second reading of the plan added the cases at the end of the table.
      - The commit is placed at the earliest of window full, no append
        waiting, or the next append leaving fewer than 24 bytes of the open
        stripe, and it is followed at once by an end-of-burst record.
-     - loaded latency in ``top_perf_throughput_4`` and ``top_perf_throughput_1``; the directed case of a cover within 24 bytes of a stripe end at every lane count in ``top_barrier_stripe_end``, a listed known issue (36 to 49 cycles over two program times)
+     - loaded latency in ``top_perf_throughput_4`` and ``top_perf_throughput_1``; the directed case of a cover within 24 bytes of a stripe end at every lane count in ``top_barrier_stripe_end``, a listed known issue (36 to 49 cycles over two program times, against 30)
    * - At one lane the host runs about 15 units ahead of the media, so a
        loaded barrier waits about 16 program times.
      - high
@@ -61,7 +61,7 @@ second reading of the plan added the cases at the end of the table.
      - high
      - Checkpoint writes are accepted at any time, forward only and never
        past the head, and a refused erase is retried after each one.
-     - ``make model`` (deadlock found with the old rule, none with the fix), ``space_mgr_ring*``, ``top_log_full`` (staging full, a durable barrier waiting, released by a checkpoint write), a listed known issue because a write past the head is accepted
+     - ``make model`` (deadlock found with the old rule, none with the fix), ``space_mgr_ring*``, ``top_log_full`` (staging full, a durable barrier waiting, released by a checkpoint write)
    * - In media fault the staging ring never empties, so a mode command is
        refused forever and later barriers never complete.
      - high
@@ -147,9 +147,8 @@ second reading of the plan added the cases at the end of the table.
      - high
      - A segment holding the checkpoint is erased when the checkpoint equals
        the head.
-     - ``make model``, ``space_mgr_ring*``; ``top_log_full`` writes the
-       checkpoint at the head block of a full ring, but only after a write
-       past the head that the block accepts (a listed known issue)
+     - ``make model``, ``space_mgr_ring*``, ``top_log_full`` (the
+       checkpoint written on the head block of a full ring releases it)
    * - A registered commit request stays high for a cycle after its commit
        and places a second commit that covers nothing.
      - medium

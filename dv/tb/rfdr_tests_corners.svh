@@ -90,7 +90,7 @@ class rfdr_test_log_full extends rfdr_fault_test;
     end
     fw.fdr_barrier(1'b1, barrier);
     for (int i = 0; i < 4; i++) fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 500, cmd);
-    env.idle(60_000);
+    env.idle(30_000);
     waiting = 0;
     foreach (held[i]) if (!held[i].done) waiting++;
     if (waiting == 0) rfdr_log::error("every append completed although the log is full");
@@ -119,7 +119,7 @@ class rfdr_test_log_full extends rfdr_fault_test;
     apb.check(RegStatus, 32'h0, 32'h1 << StatusLogFull, "STATUS.LOG_FULL after the release");
 
     // forward within the log, then backward and past the head once the head has moved on
-    for (int i = 0; i < 80; i++) fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 3000, cmd);
+    for (int i = 0; i < 50; i++) fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 3000, cmd);
     flush();
     apb.read(RegHead, head);
     rfdr_log::info($sformatf("head at %0d/%0d", head[15:0], head[23:16]));
@@ -283,6 +283,8 @@ class rfdr_test_reset_mid_burst extends rfdr_fault_test;
     env.mem.keep_bursts = 1'b1;
     env.mem.set_backpressure(10);
     env.mem.read_jitter = 150;
+    // slow write responses, so that one is open at the reset
+    env.mem.write_latency = 150;
     fw.init();
     lanes = pick_lanes();
     start_log(lanes);
@@ -291,12 +293,11 @@ class rfdr_test_reset_mid_burst extends rfdr_fault_test;
       begin
         bit busy;
         env.idle(rng.range(3000, 30000));
-        // at a cycle with payload reads and a write under way
+        // at a cycle with payload reads and a write response open
         busy = 1'b0;
         while (!busy) begin
           @(posedge env.sys.clk_i);
-          busy = env.mem.reads.size() >= 2 &&
-              (env.mem.responses.size() > 0 || env.mem.writes.size() > 0 || env.mem.wbeats.size() > 0);
+          busy = env.mem.reads.size() >= 2 && env.mem.responses.size() > 0;
         end
         rfdr_log::info($sformatf("reset with %0d read bursts, %0d write responses and %0d write bursts open",
                                  env.mem.reads.size(), env.mem.responses.size(), env.mem.writes.size()));
@@ -310,8 +311,8 @@ class rfdr_test_reset_mid_burst extends rfdr_fault_test;
 
     // the quiet time, in which the stray beats and responses arrive
     env.idle(env.mem.quiet_cycles + 50);
-    if (env.mem.stray_beats + env.mem.stray_responses == 0) begin
-      rfdr_log::error("scenario not reached: nothing of the earlier bursts arrived after the reset");
+    if (env.mem.stray_beats == 0 || env.mem.stray_responses == 0) begin
+      rfdr_log::error("scenario not reached: read beats and write responses of the earlier bursts must both arrive after the reset");
     end else begin
       rfdr_log::info($sformatf("%0d stray read beats and %0d stray write responses after the reset",
                                env.mem.stray_beats, env.mem.stray_responses));

@@ -77,7 +77,9 @@ must complete with MEDIA_ERROR until the next mode command. The generation
 after the fault is matched on the media with whatever previous last LSN its
 start names, which must not lie before the last acknowledged durable record,
 and the scan must list the LSNs in between as a closed dropped-at-media-fault
-entry.
+entry. A durable barrier that completes after the fault and whose cover lies
+before it makes no record of the faulted generation durable, because the
+fault has already decided which of them reached the media.
 
 Invariants
 ----------

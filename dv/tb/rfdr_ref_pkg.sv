@@ -1670,7 +1670,9 @@ package rfdr_ref_pkg;
             break;
           end
         end
-        if (p.opcode == OpDurable && status == StsOk && p.has_cover) begin
+        // a later barrier cannot make durable what a media fault has already dropped
+        if (p.opcode == OpDurable && status == StsOk && p.has_cover &&
+            !p.cover_generation.faulted) begin
           if (p.cover_generation.durable_upto < p.cover_index + 1)
             p.cover_generation.durable_upto = p.cover_index + 1;
           durable_done++;

@@ -109,6 +109,9 @@ class rfdr_scoreboard;
   int err_barrier_seq = -1;
   // first LSNs of generations started after a fault
   lsn_t fault_resume[$];
+  // commands up to here were sequenced before the last settled fault
+  bit fault_settled;
+  int unsigned settled_seq;
 
   function new(rfdr_host_mem mem);
     this.mem = mem;
@@ -364,7 +367,8 @@ class rfdr_scoreboard;
       durable_any = 1'b1;
       durable_seq = cmd.seq;
     end
-    if (cmd.desc.opcode == OpDurable && cmd.cpl.status == StsOk && cmd.has_cover) begin
+    if (cmd.desc.opcode == OpDurable && cmd.cpl.status == StsOk && cmd.has_cover &&
+        !(fault_settled && cmd.cover_cmd != null && cmd.cover_cmd.seq < settled_seq)) begin
       durable_valid = 1'b1;
       durable_lsn   = cmd.cover_lsn;
     end
@@ -416,6 +420,8 @@ class rfdr_scoreboard;
     bit kept;
     rfdr_cmd last_kept;
     fault_window = 1'b0;
+    fault_settled = 1'b1;
+    settled_seq = seq;
     any_dropped = 1'b0;
     kept = window_have_last;
     last_kept = window_last_append;

@@ -357,6 +357,8 @@ class rfdr_test_media_fault extends rfdr_fault_test;
     rfdr_cmd scan;
     rfdr_ref_scan_result predicted;
     bit drop_listed;
+    bit prev_found;
+    lsn_t prev_last;
     lanes = pick_lanes();
     lane = rng.range(0, lanes - 1);
     window = rng.percent(50) ? 0 : 2048;
@@ -424,15 +426,29 @@ class rfdr_test_media_fault extends rfdr_fault_test;
     restore_bbt();
     scan_check(scan, 1'b0);
 
+    // the generation start names the last LSN programmed, and the LSNs after it are listed
     predicted = model.last_prediction;
     if (predicted == null) return;
     drop_listed = 1'b0;
+    prev_found = 1'b0;
+    foreach (predicted.stripes[i]) begin
+      if (predicted.stripes[i].head.gen_start && predicted.stripes[i].generation == 1) begin
+        prev_last = predicted.stripes[i].head.prev_last_lsn;
+        prev_found = 1'b1;
+      end
+    end
     foreach (predicted.entries[i])
-      if (predicted.entries[i].cause == CauseFaultDrop && predicted.entries[i].last_lsn == resume_lsn - 1)
+      if (predicted.entries[i].cause == CauseFaultDrop && predicted.entries[i].closed &&
+          predicted.entries[i].first_lsn == prev_last + 1 && predicted.entries[i].last_lsn == resume_lsn - 1)
         drop_listed = 1'b1;
-    if (!drop_listed)
-      rfdr_log::error({"scenario not reached: no dropped-at-media-fault entry ending before the new generation: ",
+    if (!prev_found)
+      rfdr_log::error({"scenario not reached: the scan did not continue into the new generation: ",
                        predicted.summary()});
+    else if (drop_listed != (prev_last != resume_lsn - 1))
+      rfdr_log::error($sformatf("the new generation names 0x%08x and starts at 0x%08x, dropped-at-media-fault entry listed %0d: %s",
+                                prev_last, resume_lsn, drop_listed, predicted.summary()));
+    else rfdr_log::info($sformatf("LSNs 0x%08x to 0x%08x dropped at the media fault", prev_last + 1,
+                                  resume_lsn - 1));
     if (!predicted.any || rfdr_lsn_before(predicted.last_lsn, resume_lsn))
       rfdr_log::error({"scenario not reached: nothing of the new generation recovered: ", predicted.summary()});
   endtask

@@ -213,7 +213,7 @@ class rfdr_host_mem;
     last_rsp = seen;
   endfunction
 
-  // Write data of a burst cut short is dropped; every other burst is marked as the block's past.
+  // write data of a burst cut short is dropped, and every other burst is marked as the past
   function void reset_bursts();
     writes.delete();
     wbeats.delete();

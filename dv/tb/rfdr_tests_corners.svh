@@ -43,7 +43,7 @@ class rfdr_test_log_full extends rfdr_fault_test;
     fw.sq_log2 = 7;
     fw.init();
 
-    // The checkpoint is moved two blocks ahead of the log while the head register points there,
+    // the checkpoint is moved two blocks ahead of the log while the head register points there,
     // and the head is then set back to block 0, so that the log fills up after two blocks
     // instead of a whole lap of the ring.
     apb.write(RegNextLsn, StartLsn);
@@ -97,7 +97,7 @@ class rfdr_test_log_full extends rfdr_fault_test;
     if (barrier.done) rfdr_log::error("the durable barrier was not held by the full log");
     apb.check(RegStatus, 32'h1 << StatusLogFull, 32'h1 << StatusLogFull, "STATUS.LOG_FULL");
 
-    // The whole ring is live once the head has come a full lap around to the checkpoint, so the
+    // the whole ring is live once the head has come a full lap around to the checkpoint, so the
     // release moves the checkpoint onto the head block, which empties the live part and lets
     // the segment be erased; a second checkpoint lands during that erase.
     if (head_block != CkptBlock)

@@ -53,12 +53,6 @@ module rfdr_fetch_dma
   localparam logic [2:0] AxiSizeBeat = 3'd3;
 
   typedef struct packed {
-    addr_t       addr;
-    logic [15:0] len_m1;
-    pos_t        delta;
-  } prep_t;
-
-  typedef struct packed {
     addr_t                addr;
     logic [BeatWidth-1:0] beats_m1;
     pos_t                 first_pos;
@@ -67,7 +61,7 @@ module rfdr_fetch_dma
 
   // command input
   logic                                prep_valid_q;
-  prep_t                               prep_q;
+  pay_cmd_t                            prep_q;
   logic                                prep_advance;
   logic         [       RestWidth-1:0] prep_rest_m1;
 
@@ -193,14 +187,12 @@ module rfdr_fetch_dma
 
   always_ff @(posedge clk_i) begin
     if (pay_cmd_valid_i && pay_cmd_ready_o) begin
-      prep_q.addr   <= pay_cmd_i.addr;
-      prep_q.len_m1 <= pay_cmd_i.len - 16'd1;
-      prep_q.delta  <= pay_cmd_i.pos - pay_cmd_i.addr;
+      prep_q <= pay_cmd_i;
     end
   end
 
   // beats after the first, from the byte offset and the length
-  assign prep_rest_m1 = RestWidth'(({14'd0, prep_q.addr[2:0]} + 17'(prep_q.len_m1)) >> 3);
+  assign prep_rest_m1 = RestWidth'(({14'd0, prep_q.addr[2:0]} + 17'(prep_q.len) - 17'd1) >> 3);
 
   // burst splitter, cutting only where 32 beats or a 4 KiB page end binds
   assign split_to_page_m1 = ~split_addr_q[11:3];
@@ -232,7 +224,7 @@ module rfdr_fetch_dma
     if (prep_advance) begin
       split_addr_q    <= prep_q.addr[31:3];
       split_rest_m1_q <= prep_rest_m1;
-      split_delta_q   <= prep_q.delta;
+      split_delta_q   <= prep_q.pos - prep_q.addr;
     end else if (split_advance) begin
       split_addr_q    <= split_addr_q + 29'(split_cap_m1) + 29'd1;
       split_rest_m1_q <= split_rest_m1_q - RestWidth'(split_cap_m1) - RestWidth'(1);

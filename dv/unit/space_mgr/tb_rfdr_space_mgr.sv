@@ -960,6 +960,36 @@ module tb_rfdr_space_mgr;
       run_stripes(12, 1'b1);
     end
 
+    // with the checkpoint on the head block a full lap behind, every log block lies ahead of it
+    wait_idle();
+    head_write(0, 0);
+    write_ckpt(0, 1'b1);
+    mode_command(2, 19, 0);
+    take_enable = 1'b1;
+    begin
+      int limit;
+      limit = 0;
+      while (!log_full && limit < 20000) begin
+        cycles(1);
+        limit++;
+      end
+    end
+    take_enable = 1'b0;
+    cycles(40);
+    if (!log_full || head.block != 0 || head.page != 0 || ckpt.block != 0) begin
+      fail($sformatf(
+           "no log full with the head wrapped to the checkpoint (head %0d/%0d)",
+           head.block,
+           head.page
+           ));
+    end
+    write_ckpt(7, 1'b1);
+    run_stripes(8, 1'b0);
+    if (log_full) fail("log full after the checkpoint moved a lap on");
+    write_ckpt(5, 1'b0);
+    write_ckpt((head.block + 1) % LogBlocks, 1'b0);
+    write_ckpt(15, 1'b1);
+
     $display("%0d stripes, %0d erase steps, %0d erase fails, %0d bad-block pulses, %0d refusals",
              takes, steps, erase_fails, bad_block_pulses, refused_pulses);
     if (steps < 3 * LogBlocks) fail("too few erase steps to cover the ring");

@@ -568,6 +568,9 @@ write moves the checkpoint on. The trailers
 of the generation's first stripe carry the generation-start flag and the last
 LSN of the previous generation, which is NEXT_LSN minus one unless a media
 fault dropped staged records, and then the last LSN that was programmed.
+A mode command accepted in media fault drops every record sequenced before
+it, also those whose payload is still being fetched or framed, and the new
+generation starts with the first record sequenced after the mode command.
 Until the first mode command after reset no stripe is programmed: appends are
 staged and wait. The block knows only the head register, so a segment holds no
 programmed page when the head is at page 0 of its first block. After reset the
@@ -870,6 +873,11 @@ Where requests meet
    * - completion ring doorbell and completion write
      - CQ_HEAD written in the cycle a completion is decided is seen by the
        next decision.
+   * - mode command in media fault and records sequenced before the fault
+       still being framed
+     - The records are dropped with the rest of the old generation. Their
+       appends still complete once they are staged. The new generation
+       starts behind them.
 
 Redo scan
 ---------

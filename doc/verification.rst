@@ -120,6 +120,13 @@ Features and cases
      - ``top_program_fail*``, ``stripe_writer_faults*``
    * - spare pool exhausted, media fault, a mode command after it
      - ``stripe_writer_faults*`` (unit level only)
+   * - spare pool of one lane emptied by earlier retries in that lane
+     - ``stripe_writer_spare_pool*`` (unit level only)
+   * - mode command in media fault while records sequenced before the fault
+       are still being framed
+     - ``stripe_writer_fault_mode*`` (unit level only)
+   * - reset while a unit is replayed or programmed on its spare
+     - ``stripe_writer_reset_retry*``, ``top_program_fail*``
    * - erase fail, log full released by a checkpoint write
      - ``space_mgr_ring*`` (unit level only)
    * - 178-byte burst over three lanes with two pad bytes, zero-length
@@ -181,10 +188,20 @@ skipped, commit and end-of-burst placement, admission), the barrier tracker
 writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
 beats, no stall while staging and the lanes are ready). The sequencer and
 barrier tracker properties are also written as concurrent SVA in the units.
-The dealer's byte mapping is checked in simulation by the stripe writer
-testbench against its own reference instead. The dealer proof holds the lane
-count constant within a run and assumes the writer's formulas for G and the
-line count.
+
+The dealer proof takes its sizes from the stripe writer's own sizing unit
+(``rfdr_stripe_size``) and proves that they are G = ceil(V / 4N), ceil(4NG /
+32) staging lines and ceil(V / N) bytes a unit for every valid count. Each
+task fixes the number of lanes built (one to four), and the lane count of
+the run may change between passes whenever no pass, read or beat is in
+flight, as a mode command on a quiesced log does. Reset may be asserted in
+any cycle, and the tracked byte is chosen afresh at each pass. The prove tasks
+are complete proofs by k-induction at depth 2 and the cover tasks are bounded
+at 32 cycles. In simulation the same properties are concurrent assertions of
+``rfdr_stripe_deal_check``, which the stripe writer testbench binds to the
+dealer and which checks every byte of every pass rather than one tracked
+byte. The sizing relations are also concurrent assertions in
+``rfdr_stripe_size``.
 
 Coverage
 --------

@@ -13,6 +13,7 @@ rtl/rfdr_sequencer.sv
 rtl/rfdr_framer_pack.sv
 rtl/rfdr_framer.sv
 rtl/rfdr_staging.sv
+rtl/rfdr_stripe_size.sv
 rtl/rfdr_stripe_book.sv
 rtl/rfdr_stripe_deal.sv
 rtl/rfdr_stripe_writer.sv

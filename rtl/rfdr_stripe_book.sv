@@ -9,6 +9,7 @@ module rfdr_stripe_book
     input  logic     [         15:0] capacity_i,
     input  logic                     restart_i,
     input  pos_t                     restart_pos_i,
+    input  lsn_t                     restart_lsn_i,
     input  logic                     drop_i,
     input  logic                     lsn_load_i,
     input  lsn_t                     lsn_load_value_i,
@@ -58,6 +59,8 @@ module rfdr_stripe_book
   lsn_t                               rec_lsn_q;
   logic                               rec_eob_q;
   logic                               rec_pop;
+  logic                               rec_stale;
+  logic                               stale_ok_q;
 
   // open stripe
   pos_t                               start_q;
@@ -135,10 +138,14 @@ module rfdr_stripe_book
   assign first_hdr_merged = (first_hdr_q == NoHeader && hdr_in) ? hdr_offset : first_hdr_q;
   assign end_lsn_merged = past ? run_end_lsn_q : rec_lsn_q;
 
+  // reports of records sequenced before a restart in media fault lie below the restart position
+  // and are dropped like the rest of the old generation
+  assign rec_stale = stale_ok_q && $signed(rec_pos_q - expect_q) < 0;
+
   // a record that runs past the stripe end stays for the next stripe
-  assign step = rec_valid_q && !drop_i && !restart_i && (settle_q == '0) &&
+  assign step = rec_valid_q && !drop_i && !rec_stale && !restart_i && (settle_q == '0) &&
       (!closes || seal_fifo_ready);
-  assign rec_pop = (rec_valid_q && drop_i) || (step && !past);
+  assign rec_pop = (rec_valid_q && (drop_i || rec_stale)) || (step && !past);
   assign seal_push = step && closes;
 
   always_comb begin
@@ -164,6 +171,7 @@ module rfdr_stripe_book
       first_hdr_q   <= NoHeader;
       run_end_lsn_q <= '1;
       expect_q      <= '0;
+      stale_ok_q    <= 1'b0;
       eob_end_q     <= '0;
     end else begin
       if (restart_i) begin
@@ -190,17 +198,25 @@ module rfdr_stripe_book
 
       if (lsn_load_i) begin
         run_end_lsn_q <= lsn_load_value_i;
+      end else if (restart_i) begin
+        run_end_lsn_q <= restart_lsn_i;
       end else if (step) begin
         run_end_lsn_q <= end_lsn_merged;
       end
 
       if (restart_i) begin
         expect_q <= restart_pos_i;
-      end else if (rec_pop) begin
+      end else if (rec_pop && !rec_stale) begin
         expect_q <= rec_eob_q ? rec_aligned_q : rec_end_q;
       end
 
-      if (rec_pop && rec_eob_q) begin
+      if (restart_i) begin
+        stale_ok_q <= drop_i;
+      end else if (step) begin
+        stale_ok_q <= 1'b0;
+      end
+
+      if (rec_pop && !rec_stale && rec_eob_q) begin
         eob_end_q <= rec_end_q;
       end
     end
@@ -240,7 +256,7 @@ module rfdr_stripe_book
   default disable iff (!rst_ni);
 
   // records arrive packed, and the one after an end-of-burst starts on the next line
-  assert property (rec_valid_q && !drop_i |-> rec_pos_q == expect_q);
+  assert property (rec_valid_q && !drop_i && !rec_stale |-> rec_pos_q == expect_q);
   assert property (rec_valid_q && !drop_i && settle_q == '0 |-> !hdr_in || $signed(
       rec_pos_q - stop_q
   ) < 0);

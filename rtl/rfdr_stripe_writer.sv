@@ -16,6 +16,7 @@ module rfdr_stripe_writer
     output logic                             rpt_ready_o,
     input  rec_rpt_t                         rpt_i,
     input  pos_t                             wr_pos_i,
+    input  pos_t                             seq_pos_i,
     output logic                             stg_valid_o,
     input  logic                             stg_ready_i,
     output stg_req_t                         stg_o,
@@ -41,12 +42,6 @@ module rfdr_stripe_writer
   localparam int unsigned LineWidth = $clog2(Cfg.StagingLines);
   localparam pos_t LineMask = ~pos_t'(LineBytes - 1);
 
-  // three lanes divide by a reciprocal: (V + 2) / 3 and (V + 11) / 12 share the product V * 21846,
-  // exact for every valid count of a three-lane stripe
-  localparam logic [15:0] ThirdScale = 16'd21846;
-  localparam logic [31:0] ThirdBodyRound = 32'd43692;
-  localparam logic [31:0] ThirdGroupRound = 32'd240306;
-
   typedef enum logic [1:0] {
     StIdle,
     StCalc,
@@ -67,6 +62,7 @@ module rfdr_stripe_writer
   lsn_t                      last_prog_lsn_q;
   logic                      gen_pending_q;
   logic                      fault_q;
+  logic                      stale_q;
   logic                      idle_q;
 
   // sealed stripes from the bookkeeping
@@ -97,7 +93,9 @@ module rfdr_stripe_writer
   logic      [         12:0] body_bytes_q;
   logic      [          9:0] groups_q;
   logic      [          9:0] lines_q;
-  logic      [         31:0] third_product;
+  logic      [         12:0] size_body_bytes;
+  logic      [          9:0] size_groups;
+  logic      [          9:0] size_lines;
   logic                      data_ready;
   logic                      lanes_free;
   logic                      launch;
@@ -168,7 +166,8 @@ module rfdr_stripe_writer
       .rst_ni            (rst_ni),
       .capacity_i        (capacity_q),
       .restart_i         (mode_set_i),
-      .restart_pos_i     (wr_pos_aligned_q),
+      .restart_pos_i     (seq_pos_i),
+      .restart_lsn_i     (last_prog_lsn_q),
       .drop_i            (fault_q),
       .lsn_load_i        (lsn_wr_q),
       .lsn_load_value_i  (lsn_loaded),
@@ -189,7 +188,17 @@ module rfdr_stripe_writer
       .eob_end_o         (eob_end)
   );
 
-  assign third_product = 32'(seal_valid_bytes) * 32'(ThirdScale);
+  // unit sizes of the stripe at the head, lines one cycle later from the registered groups
+  rfdr_stripe_size u_size (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lanes_i      (lanes_q),
+      .valid_bytes_i(seal_valid_bytes),
+      .body_bytes_o (size_body_bytes),
+      .groups_o     (size_groups),
+      .groups_i     (groups_q),
+      .lines_o      (size_lines)
+  );
 
   assign seal_ready = (state_q == StIdle) && !fault_q && !mode_set_i;
 
@@ -281,30 +290,12 @@ module rfdr_stripe_writer
       cur_first_hdr_q   <= seal_first_hdr;
     end
 
-    // per lane body bytes ceil(V / N), groups of 4N bytes, and staging lines to read
     if (pop) begin
-      case (lanes_q)
-        3'd2: begin
-          body_bytes_q <= 13'((seal_valid_bytes + 16'd1) >> 1);
-          groups_q     <= 10'((seal_valid_bytes + 16'd7) >> 3);
-        end
-        3'd3: begin
-          body_bytes_q <= 13'((third_product + ThirdBodyRound) >> 16);
-          groups_q     <= 10'((third_product + ThirdGroupRound) >> 18);
-        end
-        3'd4: begin
-          body_bytes_q <= 13'((seal_valid_bytes + 16'd3) >> 2);
-          groups_q     <= 10'((seal_valid_bytes + 16'd15) >> 4);
-        end
-        default: begin
-          body_bytes_q <= 13'(seal_valid_bytes);
-          groups_q     <= 10'((seal_valid_bytes + 16'd3) >> 2);
-        end
-      endcase
-      lines_q <= 10'((seal_valid_bytes + 16'd31) >> 5);
+      body_bytes_q <= size_body_bytes;
+      groups_q     <= size_groups;
     end
-    if (state_q == StCalc && lanes_q == 3'd3) begin
-      lines_q <= 10'(({2'b00, groups_q, 1'b0} + {3'b000, groups_q} + 13'd7) >> 3);
+    if (state_q == StCalc) begin
+      lines_q <= size_lines;
     end
 
     if (launch) begin
@@ -349,6 +340,8 @@ module rfdr_stripe_writer
   );
 
   // release, fault and generation
+  // a mode command in media fault starts the generation behind every sequenced record, and the
+  // framer may still be writing the dropped ones below it, so wr_pos can trail prog_pos a while
   assign fault_pos = (wr_pos_q == eob_end) ? wr_pos_aligned_q : wr_pos_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,10 +350,11 @@ module rfdr_stripe_writer
       last_prog_lsn_q <= '1;
       gen_pending_q   <= 1'b0;
       fault_q         <= 1'b0;
+      stale_q         <= 1'b0;
       idle_q          <= 1'b1;
     end else begin
       if (mode_set_i) begin
-        prog_pos_q <= wr_pos_aligned_q;
+        prog_pos_q <= seq_pos_i;
       end else if (fault_q) begin
         if ($signed(fault_pos - prog_pos_q) > 0) begin
           prog_pos_q <= fault_pos;
@@ -385,6 +379,12 @@ module rfdr_stripe_writer
         fault_q <= 1'b0;
       end else if (release_now && fail_q) begin
         fault_q <= 1'b1;
+      end
+
+      if (mode_set_i) begin
+        stale_q <= fault_q;
+      end else if ($signed(wr_pos_aligned_q - prog_pos_q) >= 0) begin
+        stale_q <= 1'b0;
       end
 
       idle_q <= (state_q == StIdle) && (fault_q || !seal_valid) && !deal_busy;
@@ -420,7 +420,9 @@ module rfdr_stripe_writer
   assert property (launch |-> !$isunknown({loc_i, body_bytes_q, groups_q, lines_q}));
   assert property (launch |-> body_bytes_q != '0 && body_bytes_q <= 13'(UnitBodyBytes));
   assert property (mode_set_i |-> (state_q == StIdle && !seal_valid) || fault_q);
+  assert property (mode_set_i |-> seq_pos_i[4:0] == '0);
+  assert property (mode_set_i && !fault_q |-> seq_pos_i == wr_pos_aligned_q);
   assert property (mode_i.lanes >= 3'd1 && mode_i.lanes <= 3'(Cfg.Lanes));
-  assert property ($signed(prog_pos_q - wr_pos_aligned_q) <= 0);
+  assert property (!stale_q |-> $signed(prog_pos_q - wr_pos_aligned_q) <= 0);
 
 endmodule

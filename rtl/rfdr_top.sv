@@ -492,6 +492,7 @@ module rfdr_top
       .rpt_ready_o  (rpt_ready),
       .rpt_i        (rpt),
       .wr_pos_i     (wr_pos),
+      .seq_pos_i    (seq_pos),
       .stg_valid_o  (writer_stg_valid),
       .stg_ready_i  (writer_stg_ready),
       .stg_o        (writer_stg),

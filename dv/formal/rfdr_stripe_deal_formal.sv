@@ -8,16 +8,18 @@ module rfdr_stripe_deal_formal
     input logic                   rst_ni,
     input logic                   start_i,
     input logic [   MaxLanes-1:0] mask_i,
+    input logic [            2:0] lanes_i,
     input logic [  LineWidth-1:0] line_i,
     input logic [           15:0] valid_bytes_i,
-    input logic [            9:0] groups_i,
-    input logic [            9:0] lines_i,
     input logic                   stg_ready_i,
     input logic [8*LineBytes-1:0] stg_rdata_i,
-    input logic [   MaxLanes-1:0] wdata_ready_i
+    input logic [   MaxLanes-1:0] wdata_ready_i,
+    input logic [           15:0] track_index_i,
+    input logic [            7:0] track_value_i,
+    input logic [           15:0] track_unit_i,
+    input logic [            1:0] track_lane_i
 );
 
-  localparam int unsigned GroupBytes = 4 * Lanes;
   localparam int unsigned LineDepth = 6;
   localparam int unsigned LaneDepth = 16;
   localparam int unsigned Prefill = 8;
@@ -32,17 +34,32 @@ module rfdr_stripe_deal_formal
   logic     [MaxLanes-1:0]       wdata_valid;
   logic     [MaxLanes-1:0][31:0] wdata;
   logic                          busy;
+  logic     [              12:0] body_bytes;
+  logic     [               9:0] groups;
+  logic     [               9:0] lines;
+
+  // the stripe writer's own sizing, both of its steps in one cycle here
+  rfdr_stripe_size u_size (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lanes_i      (lanes_i),
+      .valid_bytes_i(valid_bytes_i),
+      .body_bytes_o (body_bytes),
+      .groups_o     (groups),
+      .groups_i     (groups),
+      .lines_o      (lines)
+  );
 
   rfdr_stripe_deal dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (start_i),
       .mask_i       (mask_i),
-      .lanes_i      (3'(Lanes)),
+      .lanes_i      (lanes_i),
       .line_i       (line_i),
       .valid_bytes_i(valid_bytes_i),
-      .groups_i     (groups_i),
-      .lines_i      (lines_i),
+      .groups_i     (groups),
+      .lines_i      (lines),
       .stg_valid_o  (stg_valid),
       .stg_ready_i  (stg_ready_i),
       .stg_o        (stg),
@@ -54,28 +71,51 @@ module rfdr_stripe_deal_formal
       .busy_o       (busy)
   );
 
-  // one reset at the start
+  // reset in the first cycle, and at any later cycle
   logic initial_q = 1'b1;
 
   always_ff @(posedge clk_i) begin
     initial_q <= 1'b0;
   end
 
-  // the stripe writer starts a pass only on an idle unit with the pass's lanes drained, and sizes
-  // it as G = ceil(V / 4N) groups and ceil(4NG / 32) staging lines
+  // the lane count changes only on a quiesced log (a mode command): no pass, no read in flight
+  // and every lane drained
+  logic [2:0] lanes_q;
+  logic       quiet;
+
+  always_ff @(posedge clk_i) begin
+    lanes_q <= lanes_i;
+  end
+
+  // the stripe writer starts a pass only on an idle unit with the pass's lanes drained, on all
+  // lanes of the mode or on one of them for a replay
   always_comb begin
-    if (initial_q)
-      assume (!rst_ni);
-      else assume (rst_ni);
+    if (initial_q) assume (!rst_ni);
+    assume (lanes_i >= 3'd1 && 32'(lanes_i) <= Lanes);
+    if (!initial_q && rst_ni && !quiet) assume (lanes_i == lanes_q);
     if (start_i) begin
       assume (!busy);
       assume ((dut.lane_valid & mask_i) == '0);
-      assume (mask_i != '0 && (32'(mask_i) >> Lanes) == 0);
-      assume (valid_bytes_i != '0 && 32'(valid_bytes_i) <= Lanes * UnitBodyBytes);
-      assume (GroupBytes * 32'(groups_i) >= 32'(valid_bytes_i));
-      assume (GroupBytes * 32'(groups_i) < 32'(valid_bytes_i) + GroupBytes);
-      assume (LineBytes * 32'(lines_i) >= GroupBytes * 32'(groups_i));
-      assume (LineBytes * 32'(lines_i) < GroupBytes * 32'(groups_i) + LineBytes);
+      assume (mask_i != '0 && (32'(mask_i) >> lanes_i) == 0);
+      assume (valid_bytes_i != '0 && 32'(valid_bytes_i) <= 32'(lanes_i) * UnitBodyBytes);
+    end
+  end
+
+  // the writer's sizes are G = ceil(V / 4N) groups, ceil(4NG / 32) lines and ceil(V / N) bytes
+  // a unit
+  logic [31:0] group_span;
+
+  assign group_span = 4 * 32'(lanes_i) * 32'(groups);
+
+  always_comb begin
+    if (rst_ni && lanes_i >= 3'd1 && 32'(lanes_i) <= Lanes && valid_bytes_i != '0 &&
+        32'(valid_bytes_i) <= 32'(lanes_i) * UnitBodyBytes) begin
+      assert (group_span >= 32'(valid_bytes_i));
+      assert (group_span < 32'(valid_bytes_i) + 4 * 32'(lanes_i));
+      assert (LineBytes * 32'(lines) >= group_span);
+      assert (LineBytes * 32'(lines) < group_span + LineBytes);
+      assert (32'(lanes_i) * 32'(body_bytes) >= 32'(valid_bytes_i));
+      assert (32'(lanes_i) * 32'(body_bytes) < 32'(valid_bytes_i) + 32'(lanes_i));
     end
   end
 
@@ -97,9 +137,13 @@ module rfdr_stripe_deal_formal
   end
 
   assign stg_rvalid = pipe_valid_q[Latency-1];
+  assign quiet = !busy && wdata_valid == '0 && dut.lane_valid == '0 && !stg_valid &&
+      pipe_valid_q == '0;
 
   // pass bookkeeping
   logic                  pass_seen_q;
+  logic   [         2:0] pass_lanes_q;
+  logic   [        31:0] group_bytes;
   logic   [MaxLanes-1:0] pass_mask_q;
   line_t                 pass_line_q;
   logic   [        15:0] pass_bytes_q;
@@ -112,10 +156,12 @@ module rfdr_stripe_deal_formal
   logic   [MaxLanes-1:0] pop;
 
   assign pop = wdata_valid & wdata_ready_i & pass_mask_q;
+  assign group_bytes = 4 * 32'(pass_lanes_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pass_seen_q   <= 1'b0;
+      pass_lanes_q  <= 3'd1;
       pass_mask_q   <= '0;
       pass_line_q   <= '0;
       pass_bytes_q  <= '0;
@@ -127,11 +173,12 @@ module rfdr_stripe_deal_formal
       popped_q      <= '0;
     end else if (start_i) begin
       pass_seen_q   <= 1'b1;
+      pass_lanes_q  <= lanes_i;
       pass_mask_q   <= mask_i;
       pass_line_q   <= line_i;
       pass_bytes_q  <= valid_bytes_i;
-      pass_groups_q <= groups_i;
-      pass_lines_q  <= lines_i;
+      pass_groups_q <= groups;
+      pass_lines_q  <= lines;
       granted_q     <= '0;
       returned_q    <= '0;
       taken_q       <= '0;
@@ -146,7 +193,8 @@ module rfdr_stripe_deal_formal
     end
   end
 
-  // the tracked byte k, with its lane k mod N and unit byte k div N, chosen freely and held
+  // the tracked byte k, with its lane k mod N and unit byte k div N, chosen freely at each pass
+  // start and held through the pass
   logic   [15:0] track_index;
   logic   [ 7:0] track_value;
   logic   [15:0] track_unit;
@@ -161,18 +209,22 @@ module rfdr_stripe_deal_formal
   logic   [ 7:0] expected;
 
   always_ff @(posedge clk_i) begin
-    track_index <= track_index;
-    track_value <= track_value;
-    track_unit  <= track_unit;
-    track_lane  <= track_lane;
+    if (start_i) begin
+      track_index <= track_index_i;
+      track_value <= track_value_i;
+      track_unit  <= track_unit_i;
+      track_lane  <= track_lane_i;
+    end
   end
 
   always_comb begin
-    assume (32'(track_index) == Lanes * 32'(track_unit) + 32'(track_lane));
-    assume (32'(track_lane) < Lanes);
+    if (start_i) begin
+      assume (32'(track_index_i) == 32'(lanes_i) * 32'(track_unit_i) + 32'(track_lane_i));
+      assume (32'(track_lane_i) < 32'(lanes_i));
+    end
   end
 
-  assign tracked = pass_seen_q && 32'(track_index) < GroupBytes * 32'(pass_groups_q);
+  assign tracked = pass_seen_q && 32'(track_index) < group_bytes * 32'(pass_groups_q);
   assign track_line = line_t'(track_index >> 5);
   assign track_offset = track_index[4:0];
   assign track_staging_line = pass_line_q + track_line;
@@ -195,6 +247,7 @@ module rfdr_stripe_deal_formal
         if (tracked && pop[l] && l == 32'(track_lane) && popped_q[l] == track_beat) begin
           assert (wdata[l][8*track_byte+:8] == expected);
         end
+        if (pop[l]) assert (popped_q[l] < pass_groups_q);
       end
     end
   end
@@ -313,16 +366,19 @@ module rfdr_stripe_deal_formal
         end
       end
       if (pass_seen_q) begin
-        assert (pass_mask_q != '0 && (32'(pass_mask_q) >> Lanes) == 0);
-        assert (pass_bytes_q != '0 && 32'(pass_bytes_q) <= Lanes * UnitBodyBytes);
-        assert (GroupBytes * 32'(pass_groups_q) >= 32'(pass_bytes_q));
-        assert (GroupBytes * 32'(pass_groups_q) < 32'(pass_bytes_q) + GroupBytes);
-        assert (LineBytes * 32'(pass_lines_q) >= GroupBytes * 32'(pass_groups_q));
-        assert (LineBytes * 32'(pass_lines_q) < GroupBytes * 32'(pass_groups_q) + LineBytes);
+        assert (pass_lanes_q >= 3'd1 && 32'(pass_lanes_q) <= Lanes);
+        assert (32'(track_index) == 32'(pass_lanes_q) * 32'(track_unit) + 32'(track_lane));
+        assert (32'(track_lane) < 32'(pass_lanes_q));
+        assert (pass_mask_q != '0 && (32'(pass_mask_q) >> pass_lanes_q) == 0);
+        assert (pass_bytes_q != '0 && 32'(pass_bytes_q) <= 32'(pass_lanes_q) * UnitBodyBytes);
+        assert (group_bytes * 32'(pass_groups_q) >= 32'(pass_bytes_q));
+        assert (group_bytes * 32'(pass_groups_q) < 32'(pass_bytes_q) + group_bytes);
+        assert (LineBytes * 32'(pass_lines_q) >= group_bytes * 32'(pass_groups_q));
+        assert (LineBytes * 32'(pass_lines_q) < group_bytes * 32'(pass_groups_q) + LineBytes);
       end
       if (dut.active_q) begin
         assert (pass_seen_q);
-        assert (dut.lanes_q == 3'(Lanes));
+        assert (dut.lanes_q == pass_lanes_q);
         assert (dut.mask_q == pass_mask_q);
         assert (dut.groups_left_q != '0 && dut.groups_left_q <= pass_groups_q);
         assert (raised <= pass_lines_q);
@@ -332,10 +388,10 @@ module rfdr_stripe_deal_formal
         assert (32'(dut.owed_q) == 32'(raised - taken_q));
         if (dut.b_valid_q) assert (dut.a_valid_q);
         assert (taken_q >= count_t'(dut.a_valid_q) + count_t'(dut.b_valid_q));
-        assert (32'(consumed) == (Lanes * 32'(done_groups)) >> 3);
-        assert (32'(dut.word_q) == ((Lanes * 32'(done_groups)) & 7));
-        if (32'(pass_bytes_q) > GroupBytes * 32'(done_groups)) begin
-          assert (32'(dut.remain_q) == 32'(pass_bytes_q) - GroupBytes * 32'(done_groups));
+        assert (32'(consumed) == (32'(pass_lanes_q) * 32'(done_groups)) >> 3);
+        assert (32'(dut.word_q) == ((32'(pass_lanes_q) * 32'(done_groups)) & 7));
+        if (32'(pass_bytes_q) > group_bytes * 32'(done_groups)) begin
+          assert (32'(dut.remain_q) == 32'(pass_bytes_q) - group_bytes * 32'(done_groups));
         end else begin
           assert (dut.remain_q == '0);
         end
@@ -409,18 +465,42 @@ module rfdr_stripe_deal_formal
     end
   end
 
-  // reachability
+  // reachability, including a reset in mid-pass followed by a checked byte of a later pass
+  logic busy_q;
+  logic cut_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    busy_q <= busy;
+    if (!initial_q && !rst_ni && busy_q) cut_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (!initial_q && !rst_ni) cover (busy_q);
+  end
+
   always_comb begin
     if (rst_ni) begin
       cover (tracked && pop[track_lane] && popped_q[track_lane] == track_beat &&
              track_index < pass_bytes_q && track_lane == 2'(Lanes - 1) && pass_lines_q >= 10'd2);
+      cover (cut_q && tracked && pop[track_lane] && popped_q[track_lane] == track_beat);
       cover (tracked && pop[track_lane] && popped_q[track_lane] == track_beat &&
              track_index >= pass_bytes_q);
       cover (pass_seen_q && !busy && wdata_valid == '0 && pass_lines_q >= 10'd2 &&
-             pass_mask_q == 4'((1 << Lanes) - 1));
+             pass_mask_q == 4'((1 << Lanes) - 1) && pass_lanes_q == 3'(Lanes));
       cover (dut.line_count >= 3'd2);
       cover (start_i && pass_seen_q);
       cover (stall_q == 3'(StallLimit - 2));
+    end
+  end
+
+  // a lane count change needs more than one lane built
+  if (Lanes > 1) begin : g_lane_change
+    always_comb begin
+      if (rst_ni) begin
+        cover (start_i && pass_seen_q && lanes_i != pass_lanes_q);
+        cover (tracked && pop[track_lane] && popped_q[track_lane] == track_beat &&
+               track_index < pass_bytes_q && pass_lanes_q != 3'(Lanes));
+      end
     end
   end
 

@@ -22,6 +22,7 @@ module tb_rfdr_stripe_writer;
   logic                                  rpt_ready;
   rec_rpt_t                              rpt;
   pos_t                                  wr_pos;
+  pos_t                                  restart_pos;
   logic                                  stg_valid;
   logic                                  stg_ready;
   stg_req_t                              stg;
@@ -68,6 +69,7 @@ module tb_rfdr_stripe_writer;
   logic        [Lanes-1:0]               rd_sts_valid;
   read_sts_t   [Lanes-1:0]               rd_sts;
   logic        [Lanes-1:0]               lane_idle;
+  logic        [Lanes-1:0]               lane_retrying;
 
   // run settings
   int unsigned                           seed;
@@ -83,6 +85,11 @@ module tb_rfdr_stripe_writer;
   longint                                max_cycles;
   string                                 lane_plan;
   bit                                    do_faults;
+  bit                                    do_fault_mode;
+  bit                                    do_reset_retry;
+  bit                                    do_pool;
+  int unsigned                           resets_in_retry;
+  int unsigned                           early_modes;
   bit                                    do_reset;
   bit                                    do_wrap;
   bit                                    do_reads;
@@ -199,6 +206,7 @@ module tb_rfdr_stripe_writer;
       .rpt_ready_o  (rpt_ready),
       .rpt_i        (rpt),
       .wr_pos_i     (wr_pos),
+      .seq_pos_i    (restart_pos),
       .stg_valid_o  (stg_valid),
       .stg_ready_i  (stg_ready),
       .stg_o        (stg),
@@ -219,6 +227,27 @@ module tb_rfdr_stripe_writer;
       .prog_pos_o   (prog_pos),
       .media_fault_o(media_fault),
       .idle_o       (writer_idle)
+  );
+
+  rfdr_stripe_deal_check u_deal_check (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .start_i      (u_writer.u_deal.start_i),
+      .mask_i       (u_writer.u_deal.mask_i),
+      .lanes_i      (u_writer.u_deal.lanes_i),
+      .line_i       (u_writer.u_deal.line_i),
+      .valid_bytes_i(u_writer.u_deal.valid_bytes_i),
+      .groups_i     (u_writer.u_deal.groups_i),
+      .lines_i      (u_writer.u_deal.lines_i),
+      .stg_valid_i  (stg_valid),
+      .stg_ready_i  (stg_ready),
+      .stg_i        (stg),
+      .stg_rvalid_i (stg_rvalid),
+      .stg_rdata_i  (stg_rdata),
+      .wdata_valid_i(wdata_valid),
+      .wdata_ready_i(wdata_ready),
+      .wdata_i      (wdata),
+      .busy_i       (u_writer.u_deal.busy_o)
   );
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -261,6 +290,8 @@ module tb_rfdr_stripe_writer;
         .rd_sts_o          (rd_sts[lane]),
         .idle_o            (lane_idle[lane])
     );
+
+    assign lane_retrying[lane] = u_lane.spares_used_q != '0 && !prog_ready[lane];
 
     tb_stripe_flash #(
         .Lane(lane)
@@ -982,16 +1013,18 @@ module tb_rfdr_stripe_writer;
       target = 32'd0 - 150000 - $urandom_range(60000);
       if (distance(target, written_pos) > 0) written_pos = target;
       else written_pos = written_pos + 32'h6000_0000 + $urandom_range(60000);
+      seq_pos = written_pos;
       wait_cycles(3);
     end
     @(posedge clk);
     mode_set      <= 1'b1;
+    restart_pos   <= align32(seq_pos);
     gen_flag_next = 1'($urandom_range(1));
     @(posedge clk);
     mode_set   <= 1'b0;
     mode.lanes <= 3'(lanes);
     lanes_now    = lanes;
-    seq_pos      = align32(written_pos);
+    seq_pos      = align32(seq_pos);
     gen_open     = seq_pos;
     gen_next     = 1'b1;
     gen_prev_lsn = last_prog_lsn;
@@ -1000,7 +1033,9 @@ module tb_rfdr_stripe_writer;
                                             seq_pos));
   endtask
 
-  // one phase of records at the current lane count; fault_kind 1 retries, 2 exhausts the spares
+  // one phase of records at the current lane count; fault_kind 1 retries, 2 exhausts the spares,
+  // 3 exhausts them and issues the mode command while the framer is still writing the phase,
+  // 4 empties the spare pool of one lane by earlier retries before the failing unit
   task automatic run_phase(int unsigned fault_kind, bit reset_midway);
     int unsigned first_take;
     int unsigned failed_stripe;
@@ -1027,7 +1062,7 @@ module tb_rfdr_stripe_writer;
       pick = first_take + 3 + expected.size() / 3 + $urandom_range(expected.size() / 3);
       fail_plan[pick] = (2 << 2) | $urandom_range(lanes_now - 1);
     end
-    if (fault_kind == 2) begin
+    if (fault_kind >= 2) begin
       // both spares fail, or the pool is empty; the stripe before ends inside a record so the
       // last programmed lsn differs from the last lsn of that stripe
       failed_stripe = expected.size() - 5;
@@ -1047,6 +1082,17 @@ module tb_rfdr_stripe_writer;
         spare_budget[failed_lane] = spares_used[failed_lane];
       end
     end
+    if (fault_kind == 4) begin
+      // one retry on the first spare and one on the second leave no spare for the failing unit
+      int unsigned first_retry;
+      int unsigned second_retry;
+      first_retry  = 1 + $urandom_range(failed_stripe / 2 - 1);
+      second_retry = failed_stripe / 2 + $urandom_range(failed_stripe / 2 - 1);
+      fail_plan[first_take+first_retry]   = (1 << 2) | failed_lane;
+      fail_plan[first_take+second_retry]  = (2 << 2) | failed_lane;
+      fail_plan[first_take+failed_stripe] = (1 << 2) | failed_lane;
+      spare_budget[failed_lane] = spares_used[failed_lane] + 3;
+    end
 
     $display("phase at cycle %0d: %0d lanes, %0d records, %0d stripes, %0d bytes, from %0d",
              cycle, lanes_now, records.size(), expected.size(), phase_bytes.size(), phase_base);
@@ -1059,8 +1105,17 @@ module tb_rfdr_stripe_writer;
     framer_on    = 1'b1;
 
     if (reset_midway) begin
+      int unsigned replays_before;
+      replays_before = replays_seen;
       while (loc_log.size() < first_take + 3) @(posedge clk);
-      wait_cycles($urandom_range(1500, 10));
+      // with a retry planned, the cut lands while the unit is replayed or programmed on its spare
+      if (fault_kind == 1) begin
+        while (replays_seen == replays_before) @(posedge clk);
+        wait_cycles($urandom_range(2200));
+        if (lane_retrying != '0) resets_in_retry++;
+      end else begin
+        wait_cycles($urandom_range(1500, 10));
+      end
       framer_on = 1'b0;
       rst_n <= 1'b0;
       wait_cycles(5);
@@ -1071,7 +1126,38 @@ module tb_rfdr_stripe_writer;
       return;
     end
 
-    if (fault_kind == 2) begin
+    if (fault_kind == 3) begin
+      int unsigned left;
+      bit          phase_gen;
+      int unsigned phase_prev_lsn;
+      phase_gen      = gen_next;
+      phase_prev_lsn = gen_prev_lsn;
+      while (!media_fault) @(posedge clk);
+      if (failed_stripe != 0) last_prog_lsn = expected[failed_stripe-1].end_lsn;
+      wait_cycles($urandom_range(400));
+      left = records.size() - frame_index;
+      $display("mode command in media fault at cycle %0d, %0d records of the phase not yet framed",
+               cycle, left);
+      if (left != 0) early_modes++;
+      mode_command(lanes_now, 1'b0);
+      wait_settled(seq_pos, 1'b0);
+      if (loc_log.size() != first_take + failed_stripe + 1) begin
+        fail($sformatf("%0d stripes taken up to the fault and the mode, expected %0d",
+                       loc_log.size() - first_take, failed_stripe + 1));
+      end
+      // the mode command already set up the next generation, this phase belongs to the last one
+      gen_next     = phase_gen;
+      gen_prev_lsn = phase_prev_lsn;
+      check_phase(first_take, failed_stripe + 1, failed_stripe, failed_lane);
+      gen_next     = 1'b1;
+      gen_prev_lsn = last_prog_lsn;
+      spare_budget[failed_lane] = 1000;
+      framer_on = 1'b0;
+      wait_cycles(2);
+      return;
+    end
+
+    if (fault_kind == 2 || fault_kind == 4) begin
       wait_settled(seq_pos, 1'b1);
       if (!media_fault) fail("no media fault after both spares failed");
       if (loc_log.size() != first_take + failed_stripe + 1) begin
@@ -1114,6 +1200,7 @@ module tb_rfdr_stripe_writer;
     stripe_known = 1'b0;
     mode.lanes <= 3'd1;
     next_lsn   <= '0;
+    restart_pos <= '0;
     mode_set   <= 1'b0;
     lsn_wr     <= 1'b0;
     gen_next   = 1'b0;
@@ -1172,6 +1259,9 @@ module tb_rfdr_stripe_writer;
     if (!$value$plusargs("cycles=%d", max_cycles)) max_cycles = 20000000;
     if (!$value$plusargs("lanes=%s", lane_plan)) lane_plan = "1234";
     do_faults = $test$plusargs("faults");
+    do_fault_mode = $test$plusargs("fault_mode");
+    do_reset_retry = $test$plusargs("reset_retry");
+    do_pool = $test$plusargs("pool");
     do_reset  = $test$plusargs("reset");
     do_wrap   = $test$plusargs("wrap");
     do_reads  = !$test$plusargs("no_reads");
@@ -1186,6 +1276,8 @@ module tb_rfdr_stripe_writer;
     head           = '{block: 0, page: 0, epoch: 3, gen_start: 1'b0, seg_log2: 1};
     gen_flag_next  = 1'b0;
     replays_seen   = 0;
+    early_modes    = 0;
+    resets_in_retry = 0;
     read_window_count = 0;
     read_window_max   = 0;
     phase_first_take = 0;
@@ -1239,12 +1331,16 @@ module tb_rfdr_stripe_writer;
       end
       run_phase(do_faults ? 1 : 0, 1'b0);
       if (do_faults && p == lane_plan.len() / 2) begin
-        run_phase(2, 1'b0);
+        run_phase(do_pool ? 4 : 2, 1'b0);
         mode_command(lanes_now, 1'b0);
         run_phase(0, 1'b0);
       end
+      if (do_fault_mode) begin
+        run_phase(3, 1'b0);
+        run_phase(0, 1'b0);
+      end
       if (do_reset && p == lane_plan.len() / 2) begin
-        run_phase(0, 1'b1);
+        run_phase(do_reset_retry ? 1 : 0, 1'b1);
         mode_command(lanes, 1'b0);
         run_phase(0, 1'b0);
       end
@@ -1296,6 +1392,8 @@ module tb_rfdr_stripe_writer;
       end
     end
     if (do_faults && replays_seen == 0) fail("no replay happened");
+    if (do_fault_mode && early_modes == 0) fail("no mode command met a phase still being framed");
+    if (do_reset_retry && resets_in_retry == 0) fail("the reset did not land in a retry");
     errors += model_errors;
     if (errors == 0) begin
       $display("TEST PASSED");

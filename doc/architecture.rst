@@ -231,6 +231,22 @@ a cycle. The record parser checks headers and CRCs and hands records to the
 replay DMA, which writes long address-sequential bursts with the write
 address issued ahead of the data and at least eight bursts outstanding.
 
+Each lane gathers eight read beats into one line and pauses its read while
+that line waits for staging. The lanes, the trailer check and the
+de-striper share the scanner's staging port round robin, and a choice is
+held until staging takes it, because staging needs a stable request. The
+de-striper's words pass through a skid buffer, so the parser's ready never
+reaches the line buffer or its counters.
+
+A unit that does not continue the log, or whose body CRC fails, is probed
+in the lane's next two unused spares, one after the other. No read ahead is
+issued from a stripe's first probe until its verdict is taken, so that a
+probe never waits behind reads that a log end would discard. A clean log
+still costs up to six probe reads per lane at its end (the erased stripe,
+the next stripe and page 0 of the next segment). The gap list is kept in a
+256 x 32 two-port macro, three words an entry, with the closed flags in
+flops. It is written once per gap and read once at the end.
+
 Budgets
 -------
 

@@ -144,6 +144,10 @@ Features and cases
    * - scan of clean, torn, dropped, corrupted and stale images, generation
        continuation
      - ``scanner*``, ``top_power_cut_twice_*``
+   * - unsaved remaps behind units that are erased, stale, or whose trailer
+       survived a wrong body, a stale lane whose probes find nothing, no gap
+       offered between reset and the first scan
+     - ``scanner``, ``scanner_s2``, ``scanner_s3``, ``scanner_spare_alone``
    * - FIFO, skid buffer and RAM wrappers, also against the PDK's macro
        models
      - ``common_*``
@@ -163,7 +167,9 @@ Figures
    * - barrier latency under the throughput load
      - ``top_perf_throughput_4``, ``top_perf_throughput_1``
    * - scan rate of a clean four-lane 2 MiB log
-     - ``top_perf_scan``
+     - ``top_perf_scan`` (bytes read over the time from the first read),
+       ``scanner_scan_rate*`` (log bytes over the whole scan, unit lane
+       model)
 
 Design review
 -------------

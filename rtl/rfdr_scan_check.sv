@@ -4,38 +4,38 @@ module rfdr_scan_check
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               check_i,
-    input  logic                               clear_i,
-    output logic                               verdict_valid_o,
-    output scan_verdict_t                      verdict_o,
-    output logic                               need_parser_o,
-    input  logic                               parser_ok_i,
-    input  lsn_t                               last_lsn_i,
-    input  logic                               last_valid_i,
-    input  epoch_t                             epoch_i,
-    input  logic          [         1:0]       default_lanes_m1_i,
-    input  slot_t                              slot_i,
-    input  block_t                             slot_block_i,
-    input  page_t                              slot_page_i,
-    input  logic          [MaxLanes-1:0]       slot_done_i,
-    input  logic          [MaxLanes-1:0]       slot_fail_i,
-    input  logic          [MaxLanes-1:0][31:0] slot_crc_i,
-    input  logic          [MaxLanes-1:0][ 1:0] slot_phys_i,
-    input  logic          [MaxLanes-1:0]       slot_remapped_i,
-    input  block_t        [MaxLanes-1:0][ 1:0] spare_next_i,
-    input  logic          [MaxLanes-1:0][ 1:0] spare_next_valid_i,
-    output logic                               trl_valid_o,
-    input  logic                               trl_ready_i,
-    output scan_line_t                         trl_line_o,
-    input  logic                               trl_rvalid_i,
-    input  logic          [       255:0]       trl_rdata_i,
-    output logic          [MaxLanes-1:0]       probe_valid_o,
-    input  logic          [MaxLanes-1:0]       probe_ready_i,
-    output scan_rd_t      [MaxLanes-1:0]       probe_o,
-    output logic          [MaxLanes-1:0]       adopt_valid_o,
-    output logic          [MaxLanes-1:0]       adopt_index_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              check_i,
+    input  logic                              clear_i,
+    output logic                              verdict_valid_o,
+    output scan_verdict_t                     verdict_o,
+    output logic                              need_parser_o,
+    input  logic                              parser_ok_i,
+    input  lsn_t                              last_lsn_i,
+    input  logic                              last_valid_i,
+    input  epoch_t                            epoch_i,
+    input  logic          [         1:0]      default_lanes_m1_i,
+    input  slot_t                             slot_i,
+    input  block_t                            slot_block_i,
+    input  page_t                             slot_page_i,
+    input  logic          [MaxLanes-1:0]      slot_done_i,
+    input  logic          [MaxLanes-1:0]      slot_fail_i,
+    input  logic          [MaxLanes-1:0]      slot_crc_ok_i,
+    input  logic          [MaxLanes-1:0][1:0] slot_phys_i,
+    input  block_t        [MaxLanes-1:0][1:0] spare_next_i,
+    input  logic          [MaxLanes-1:0][1:0] spare_next_valid_i,
+    output logic                              trl_valid_o,
+    input  logic                              trl_ready_i,
+    output scan_line_t                        trl_line_o,
+    input  logic                              trl_rvalid_i,
+    input  logic          [       255:0]      trl_rdata_i,
+    output logic                              probe_wait_o,
+    output logic          [MaxLanes-1:0]      probe_valid_o,
+    input  logic          [MaxLanes-1:0]      probe_ready_i,
+    output scan_rd_t      [MaxLanes-1:0]      probe_o,
+    output logic          [MaxLanes-1:0]      adopt_valid_o,
+    output logic          [MaxLanes-1:0]      adopt_index_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -63,10 +63,7 @@ module rfdr_scan_check
   // trailer reads and decode
   logic        [         1:0] rd_lane_q;
   logic                       rd_all_q;
-  logic                       raw_valid_q;
   logic        [         1:0] raw_lane_q;
-  logic        [         1:0] raw_index;
-  logic        [       255:0] raw_q;
   logic        [         2:0] stored_q;
   secded_dec_t [         3:0] raw_dec;
   trl_fields_t                raw_fields;
@@ -94,7 +91,6 @@ module rfdr_scan_check
   logic        [MaxLanes-1:0] cur_ok;
   logic        [MaxLanes-1:0] cur_good;
   logic        [MaxLanes-1:0] cur_stale;
-  logic                       any_cur_ok;
   logic                       any_stale;
 
   // probes
@@ -106,18 +102,18 @@ module rfdr_scan_check
   logic        [MaxLanes-1:0] fin_stale_q;
   logic        [MaxLanes-1:0] fin_erased_q;
   logic        [MaxLanes-1:0] push_q;
+  logic                       probed_q;
   scan_rd_t    [MaxLanes-1:0] push_cmd_q;
 
   // trailer decode of one returned line
   always_comb begin
     for (int w = 0; w < 4; w++) begin
-      raw_dec[w] = secded_decode(raw_q[64*w+:64]);
+      raw_dec[w] = secded_decode(trl_rdata_i[64*w+:64]);
     end
     raw_fields =
         trailer_unpack({raw_dec[3].data, raw_dec[2].data, raw_dec[1].data, raw_dec[0].data});
   end
 
-  assign raw_index   = raw_lane_q - 1'b1;
   assign trl_valid_o = (state_q == ChRead) && !rd_all_q;
   assign trl_line_o  = {slot_i, rd_lane_q, TrailerLine};
 
@@ -131,7 +127,6 @@ module rfdr_scan_check
     adopt = gen && (!last_valid_i || (ref_fields.prev_last_lsn == last_lsn_i));
     target_epoch = adopt ? ref_fields.epoch : epoch_i;
     capacity = 16'(UnitBodyBytes) * ({14'd0, n_m1} + 16'd1);
-    any_cur_ok = 1'b0;
     for (int l = 0; l < MaxLanes; l++) begin
       active[l] = (l < Lanes) && (2'(l) <= n_m1);
       cur_ok[l] = active[l] && t_dec_q[l] && t_pos_q[l] && (tf_q[l].lane_count_m1 == n_m1) &&
@@ -140,7 +135,6 @@ module rfdr_scan_check
       cur_good[l] = cur_ok[l] && t_crc_q[l];
       cur_stale[l] = active[l] && t_dec_q[l] && t_pos_q[l] && (tf_q[l].lane_count_m1 == n_m1) &&
           ($signed(tf_q[l].epoch - target_epoch) < 0);
-      any_cur_ok = any_cur_ok || cur_ok[l];
     end
   end
 
@@ -174,14 +168,16 @@ module rfdr_scan_check
   assign verdict_valid_o = (state_q == ChDone);
   assign need_parser_o   = (state_q == ChClass) && gen && !parser_ok_i;
   assign probe_valid_o   = (state_q == ChProbe) ? push_q : '0;
-  assign probe_o         = push_cmd_q;
+
+  // reads ahead wait from a stripe's first probe until its verdict is taken
+  assign probe_wait_o    = probed_q || (probe_valid_o != '0);
+  assign probe_o = push_cmd_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= ChIdle;
       rd_lane_q     <= '0;
       rd_all_q      <= 1'b0;
-      raw_valid_q   <= 1'b0;
       raw_lane_q    <= '0;
       stored_q      <= '0;
       t_erased_q    <= '0;
@@ -196,26 +192,24 @@ module rfdr_scan_check
       fin_stale_q   <= '0;
       fin_erased_q  <= '0;
       push_q        <= '0;
+      probed_q      <= 1'b0;
       adopt_valid_o <= '0;
       adopt_index_o <= '0;
     end else begin
       adopt_valid_o <= '0;
 
       // trailer line capture and decode
-      raw_valid_q   <= trl_rvalid_i;
       if (trl_rvalid_i) begin
         raw_lane_q <= raw_lane_q + 1'b1;
-      end
-      if (raw_valid_q) begin
         stored_q <= stored_q + 1'b1;
-        t_erased_q[raw_index] <= &raw_q;
-        t_dec_q[raw_index] <= !(&raw_q) && !slot_fail_i[raw_index] &&
+        t_erased_q[raw_lane_q] <= &trl_rdata_i;
+        t_dec_q[raw_lane_q] <= !(&trl_rdata_i) && !slot_fail_i[raw_lane_q] &&
             !raw_dec[0].uncorrectable && !raw_dec[1].uncorrectable &&
             !raw_dec[2].uncorrectable && !raw_dec[3].uncorrectable &&
             (raw_dec[0].data[55:48] == TrailerMark);
-        t_pos_q[raw_index] <= (raw_fields.block == slot_block_i) &&
-            (raw_fields.page == slot_page_i) && (raw_fields.lane == raw_index);
-        t_crc_q[raw_index] <= (raw_fields.body_crc == slot_crc_i[raw_index]);
+        t_pos_q[raw_lane_q] <= (raw_fields.block == slot_block_i) &&
+            (raw_fields.page == slot_page_i) && (raw_fields.lane == raw_lane_q);
+        t_crc_q[raw_lane_q] <= slot_crc_ok_i[raw_lane_q];
       end
 
       case (state_q)
@@ -259,8 +253,7 @@ module rfdr_scan_check
                 fin_stale_q[l]   <= cur_stale[l];
                 fin_erased_q[l]  <= t_erased_q[l];
                 probe_q[l]       <= PrFinal;
-                if (!cur_good[l] &&
-                    (any_cur_ok || slot_remapped_i[l] || !(cur_stale[l] || t_erased_q[l]))) begin
+                if (!cur_good[l]) begin
                   if ((slot_phys_i[l] == 2'd0) && spare_next_valid_i[l][0]) begin
                     probe_q[l]              <= PrSpare0;
                     push_q[l]               <= 1'b1;
@@ -308,6 +301,7 @@ module rfdr_scan_check
         end
 
         ChProbe: begin
+          if (push_q != '0) probed_q <= 1'b1;
           for (int l = 0; l < MaxLanes; l++) begin
             if (push_q[l] && probe_ready_i[l]) push_q[l] <= 1'b0;
           end
@@ -318,8 +312,9 @@ module rfdr_scan_check
 
         ChDone: begin
           if (clear_i) begin
-            state_q <= ChIdle;
-            probe_q <= '{default: PrNone};
+            state_q  <= ChIdle;
+            probe_q  <= '{default: PrNone};
+            probed_q <= 1'b0;
           end
         end
 
@@ -327,18 +322,16 @@ module rfdr_scan_check
       endcase
 
       if (clear_i && (state_q != ChDone)) begin
-        state_q <= ChIdle;
-        probe_q <= '{default: PrNone};
+        state_q  <= ChIdle;
+        probe_q  <= '{default: PrNone};
+        probed_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (trl_rvalid_i) begin
-      raw_q <= trl_rdata_i;
-    end
-    if (raw_valid_q) begin
-      tf_q[raw_index] <= raw_fields;
+      tf_q[raw_lane_q] <= raw_fields;
     end
   end
 

@@ -81,113 +81,112 @@ module rfdr_scan_ctrl
     NextFinish
   } next_e;
 
-  ev_state_e                          ev_q;
-  ev_state_e                          drain_return_q;
+  ev_state_e                         ev_q;
+  ev_state_e                         drain_return_q;
 
   // reads ahead
-  seq_t                               alloc_seq;
-  seq_t                               free_seq;
-  seq_t                               eval_q;
-  seq_t                               rel_q;
-  seq_t                               inflight;
-  lap_t                               lap_left_q;
-  logic                               alloc;
-  logic                               lap_room;
-  logic                               issue_start;
-  logic                               issue_stop;
-  logic                               issue_limit;
-  logic                               issue_unlimit;
-  logic                               issue_jump;
-  logic          [MaxLanes-1:0]       probe_valid;
-  logic          [MaxLanes-1:0]       probe_ready;
-  scan_rd_t      [MaxLanes-1:0]       probe;
-  logic          [MaxLanes-1:0]       adopt_valid;
-  logic          [MaxLanes-1:0]       adopt_index;
-  slot_t                              ev_slot;
-  block_t                             ev_block;
-  page_t                              ev_page;
-  logic                               ev_last_pos;
-  logic          [MaxLanes-1:0]       slot_done;
-  logic          [MaxLanes-1:0]       slot_fail;
-  logic          [MaxLanes-1:0][31:0] slot_crc;
-  logic          [MaxLanes-1:0][ 1:0] slot_phys;
-  logic          [MaxLanes-1:0]       slot_remapped;
+  seq_t                              alloc_seq;
+  seq_t                              free_seq;
+  seq_t                              eval_q;
+  seq_t                              rel_q;
+  seq_t                              inflight;
+  lap_t                              lap_left_q;
+  logic                              alloc;
+  logic                              lap_room;
+  logic                              issue_start;
+  logic                              issue_stop;
+  logic                              issue_limit;
+  logic                              issue_unlimit;
+  logic                              issue_jump;
+  logic                              probe_wait;
+  logic          [MaxLanes-1:0]      probe_valid;
+  logic          [MaxLanes-1:0]      probe_ready;
+  scan_rd_t      [MaxLanes-1:0]      probe;
+  logic          [MaxLanes-1:0]      adopt_valid;
+  logic          [MaxLanes-1:0]      adopt_index;
+  slot_t                             ev_slot;
+  block_t                            ev_block;
+  page_t                             ev_page;
+  logic                              ev_last_pos;
+  logic          [MaxLanes-1:0]      slot_done;
+  logic          [MaxLanes-1:0]      slot_fail;
+  logic          [MaxLanes-1:0]      slot_crc_ok;
+  logic          [MaxLanes-1:0][1:0] slot_phys;
 
   // stripe check
-  logic                               check_start;
-  logic                               check_clear;
-  logic                               verdict_valid;
-  scan_verdict_t                      verdict;
-  logic                               need_parser;
+  logic                              check_start;
+  logic                              check_clear;
+  logic                              verdict_valid;
+  scan_verdict_t                     verdict;
+  logic                              need_parser;
 
 
   // history
-  epoch_t                             ev_epoch_q;
-  logic                               started_q;
-  logic                               ctrl_gap_q;
-  logic          [         1:0]       end_phase_q;
-  block_t                             end_ref_block_q;
-  logic          [         1:0]       lg_n_m1_q;
+  epoch_t                            ev_epoch_q;
+  logic                              started_q;
+  logic                              ctrl_gap_q;
+  logic          [         1:0]      end_phase_q;
+  block_t                            end_ref_block_q;
+  logic          [         1:0]      lg_n_m1_q;
 
-  logic                               pend_q;
-  block_t                             pend_block_q;
-  page_t                              pend_page_q;
-  block_t                             end_block_q;
-  page_t                              end_page_q;
-  epoch_t                             end_epoch_q;
+  logic                              pend_q;
+  block_t                            pend_block_q;
+  page_t                             pend_page_q;
+  block_t                            end_block_q;
+  page_t                             end_page_q;
+  epoch_t                            end_epoch_q;
 
   // parser state seen after a drain
-  logic                               drain_ok_q;
-  logic          [         1:0]       drained_q;
-  lsn_t                               cap_last_q;
-  logic                               cap_last_valid_q;
-  logic                               cap_faulted_q;
-  logic                               drained;
+  logic                              drain_ok_q;
+  logic          [         1:0]      drained_q;
+  lsn_t                              cap_last_q;
+  logic                              cap_last_valid_q;
+  logic                              cap_faulted_q;
+  logic                              drained;
 
   // plan of one decision
-  logic                               plan_gap;
-  scan_gap_t                          plan_gap_data;
-  logic                               plan_found;
-  logic                               plan_close;
-  logic                               release_close_q;
-  logic                               plan_open;
-  logic                               plan_end_lost;
-  logic                               good;
-  logic                               found;
+  logic                              plan_gap;
+  scan_gap_t                         plan_gap_data;
+  logic                              plan_found;
+  logic                              plan_close;
+  logic                              release_close_q;
+  logic                              plan_open;
+  logic                              plan_end_lost;
+  logic                              good;
+  logic                              found;
 
-  logic                               at_seg;
+  logic                              at_seg;
 
-  logic                               plan_parse;
-  logic                               plan_good;
-  logic                               plan_pend;
-  logic                               plan_end;
-  next_e                              plan_next;
-  epoch_t                             jump_epoch;
-  lsn_t                               first_missing;
-  logic                               gap_mode;
-  block_t                             seg_from;
-  block_t                             seg_next;
-  lap_t                               idx_x;
-  lap_t                               jump_idx_q;
-  lap_t                               jump_diff_q;
-  lap_t                               jump_left_q;
-  lap_t                               jump_rest_q;
-  logic          [         2:0]       jump_step_q;
-  lap_t                               idx_seg;
-  lap_t                               jump_seg_idx;
-  next_e                              next_q;
-  block_t                             jump_block_q;
-  epoch_t                             jump_epoch_q;
-  lap_t                               jump_skip_q;
-  scan_stripe_t                       release_q;
-  logic                               release_good_q;
-  logic                               end_lost_q;
-  block_t                             end_lost_block_q;
-  page_t                              end_lost_page_q;
-  lsn_t                               cap_first_q;
-  logic                               cap_listed_q;
-  logic                               good_valid_q;
-  lsn_t                               good_next_q;
+  logic                              plan_parse;
+  logic                              plan_good;
+  logic                              plan_pend;
+  logic                              plan_end;
+  next_e                             plan_next;
+  epoch_t                            jump_epoch;
+  lsn_t                              first_missing;
+  logic                              gap_mode;
+  block_t                            seg_from;
+  block_t                            seg_next;
+  lap_t                              idx_x;
+  lap_t                              jump_idx_q;
+  lap_t                              jump_diff_q;
+  lap_t                              jump_left_q;
+  lap_t                              jump_rest_q;
+  logic          [         2:0]      jump_step_q;
+  lap_t                              idx_seg;
+  lap_t                              jump_seg_idx;
+  next_e                             next_q;
+  block_t                            jump_block_q;
+  epoch_t                            jump_epoch_q;
+  lap_t                              jump_skip_q;
+  logic                              release_good_q;
+  logic                              end_lost_q;
+  block_t                            end_lost_block_q;
+  page_t                             end_lost_page_q;
+  lsn_t                              cap_first_q;
+  logic                              cap_listed_q;
+  logic                              good_valid_q;
+  lsn_t                              good_next_q;
 
   assign ev_slot      = eval_q[SlotBits-1:0];
   assign ev_last_pos  = (ev_block == LastBlock) && (ev_page == LastPage);
@@ -224,6 +223,7 @@ module rfdr_scan_ctrl
       .lane_cmd_o       (lane_cmd_o),
       .lane_done_valid_i(lane_done_valid_i),
       .lane_done_i      (lane_done_i),
+      .probe_wait_i     (probe_wait),
       .probe_valid_i    (probe_valid),
       .probe_ready_o    (probe_ready),
       .probe_i          (probe),
@@ -235,9 +235,8 @@ module rfdr_scan_ctrl
       .slot_page_o      (ev_page),
       .slot_done_o      (slot_done),
       .slot_fail_o      (slot_fail),
-      .slot_crc_o       (slot_crc),
-      .slot_phys_o      (slot_phys),
-      .slot_remapped_o  (slot_remapped)
+      .slot_crc_ok_o    (slot_crc_ok),
+      .slot_phys_o      (slot_phys)
   );
 
   rfdr_scan_check #(
@@ -260,9 +259,8 @@ module rfdr_scan_ctrl
       .slot_page_i       (ev_page),
       .slot_done_i       (slot_done),
       .slot_fail_i       (slot_fail),
-      .slot_crc_i        (slot_crc),
+      .slot_crc_ok_i     (slot_crc_ok),
       .slot_phys_i       (slot_phys),
-      .slot_remapped_i   (slot_remapped),
       .spare_next_i      (spare_next_i),
       .spare_next_valid_i(spare_next_valid_i),
       .trl_valid_o       (trl_valid_o),
@@ -270,6 +268,7 @@ module rfdr_scan_ctrl
       .trl_line_o        (trl_line_o),
       .trl_rvalid_i      (trl_rvalid_i),
       .trl_rdata_i       (trl_rdata_i),
+      .probe_wait_o      (probe_wait),
       .probe_valid_o     (probe_valid),
       .probe_ready_i     (probe_ready),
       .probe_o           (probe),
@@ -436,7 +435,6 @@ module rfdr_scan_ctrl
       jump_block_q     <= '0;
       jump_epoch_q     <= '0;
       jump_skip_q      <= '0;
-      release_q        <= '0;
       release_good_q   <= 1'b0;
       release_close_q  <= 1'b0;
       close_o          <= 1'b0;
@@ -545,17 +543,17 @@ module rfdr_scan_ctrl
               if (!gap_mode) abandon_o <= 1'b1;
               ctrl_gap_q <= 1'b1;
             end
-            release_q.slot        <= ev_slot;
-            release_q.parse       <= plan_parse;
-            release_q.restart     <= !started_q || plan_found;
-            release_q.gen         <= plan_found;
-            release_q.prev_last   <= verdict.prev_last;
-            release_q.last_lsn    <= verdict.last_lsn;
-            release_q.lanes_m1    <= verdict.lanes_m1;
-            release_q.valid_bytes <= verdict.valid_bytes;
-            release_q.first_hdr   <= verdict.first_hdr;
-            release_q.block       <= ev_block;
-            release_q.page        <= ev_page;
+            stripe_o.slot        <= ev_slot;
+            stripe_o.parse       <= plan_parse;
+            stripe_o.restart     <= !started_q || plan_found;
+            stripe_o.gen         <= plan_found;
+            stripe_o.prev_last   <= verdict.prev_last;
+            stripe_o.last_lsn    <= verdict.last_lsn;
+            stripe_o.lanes_m1    <= verdict.lanes_m1;
+            stripe_o.valid_bytes <= verdict.valid_bytes;
+            stripe_o.first_hdr   <= verdict.first_hdr;
+            stripe_o.block       <= ev_block;
+            stripe_o.page        <= ev_page;
             if (pend_q) pend_q <= 1'b0;
             if (plan_pend) begin
               pend_q       <= 1'b1;
@@ -589,7 +587,6 @@ module rfdr_scan_ctrl
               cap_faulted_q <= 1'b0;
             end
             stripe_valid_o <= 1'b1;
-            stripe_o <= release_q;
             ev_q <= EvRelease;
           end
         end
@@ -692,5 +689,6 @@ module rfdr_scan_ctrl
   assert property (1'b1 ##1 (free_i) |-> rel_q != free_seq);
   assert property (1'b1 ##1 (verdict_valid) |-> !need_parser);
   assert property (1'b1 ##1 ((ev_q == EvDecide)) |-> verdict_valid);
+  assert property (1'b1 ##1 ((ev_q == EvDecide)) |-> !stripe_valid_o);
 
 endmodule

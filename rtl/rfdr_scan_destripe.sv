@@ -29,7 +29,7 @@ module rfdr_scan_destripe
 
   // the controller never has more stripes out than slots, so the queue count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [             2:0]             queue_count;
+  logic         [             1:0]             queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                        take;
@@ -65,6 +65,8 @@ module rfdr_scan_destripe
   logic         [            15:0]             out_pos_q;
   logic                                        first_word_q;
   logic                                        load;
+  logic                                        word_ready;
+  scan_word_t                                  word;
   logic                                        last_in_group;
   logic                                        last_in_stripe;
   logic         [            15:0]             bytes_left;
@@ -77,7 +79,7 @@ module rfdr_scan_destripe
 
   rfdr_fifo #(
       .data_t(scan_stripe_t),
-      .Depth (4)
+      .Depth (2)
   ) u_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -198,7 +200,7 @@ module rfdr_scan_destripe
   assign bytes_left = cur_q.valid_bytes - out_pos_q;
   assign last_in_stripe = (bytes_left <= 16'd8);
   assign last_in_group = last_in_stripe || (out_word_q == {cur_q.lanes_m1, 2'b11});
-  assign load = active_q && full_q[out_buf_q] && (!word_valid_o || word_ready_i);
+  assign load = active_q && full_q[out_buf_q] && word_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -207,7 +209,6 @@ module rfdr_scan_destripe
       out_word_q   <= '0;
       out_pos_q    <= '0;
       first_word_q <= 1'b0;
-      word_valid_o <= 1'b0;
       free_o       <= 1'b0;
     end else begin
       free_o <= 1'b0;
@@ -230,28 +231,36 @@ module rfdr_scan_destripe
         end
         free_o <= last_in_stripe;
       end
-      if (load) begin
-        word_valid_o <= 1'b1;
-      end else if (word_ready_i) begin
-        word_valid_o <= 1'b0;
-      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load) begin
-      word_o.data      <= word_bytes;
-      word_o.nbytes    <= last_in_stripe ? bytes_left[3:0] : 4'd8;
-      word_o.restart   <= first_word_q && cur_q.restart;
-      word_o.gen       <= first_word_q && cur_q.gen;
-      word_o.first     <= first_word_q;
-      word_o.skip      <= cur_q.first_hdr;
-      word_o.prev_last <= cur_q.prev_last;
-      word_o.last_lsn  <= cur_q.last_lsn;
-      word_o.block     <= cur_q.block;
-      word_o.page      <= cur_q.page;
-    end
+  always_comb begin
+    word           = '0;
+    word.data      = word_bytes;
+    word.nbytes    = last_in_stripe ? bytes_left[3:0] : 4'd8;
+    word.restart   = first_word_q && cur_q.restart;
+    word.gen       = first_word_q && cur_q.gen;
+    word.first     = first_word_q;
+    word.skip      = cur_q.first_hdr;
+    word.prev_last = cur_q.prev_last;
+    word.last_lsn  = cur_q.last_lsn;
+    word.block     = cur_q.block;
+    word.page      = cur_q.page;
   end
+
+  // the skid takes the parser's ready off the line buffer and counters
+  rfdr_skid #(
+      .data_t(scan_word_t)
+  ) u_word_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(active_q && full_q[out_buf_q]),
+      .ready_o(word_ready),
+      .data_i (word),
+      .valid_o(word_valid_o),
+      .ready_i(word_ready_i),
+      .data_o (word_o)
+  );
 
   assign idle_o = !active_q && !queue_valid && !word_valid_o;
 

@@ -4,42 +4,42 @@ module rfdr_scan_issue
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            start_i,
-    input  block_t                          start_block_i,
-    input  page_t                           start_page_i,
-    input  logic                            stop_i,
-    input  logic                            limit_i,
-    input  logic       [         2:0]       limit_seq_i,
-    input  logic                            unlimit_i,
-    input  logic                            jump_i,
-    input  block_t                          jump_block_i,
-    input  logic                            lap_room_i,
-    output logic                            alloc_o,
-    output logic       [         2:0]       alloc_seq_o,
-    output logic       [         2:0]       free_seq_o,
-    input  logic                            free_i,
-    input  block_t     [MaxLanes-1:0][ 1:0] spare_next_i,
-    output logic       [MaxLanes-1:0]       lane_cmd_valid_o,
-    input  logic       [MaxLanes-1:0]       lane_cmd_ready_i,
-    output scan_rd_t   [MaxLanes-1:0]       lane_cmd_o,
-    input  logic       [MaxLanes-1:0]       lane_done_valid_i,
-    input  scan_unit_t [MaxLanes-1:0]       lane_done_i,
-    input  logic       [MaxLanes-1:0]       probe_valid_i,
-    output logic       [MaxLanes-1:0]       probe_ready_o,
-    input  scan_rd_t   [MaxLanes-1:0]       probe_i,
-    input  logic       [MaxLanes-1:0]       adopt_valid_i,
-    input  logic       [MaxLanes-1:0]       adopt_index_i,
-    input  block_t                          adopt_block_i,
-    input  slot_t                           slot_i,
-    output block_t                          slot_block_o,
-    output page_t                           slot_page_o,
-    output logic       [MaxLanes-1:0]       slot_done_o,
-    output logic       [MaxLanes-1:0]       slot_fail_o,
-    output logic       [MaxLanes-1:0][31:0] slot_crc_o,
-    output logic       [MaxLanes-1:0][ 1:0] slot_phys_o,
-    output logic       [MaxLanes-1:0]       slot_remapped_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  logic                           start_i,
+    input  block_t                         start_block_i,
+    input  page_t                          start_page_i,
+    input  logic                           stop_i,
+    input  logic                           limit_i,
+    input  logic       [         2:0]      limit_seq_i,
+    input  logic                           unlimit_i,
+    input  logic                           jump_i,
+    input  block_t                         jump_block_i,
+    input  logic                           lap_room_i,
+    output logic                           alloc_o,
+    output logic       [         2:0]      alloc_seq_o,
+    output logic       [         2:0]      free_seq_o,
+    input  logic                           free_i,
+    input  block_t     [MaxLanes-1:0][1:0] spare_next_i,
+    output logic       [MaxLanes-1:0]      lane_cmd_valid_o,
+    input  logic       [MaxLanes-1:0]      lane_cmd_ready_i,
+    output scan_rd_t   [MaxLanes-1:0]      lane_cmd_o,
+    input  logic       [MaxLanes-1:0]      lane_done_valid_i,
+    input  scan_unit_t [MaxLanes-1:0]      lane_done_i,
+    input  logic                           probe_wait_i,
+    input  logic       [MaxLanes-1:0]      probe_valid_i,
+    output logic       [MaxLanes-1:0]      probe_ready_o,
+    input  scan_rd_t   [MaxLanes-1:0]      probe_i,
+    input  logic       [MaxLanes-1:0]      adopt_valid_i,
+    input  logic       [MaxLanes-1:0]      adopt_index_i,
+    input  block_t                         adopt_block_i,
+    input  slot_t                          slot_i,
+    output block_t                         slot_block_o,
+    output page_t                          slot_page_o,
+    output logic       [MaxLanes-1:0]      slot_done_o,
+    output logic       [MaxLanes-1:0]      slot_fail_o,
+    output logic       [MaxLanes-1:0]      slot_crc_ok_o,
+    output logic       [MaxLanes-1:0][1:0] slot_phys_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -50,26 +50,27 @@ module rfdr_scan_issue
 
   typedef logic [2:0] seq_t;
 
-  logic                        issuing_q;
-  logic                        limited_q;
-  seq_t                        stop_seq_q;
-  block_t                      block_q;
-  page_t                       page_q;
-  seq_t                        alloc_q;
-  seq_t                        free_q;
-  logic                        probing;
-  logic                        can_alloc;
-  logic   [MaxLanes-1:0][ 1:0] alloc_phys;
-  block_t [MaxLanes-1:0]       alloc_block;
-  logic   [MaxLanes-1:0][ 1:0] remap_valid_q;
-  block_t [MaxLanes-1:0][ 1:0] remap_block_q;
+  logic                       issuing_q;
+  logic                       limited_q;
+  seq_t                       stop_seq_q;
+  block_t                     block_q;
+  page_t                      page_q;
+  seq_t                       alloc_q;
+  seq_t                       free_q;
+  logic                       probing;
+  logic                       can_alloc;
+  logic                       past_stop;
+  logic   [MaxLanes-1:0][1:0] alloc_phys;
+  block_t [MaxLanes-1:0]      alloc_block;
+  logic   [MaxLanes-1:0][1:0] remap_valid_q;
+  block_t [MaxLanes-1:0][1:0] remap_block_q;
 
-  block_t                      slot_block_q  [ScanSlots];
-  page_t                       slot_page_q   [ScanSlots];
-  logic   [MaxLanes-1:0][ 1:0] slot_phys_q   [ScanSlots];
-  logic   [MaxLanes-1:0]       unit_done_q   [ScanSlots];
-  logic   [MaxLanes-1:0]       unit_fail_q   [ScanSlots];
-  logic   [MaxLanes-1:0][31:0] unit_crc_q    [ScanSlots];
+  block_t                     slot_block_q  [ScanSlots];
+  page_t                      slot_page_q   [ScanSlots];
+  logic   [MaxLanes-1:0][1:0] slot_phys_q   [ScanSlots];
+  logic   [MaxLanes-1:0]      unit_done_q   [ScanSlots];
+  logic   [MaxLanes-1:0]      unit_fail_q   [ScanSlots];
+  logic   [MaxLanes-1:0]      unit_crc_ok_q [ScanSlots];
 
   // lanes remapped by a probe read that block from the spare
   always_comb begin
@@ -88,8 +89,12 @@ module rfdr_scan_issue
 
   // probes go first, a stripe position goes to every lane at once
   assign probing = (probe_valid_i[Lanes-1:0] != '0);
-  assign can_alloc = issuing_q && !probing && ((alloc_q - free_q) < seq_t'(ScanSlots)) &&
-      lap_room_i && (&lane_cmd_ready_i[Lanes-1:0]) && !(limited_q && (alloc_q == stop_seq_q));
+  // no stripe read goes out while a probe is under way, so the probes do not queue behind reads
+  // ahead, and a limit holds from its stop position on, wherever the reads ahead already are
+  assign past_stop = limited_q && ((alloc_q - stop_seq_q) < seq_t'(ScanSlots));
+  assign can_alloc = issuing_q && !probing && !probe_wait_i &&
+      ((alloc_q - free_q) < seq_t'(ScanSlots)) && lap_room_i && (&lane_cmd_ready_i[Lanes-1:0]) &&
+      !past_stop;
 
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
@@ -186,7 +191,7 @@ module rfdr_scan_issue
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < MaxLanes; l++) begin
       if (lane_done_valid_i[l]) begin
-        unit_crc_q[lane_done_i[l].slot][l] <= lane_done_i[l].body_crc;
+        unit_crc_ok_q[lane_done_i[l].slot][l] <= lane_done_i[l].crc_ok;
       end
     end
     if (can_alloc) begin
@@ -196,24 +201,15 @@ module rfdr_scan_issue
     end
   end
 
-  assign alloc_o      = can_alloc;
-  assign alloc_seq_o  = alloc_q;
-  assign free_seq_o   = free_q;
-  assign slot_block_o = slot_block_q[slot_i];
-  assign slot_page_o  = slot_page_q[slot_i];
-  assign slot_done_o  = unit_done_q[slot_i];
-  assign slot_fail_o  = unit_fail_q[slot_i];
-  assign slot_crc_o   = unit_crc_q[slot_i];
-  assign slot_phys_o  = slot_phys_q[slot_i];
-
-  // a remap found after this slot was read covers it too
-  always_comb begin
-    for (int l = 0; l < MaxLanes; l++) begin
-      slot_remapped_o[l] =
-          (remap_valid_q[l][0] && (remap_block_q[l][0] == slot_block_q[slot_i])) ||
-          (remap_valid_q[l][1] && (remap_block_q[l][1] == slot_block_q[slot_i]));
-    end
-  end
+  assign alloc_o       = can_alloc;
+  assign alloc_seq_o   = alloc_q;
+  assign free_seq_o    = free_q;
+  assign slot_block_o  = slot_block_q[slot_i];
+  assign slot_page_o   = slot_page_q[slot_i];
+  assign slot_done_o   = unit_done_q[slot_i];
+  assign slot_fail_o   = unit_fail_q[slot_i];
+  assign slot_crc_ok_o = unit_crc_ok_q[slot_i];
+  assign slot_phys_o   = slot_phys_q[slot_i];
 
   // assertions, each one cycle late because the first edge can come before reset
   default clocking @(posedge clk_i);

@@ -31,39 +31,52 @@ module rfdr_scan_lane
   localparam int unsigned TagBits = 3;
   localparam logic [1:0] LaneIndex = 2'(Lane);
 
-  logic                           queue_valid;
-  logic                           queue_ready;
-  scan_rd_t                       queue_head;
+  typedef struct packed {
+    logic fail;
+    logic crc_ok;
+  } unit_sts_t;
+
+  logic                            queue_valid;
+  logic                            queue_ready;
+  scan_rd_t                        queue_head;
 
   // reads per lane are bounded by the controller, so the queue count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [        1:0]       queue_count;
+  logic        [        1:0]       queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                           issue;
+  logic                            issue;
 
-  slot_t                          tag_q         [TagDepth];
-  logic       [TagBits-1:0]       tag_wr_q;
-  logic       [TagBits-1:0]       tag_beat_q;
-  logic       [TagBits-1:0]       tag_done_q;
-  logic       [  TagBits:0]       outstanding_q;
+  slot_t                           tag_q         [TagDepth];
+  logic        [TagBits-1:0]       tag_wr_q;
+  logic        [TagBits-1:0]       tag_beat_q;
+  logic        [TagBits-1:0]       tag_done_q;
+  logic        [  TagBits:0]       outstanding_q;
 
-  logic       [        9:0]       beat_q;
-  logic       [        6:0][31:0] fill_q;
-  logic                           beat_fire;
-  logic                           line_full;
-  logic                           pend_valid_q;
-  scan_line_t                     pend_line_q;
-  logic       [      255:0]       pend_data_q;
-  logic                           pend_last_q;
-  logic                           pend_fire;
+  logic        [        9:0]       beat_q;
+  logic        [        7:0][31:0] fill_q;
+  logic                            beat_fire;
+  logic                            line_full;
+  logic                            pend_valid_q;
+  scan_line_t                      pend_line_q;
+  logic                            pend_last_q;
+  logic                            pend_fire;
 
-  logic       [        1:0]       written_q;
-  read_sts_t                      sts_q         [       2];
-  logic                           sts_wr_q;
-  logic                           sts_rd_q;
-  logic       [        1:0]       sts_count_q;
-  logic                           done_fire;
+  logic        [        1:0]       written_q;
+  unit_sts_t                       sts_q         [       2];
+  logic                            sts_wr_q;
+  logic                            sts_rd_q;
+  logic        [        1:0]       sts_count_q;
+  logic                            done_fire;
+
+  // body crc word of the last trailer line, whose flags the trailer check looks at instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  secded_dec_t                     crc_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            trl_line;
+  logic        [       31:0]       trl_crc;
+  logic        [       31:0]       trl_crc_q;
+  logic                            trl_pending_q;
 
   if (Lane >= Cfg.Lanes) begin : gen_lane_check
     $error("rfdr_scan_lane is placed for a lane that is not built");
@@ -114,9 +127,9 @@ module rfdr_scan_lane
     end
   end
 
-  // beats into lines
+  // beats into lines, the read pauses while a full line waits for staging
   assign line_full  = (beat_q[2:0] == 3'd7);
-  assign rd_ready_o = !(line_full && pend_valid_q) && (tag_beat_q != tag_wr_q);
+  assign rd_ready_o = !pend_valid_q && (tag_beat_q != tag_wr_q);
   assign beat_fire  = rd_valid_i && rd_ready_o;
   assign pend_fire  = pend_valid_q && stg_ready_i;
 
@@ -125,9 +138,6 @@ module rfdr_scan_lane
       fill_q[beat_q[2:0]] <= rd_i.data;
     end
     if (beat_fire && line_full) begin
-      pend_data_q <= {
-        rd_i.data, fill_q[6], fill_q[5], fill_q[4], fill_q[3], fill_q[2], fill_q[1], fill_q[0]
-      };
       pend_line_q <= {tag_q[tag_beat_q], LaneIndex, beat_q[9:3]};
       pend_last_q <= (beat_q[9:3] == TrailerLine);
     end
@@ -154,26 +164,41 @@ module rfdr_scan_lane
   end
 
   assign stg_valid_o = pend_valid_q;
-  assign stg_line_o  = pend_line_q;
-  assign stg_data_o  = pend_data_q;
+  assign stg_line_o = pend_line_q;
+  assign stg_data_o = fill_q;
+
+  // the status can come with the last beat, so the trailer's crc word is then taken from the line
+  assign crc_word = secded_decode({fill_q[5], fill_q[4]});
+  assign trl_line = beat_fire && line_full && (beat_q[9:3] == TrailerLine);
+  assign trl_crc = trl_line ? crc_word.data[31:0] : trl_crc_q;
 
   // a unit is reported once its status is in and its last line is in staging
-  assign done_fire   = (sts_count_q != '0) && (written_q != '0);
+  assign done_fire = (sts_count_q != '0) && (written_q != '0);
 
   always_ff @(posedge clk_i) begin
+    if (trl_line) begin
+      trl_crc_q <= crc_word.data[31:0];
+    end
     if (rd_sts_valid_i) begin
-      sts_q[sts_wr_q] <= rd_sts_i;
+      sts_q[sts_wr_q].fail   <= rd_sts_i.fail;
+      sts_q[sts_wr_q].crc_ok <= (rd_sts_i.body_crc == trl_crc);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sts_wr_q     <= 1'b0;
-      sts_rd_q     <= 1'b0;
-      sts_count_q  <= '0;
-      written_q    <= '0;
-      done_valid_o <= 1'b0;
+      sts_wr_q      <= 1'b0;
+      sts_rd_q      <= 1'b0;
+      sts_count_q   <= '0;
+      written_q     <= '0;
+      trl_pending_q <= 1'b0;
+      done_valid_o  <= 1'b0;
     end else begin
+      if (trl_line) begin
+        trl_pending_q <= 1'b1;
+      end else if (rd_sts_valid_i) begin
+        trl_pending_q <= 1'b0;
+      end
       if (rd_sts_valid_i) begin
         sts_wr_q <= !sts_wr_q;
       end
@@ -188,9 +213,9 @@ module rfdr_scan_lane
 
   always_ff @(posedge clk_i) begin
     if (done_fire) begin
-      done_o.slot     <= tag_q[tag_done_q];
-      done_o.fail     <= sts_q[sts_rd_q].fail;
-      done_o.body_crc <= sts_q[sts_rd_q].body_crc;
+      done_o.slot   <= tag_q[tag_done_q];
+      done_o.fail   <= sts_q[sts_rd_q].fail;
+      done_o.crc_ok <= sts_q[sts_rd_q].crc_ok;
     end
   end
 
@@ -206,6 +231,9 @@ module rfdr_scan_lane
   assert property (1'b1 ##1 (rd_sts_valid_i) |-> outstanding_q != '0);
   assert property (1'b1 ##1 (rd_valid_i && rd_ready_o && rd_i.last) |-> beat_q == 10'd1023);
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_line_o));
+  assert property (stg_valid_o && !stg_ready_i |=> $stable(stg_data_o));
   assert property (rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(rd_cmd_o));
+  assert property (1'b1 ##1 (rd_sts_valid_i) |-> trl_pending_q || trl_line);
+  assert property (1'b1 ##1 (trl_line) |-> !trl_pending_q || rd_sts_valid_i);
 
 endmodule

@@ -19,11 +19,12 @@ package rfdr_scan_pkg;
     slot_t     slot;
   } scan_rd_t;
 
-  // a unit fully written to staging, with its read status
+  // a unit fully written to staging, with its read status and whether its body crc matches the
+  // one in its trailer
   typedef struct packed {
-    slot_t       slot;
-    logic        fail;
-    logic [31:0] body_crc;
+    slot_t slot;
+    logic  fail;
+    logic  crc_ok;
   } scan_unit_t;
 
   // a checked stripe handed to the de-striper

@@ -137,10 +137,11 @@ module rfdr_scanner
   logic         [        Clients-1:0]        client_grant;
   stg_tagged_t  [        Clients-1:0]        client_req;
   logic         [$clog2(Clients)-1:0]        rr_q;
-  logic                                      arb_valid;
-  logic                                      arb_ready;
-  stg_tagged_t                               arb_req;
-  logic                                      out_valid;
+  logic         [$clog2(Clients)-1:0]        pick;
+  logic                                      pick_valid;
+  logic         [$clog2(Clients)-1:0]        chosen;
+  logic         [$clog2(Clients)-1:0]        held_q;
+  logic                                      hold_q;
   stg_tagged_t                               out_req;
   logic                                      ret_valid;
   logic                                      ret_ready;
@@ -414,29 +415,42 @@ module rfdr_scanner
     client_req[ClientDestripe].destripe = 1'b1;
   end
 
+  // round robin, and the choice is held until staging takes it, because staging needs a stable
+  // request and every client holds its own until granted
   always_comb begin
-    client_grant = '0;
-    arb_valid    = 1'b0;
-    arb_req      = '0;
+    pick       = rr_q;
+    pick_valid = 1'b0;
     for (int k = Clients - 1; k >= 0; k--) begin
       int unsigned c;
       c = 32'(rr_q) + k;
       if (c >= Clients) c = c - Clients;
       if (client_valid[c]) begin
-        client_grant = '0;
-        client_grant[c] = arb_ready;
-        arb_valid = arb_ready;
-        arb_req = client_req[c];
+        pick       = ($clog2(Clients))'(c);
+        pick_valid = 1'b1;
       end
     end
   end
 
+  assign chosen      = hold_q ? held_q : pick;
+  assign stg_valid_o = hold_q || pick_valid;
+  assign out_req     = client_req[chosen];
+  assign stg_o       = out_req.req;
+
+  always_comb begin
+    client_grant = '0;
+    client_grant[chosen] = stg_valid_o && stg_ready_i;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q <= '0;
-    end else if (arb_valid && arb_ready) begin
-      for (int c = 0; c < Clients; c++) begin
-        if (client_grant[c]) rr_q <= ($clog2(Clients))'((c + 1) % Clients);
+      rr_q   <= '0;
+      held_q <= '0;
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= stg_valid_o && !stg_ready_i;
+      held_q <= chosen;
+      if (stg_valid_o && stg_ready_i) begin
+        rr_q <= (chosen == ($clog2(Clients))'(Clients - 1)) ? '0 : chosen + 1'b1;
       end
     end
   end
@@ -444,22 +458,6 @@ module rfdr_scanner
   assign lane_stg_ready    = client_grant[MaxLanes-1:0];
   assign trl_ready         = client_grant[ClientCtrl];
   assign destripe_rd_ready = client_grant[ClientDestripe];
-
-  rfdr_skid #(
-      .data_t(stg_tagged_t)
-  ) u_stg_skid (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(arb_valid),
-      .ready_o(arb_ready),
-      .data_i (arb_req),
-      .valid_o(out_valid),
-      .ready_i(stg_ready_i),
-      .data_o (out_req)
-  );
-
-  assign stg_valid_o = out_valid;
-  assign stg_o       = out_req.req;
 
   // read data returns in grant order
   rfdr_fifo #(
@@ -469,7 +467,7 @@ module rfdr_scanner
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
-      .valid_i(out_valid && stg_ready_i && !out_req.req.we),
+      .valid_i(stg_valid_o && stg_ready_i && !out_req.req.we),
       .ready_o(ret_ready),
       .data_i (out_req.destripe),
       .valid_o(ret_valid),
@@ -487,7 +485,8 @@ module rfdr_scanner
   default disable iff (!rst_ni);
 
   assert property (1'b1 ##1 (stg_rvalid_i) |-> ret_valid);
-  assert property (1'b1 ##1 (out_valid && stg_ready_i && !out_req.req.we) |-> ret_ready);
+  assert property (1'b1 ##1 (stg_valid_o && stg_ready_i && !out_req.req.we) |-> ret_ready);
+  assert property (1'b1 ##1 (hold_q) |-> client_valid[held_q]);
   assert property (1'b1 ##1 (ret_count <= 4'd8));
   assert property (cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o));
   assert property (wr_cmd_valid_o && !wr_cmd_ready_i |=> wr_cmd_valid_o && $stable(wr_cmd_o));

@@ -7,6 +7,7 @@ rtl/rfdr_scan_pkg.sv
 rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv
 rtl/rfdr_ram_1p.sv
+rtl/rfdr_ram_2p.sv
 rtl/rfdr_crc32.sv
 rtl/rfdr_staging.sv
 rtl/rfdr_scan_lane.sv

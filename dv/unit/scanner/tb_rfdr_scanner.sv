@@ -264,6 +264,21 @@ module tb_rfdr_scanner;
     end
   end
 
+  // no gap is offered between reset and the first start
+  bit scan_started;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_started <= 1'b0;
+    end else begin
+      if (scan_valid && scan_ready) scan_started <= 1'b1;
+      if (!scan_started && (u_dut.ctrl_gap_valid || u_dut.parse_gap_valid)) begin
+        $display("%0d: a gap is offered before the first scan after reset", cycle);
+        errors++;
+      end
+    end
+  end
+
   // checks against the reference scan
   function automatic bit [31:0] host_word(longint unsigned addr);
     bit [31:0] value;
@@ -455,6 +470,8 @@ module tb_rfdr_scanner;
 
   function automatic bit want(string name);
     string only;
+    string skip;
+    if ($value$plusargs("skip=%s", skip) && (skip == name)) return 1'b0;
     if (!$value$plusargs("only=%s", only)) return 1'b1;
     return only == name;
   endfunction
@@ -674,6 +691,95 @@ module tb_rfdr_scanner;
         end
       end
       scan_and_check("spare_probe", 70, Pages - 6, 2);
+    end
+
+    // unsaved remaps where no other unit of the stripe continues the log: one lane whose block was
+    // remapped whole at an erase fail and still holds the previous lap, one lane whose program
+    // failed on an erased page, and two lanes with one of each
+    if (want("spare_alone")) begin
+      for (int variant = 0; variant < 3; variant++) begin
+        string name;
+        int lanes;
+        int blk;
+        int first_page;
+        name  = $sformatf("spare_alone_%0d", variant);
+        lanes = (variant == 2) ? 2 : 1;
+        blk   = 200 + variant;
+        reset_env();
+        old = new_log(blk, 0, 4, lanes, 4, 32'h0600_0000);
+        fill_log(old, 10, 3000, 4);
+        if (variant != 1) old.write(image);
+        b = new_log(blk - 1, Pages - 3, 5, lanes, 4, 32'h0006_0000 + 32'(variant) * 32'h1000);
+        fill_log(b, 12, 3000, 4);
+        b.write(image);
+        first_page = (variant == 1) ? 4 : 0;
+        for (int s = 0; s < b.stripes.size(); s++) begin
+          if ((b.stripes[s].block != blk) || (b.stripes[s].page < first_page)) continue;
+          for (int lane = 0; lane < lanes; lane++) begin
+            image.write_page(lane, SpareBase, b.stripes[s].page, b.stripes[s].unit(lane));
+            if ((variant != 1) && (lane == 0) && (b.stripes[s].page < old.stripes.size()))
+              image.write_page(lane, blk, b.stripes[s].page, old.stripes[b.stripes[s].page].unit(
+                               lane));
+            else image.erase_page(lane, blk, b.stripes[s].page);
+          end
+        end
+        scan_and_check(name, blk - 1, Pages - 3, 5);
+      end
+    end
+
+    // a program whose trailer survived with a wrong body, the retry in the first spare, the rest of
+    // the block there too, and a power cut that tore the last stripe before the table was saved
+    if (want("spare_body_crc")) begin
+      rfdr_ref_scanner probe;
+      rfdr_ref_scan_result expected;
+      int s_bad;
+      int t;
+      bit [31:0] durable;
+      reset_env();
+      b = new_log(220, Pages - 6, 3, 4, 4, 32'h0007_0000);
+      fill_log(b, 10, 3000, 4);
+      b.write(image);
+      s_bad = 3;
+      t = b.stripes.size() - 1;
+      for (int s = s_bad; s < t; s++) begin
+        if (b.stripes[s].block != b.stripes[s_bad].block) continue;
+        image.write_page(1, SpareBase, b.stripes[s].page, b.stripes[s].unit(1));
+        if (s != s_bad) image.erase_page(1, b.stripes[s].block, b.stripes[s].page);
+      end
+      for (int k = 0; k < 4; k++) begin
+        image.flip_stored(1, b.stripes[s_bad].block, b.stripes[s_bad].page,
+                          $urandom_range(0, UnitBodyBytes * 8 - 1));
+      end
+      image.erase_page(2, b.stripes[t].block, b.stripes[t].page);
+      image.erase_page(3, b.stripes[t].block, b.stripes[t].page);
+
+      // every commit before the torn stripe is durable
+      durable = 0;
+      foreach (b.records[i]) begin
+        if ((b.records[i].rtype == RecCommit) && (b.records[i].end_stripe < t))
+          durable = b.records[i].lsn;
+      end
+      probe = new(geometry, image);
+      expected = probe.run(220, Pages - 6, 3);
+      if (!expected.tail_valid || (expected.tail != durable)) begin
+        $display("spare_body_crc: the model recovers up to tail %h, the last durable commit is %h",
+                 expected.tail, durable);
+        errors++;
+      end
+      scan_and_check("spare_body_crc", 220, Pages - 6, 3);
+    end
+
+    // one lane of a stripe still holds the previous lap and its spares hold nothing: a stale stripe
+    if (want("stale_lane")) begin
+      reset_env();
+      old = new_log(230, 0, 8, 4, 1, 32'h0B00_0000);
+      fill_log(old, 6, 3000, 6);
+      old.write(image);
+      b = new_log(230, 0, 9, 4, 1, 32'h0008_0000);
+      fill_log(b, 6, 3000, 6);
+      b.write(image);
+      image.write_page(2, 230, b.stripes[2].page, old.stripes[2].unit(2));
+      scan_and_check("stale_lane", 230, 0, 9);
     end
 
     // host write errors: the scan runs to its end and reports them

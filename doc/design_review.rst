@@ -35,7 +35,7 @@ second reading of the plan added the cases at the end of the table.
      - The commit is placed at the earliest of window full, no append
        waiting, or the next append leaving fewer than 24 bytes of the open
        stripe, and it is followed at once by an end-of-burst record.
-     - loaded latency in ``top_perf_throughput_4`` and ``top_perf_throughput_1``; the directed case of a cover within 24 bytes of a stripe end is not yet covered
+     - loaded latency in ``top_perf_throughput_4`` and ``top_perf_throughput_1``; the directed case of a cover within 24 bytes of a stripe end at every lane count in ``top_barrier_stripe_end``, a listed known issue (36 to 49 cycles over two program times, against 30)
    * - At one lane the host runs about 15 units ahead of the media, so a
        loaded barrier waits about 16 program times.
      - high
@@ -61,13 +61,15 @@ second reading of the plan added the cases at the end of the table.
      - high
      - Checkpoint writes are accepted at any time, forward only and never
        past the head, and a refused erase is retried after each one.
-     - ``make model`` (deadlock found with the old rule, none with the fix), ``space_mgr_ring*``
+     - ``make model`` (deadlock found with the old rule, none with the fix), ``space_mgr_ring*``, ``top_log_full`` (staging full, a durable barrier waiting, released by a checkpoint write)
    * - In media fault the staging ring never empties, so a mode command is
        refused forever and later barriers never complete.
      - high
      - In media fault every barrier and new append completes with a media
        error, staging is dropped and the log counts as quiesced.
-     - ``stripe_writer_faults*`` (unit level only)
+     - ``top_media_fault_*``, ``top_media_fault_early``,
+       ``top_spare_exhausted``, ``top_l2_media_fault``,
+       ``stripe_writer_faults*``
    * - A single header bit flip fails the whole unit's CRC, becomes a
        dropped-unit gap and loses every acknowledged record after it.
      - high
@@ -123,14 +125,16 @@ second reading of the plan added the cases at the end of the table.
      - high
      - The scanner also probes the spares when a unit's body CRC fails and
        uses a spare whose unit continues the log and passes its body CRC.
-     - not yet covered
+     - ``top_program_fail_trailer``
    * - After a media fault the new generation names NEXT_LSN minus one as
        the previous last LSN, which the scanner never recovered, so the new
        generation is unreachable.
      - high
      - The generation start names the last LSN actually programmed, and the
        LSNs lost in the fault are listed as a closed entry, not a gap.
-     - ``scanner*`` (closed dropped-at-media-fault entry, unit level only)
+     - ``top_media_fault_*``, ``top_spare_exhausted`` (closed
+       dropped-at-media-fault entry in a scan over both generations),
+       ``scanner*``
    * - Under load a durable barrier whose commit lands behind a long record
        in a stripe that cannot be flushed misses two program times.
      - high
@@ -143,7 +147,8 @@ second reading of the plan added the cases at the end of the table.
      - high
      - A segment holding the checkpoint is erased when the checkpoint equals
        the head.
-     - ``make model``, ``space_mgr_ring*``
+     - ``make model``, ``space_mgr_ring*``, ``top_log_full`` (the
+       checkpoint written on the head block of a full ring releases it)
    * - A registered commit request stays high for a cycle after its commit
        and places a second commit that covers nothing.
      - medium

@@ -8,6 +8,7 @@ class rfdr_flash_read;
   longint unsigned data_at;
   int unsigned beat;
   rfdr_page data;
+  bit fail;
 endclass
 
 class rfdr_flash_lane;
@@ -26,15 +27,19 @@ class rfdr_flash_lane;
   rfdr_page store[int unsigned];
   int last_page[int unsigned];
   longint unsigned programmed_at[int unsigned];
+  longint unsigned erased_at[int unsigned];
 
   // fault injection
   bit program_fails_at[int unsigned];
   bit erase_fails_at[int unsigned];
+  bit read_fails_at[int unsigned];
   int unsigned program_fail_permille;
   int unsigned erase_fail_permille;
   int unsigned read_flip_permille;
   int unsigned read_flips[int unsigned][$];
   int tear_keep_bytes = -1;
+  // a failed program keeps its data with a damaged body, so that its trailer still decodes
+  bit fail_keeps_trailer;
 
   // channel state
   bit program_active;
@@ -92,6 +97,11 @@ class rfdr_flash_lane;
       return;
     end
     store[key(block, page)].word[bit_index/32][bit_index%32] ^= 1'b1;
+  endfunction
+
+  // what a failed read returns, the same on every read of the page
+  static function logic [31:0] failed_word(int unsigned k, int unsigned beat);
+    return {16'(k) ^ 16'hA5C3, 16'(beat) ^ 16'h3C5A};
   endfunction
 
   function rfdr_page random_page();
@@ -260,7 +270,10 @@ class rfdr_flash_lane;
         if (reads.size() > 0 && read.data_at < reads[0].data_at + UnitBeats)
           read.data_at = reads[0].data_at + UnitBeats;
         read.data = new();
-        foreach (read.data.word[i]) read.data.word[i] = peek(cmd.block, cmd.page, i);
+        read.fail = read_fails_at.exists(k);
+        if (read.fail) rfdr_coverage::get().injected(rfdr_coverage::FaultLaneRead);
+        foreach (read.data.word[i])
+          read.data.word[i] = read.fail ? failed_word(k, i) : peek(cmd.block, cmd.page, i);
         if (read_flips.exists(k)) begin
           foreach (read_flips[k][i])
           read.data.word[read_flips[k][i]/32][read_flips[k][i]%32] ^= 1'b1;
@@ -299,7 +312,21 @@ class rfdr_flash_lane;
   endfunction
 
   function void finish_program();
-    store[key(program_block, program_page)] = program_fail ? random_page() : program_data;
+    if (program_fail && fail_keeps_trailer) begin
+      rfdr_page damaged;
+      damaged = new();
+      damaged.word = program_data.word;
+      for (int unsigned i = 0; i < 8; i++) begin
+        int unsigned beat;
+        logic [31:0] flips;
+        beat  = rng.range(0, BodyBeats - 1);
+        flips = rng.next() | 32'h1;
+        damaged.word[beat] ^= flips;
+      end
+      store[key(program_block, program_page)] = damaged;
+    end else begin
+      store[key(program_block, program_page)] = program_fail ? random_page() : program_data;
+    end
     if (!program_fail) programmed_at[key(program_block, program_page)] = rfdr_log::now();
     last_page[program_block] = program_page;
     statuses.push_back('{op: FlProgram, fail: program_fail});
@@ -314,6 +341,7 @@ class rfdr_flash_lane;
     end
     if (erase_fail) last_page[erase_block] = pages_per_block - 1;
     else last_page.delete(erase_block);
+    if (!erase_fail) erased_at[erase_block] = rfdr_log::now();
     statuses.push_back('{op: FlErase, fail: erase_fail});
     erase_active = 1'b0;
   endfunction
@@ -332,8 +360,8 @@ class rfdr_flash_lane;
     last_read_cycle = now;
     reads[0].beat++;
     if (reads[0].beat == UnitBeats) begin
+      statuses.push_back('{op: FlRead, fail: reads[0].fail});
       void'(reads.pop_front());
-      statuses.push_back('{op: FlRead, fail: 1'b0});
     end
   endfunction
 endclass

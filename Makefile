@@ -52,29 +52,37 @@ elab:
 	$(YOSYS_ENV) RFDR_BUILD=$(BUILD)/elab yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
 	@echo "elab passed: no latch, combinational loop, undriven or multiply driven net"
 
+# one run of the suite gives the verdicts and the coverage data; coverage and mutants reuse it
 test:
 	@$(call need_tools,verilator python3)
-	python3 dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	python3 dv/run_tests.py --build $(BUILD)/test --cache $(BUILD)/ccache --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT)
 
 coverage:
 	@$(call need_tools,verilator verilator_coverage python3)
 	@$(need_sources)
-	python3 dv/coverage.py --build $(BUILD)/coverage --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	python3 dv/coverage.py --build $(BUILD)/test --cache $(BUILD)/ccache --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT)
 
-# every task of every proof must end in PASS; a failed, undecided or missing result fails the run
+# Every task of every proof runs, default or not, and must end in PASS. A failed, undecided,
+# timed-out or missing result fails the run.
 FORMAL_JOBS = $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+FORMAL_TIMEOUT ?= 3600
 
 formal:
-	@$(call need_tools,sby yosys yices-smt2 bitwuzla)
+	@$(call need_tools,sby yosys yices-smt2 bitwuzla timeout)
 	@test -n "$(FORMAL_JOBS)" || { echo "no proofs found in dv/formal"; exit 1; }
 	rm -rf $(BUILD)/formal
 	mkdir -p $(BUILD)/formal
 	@failed=0; for job in $(FORMAL_JOBS); do \
-	  mkdir -p $(BUILD)/formal/$$job; \
-	  (cd dv/formal && sby -f --prefix $(abspath $(BUILD))/formal/$$job/$$job $$job.sby) \
-	    > $(BUILD)/formal/$$job.log 2>&1 || true; \
-	  tasks=$$(cd dv/formal && sby --dumpdefaults $$job.sby) || \
+	  tasks=$$(cd dv/formal && sby --dumptasks $$job.sby) || \
 	    { echo "FAIL $$job: sby cannot read its task list"; failed=1; continue; }; \
+	  mkdir -p $(BUILD)/formal/$$job; \
+	  start=$$(date +%s); \
+	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -j $(JOBS) \
+	    --prefix $(abspath $(BUILD))/formal/$$job/$$job $$job.sby $$tasks) \
+	    > $(BUILD)/formal/$$job.log 2>&1 || true; \
+	  echo "$$job: $$(( $$(date +%s) - start )) s"; \
 	  for task in $${tasks:-.}; do \
 	    dir=$(BUILD)/formal/$$job/$$job; \
 	    test "$$task" = . || dir=$${dir}_$$task; \
@@ -119,8 +127,9 @@ model:
 	$(MAKE) -C dv/model
 
 mutants:
-	@$(call need_tools,verilator python3)
-	python3 dv/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	@$(call need_tools,verilator python3 eqy)
+	python3 dv/mutants.py run --build $(BUILD)/mutants --results $(BUILD)/test \
+	  --cache $(BUILD)/ccache --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
 format:
 	@$(call need_tools,verible-verilog-format)

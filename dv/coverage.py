@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover point coverage of the RTL over the tests in dv/tests.list."""
+"""Line, branch and cover point coverage of the RTL, from the data of the last run of the tests."""
 
 import argparse
 import os
@@ -14,10 +14,8 @@ from pathlib import Path
 sys.dont_write_bytecode = True
 import run_tests  # noqa: E402
 
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 TARGET = 90.0
-EXCLUSION = re.compile(r"(\S+)\s+(/.+?/|\d+(?:-\d+)?)\s+(\S.*)")
-FIGURE = re.compile(r"\b(line|branch) (\d+(?:\.\d)?)%")
+EXCLUSION = re.compile(r"(\S+)\s+(/.+?/\.\./.+?/|/.+?/|\d+(?:-\d+)?)\s+(\S.*)")
 
 
 def read_exclusions(root, path):
@@ -30,9 +28,23 @@ def read_exclusions(root, path):
         if not match:
             sys.exit(f"{path}:{number}: expected file, lines or /pattern/, and a reason")
         file, where, reason = match.groups()
-        if where.startswith("/"):
+        source = (Path(root) / file).read_text(errors="replace").splitlines() \
+            if (Path(root) / file).exists() else []
+        if not source:
+            sys.exit(f"{path}:{number}: {file} not found")
+        if "/../" in where:
+            # a region from each line matching the first pattern to the next matching the second
+            start, end = (re.compile(part) for part in where[1:-1].split("/../"))
+            lines = set()
+            inside = False
+            for index, text in enumerate(source, 1):
+                inside = inside or bool(start.search(text))
+                if inside:
+                    lines.add(index)
+                    inside = not end.search(text)
+            test = lambda line, lines=frozenset(lines): line in lines
+        elif where.startswith("/"):
             pattern = re.compile(where[1:-1])
-            source = (Path(root) / file).read_text(errors="replace").splitlines()
             test = lambda line, pattern=pattern, source=source: (
                 0 < line <= len(source) and bool(pattern.search(source[line - 1])))
         else:
@@ -58,17 +70,6 @@ def read_points(path, root):
         file = os.path.relpath(Path(root, keys["f"]).resolve(), Path(root).resolve())
         points[(file, int(keys["l"]), int(keys.get("n", 0)), kind, name)] += int(match.group(2))
     return points
-
-
-def built_sources(build_dir, root):
-    """Every source file that went into a testbench that built."""
-    sources = set()
-    for listing in Path(build_dir).glob("*/obj/*__verFiles.dat"):
-        for line in listing.read_text().splitlines():
-            if line.startswith("S "):
-                name = line.rsplit('"', 2)[-2]
-                sources.add(os.path.relpath(Path(root, name).resolve(), Path(root).resolve()))
-    return sources
 
 
 def read_plan(path):
@@ -98,7 +99,8 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.list")
     parser.add_argument("--filelist", default="rtl/rfdr.f")
     parser.add_argument("--plan", default="doc/verification.rst", help="test plan")
-    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--build", default="build/test", help="build folder of the test run")
+    parser.add_argument("--cache", default="build/ccache", help="ccache folder for the builds")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
     args = parser.parse_args()
@@ -112,27 +114,32 @@ def main():
     rtl = [fields[0] for _, fields in run_tests.read_table(root / args.filelist)
            if not fields[0].startswith(("+", "-"))]
 
-    # stale data from an earlier run must never be merged
-    data = build / "data"
-    shutil.rmtree(data, ignore_errors=True)
-    data.mkdir(parents=True)
-    runs = [run_tests.Test(test.name, test.testbench,
-                           [*test.plusargs, f"+verilator+coverage+file+{data / test.name}.dat"],
-                           test.seed) for test in tests.values()]
-    results = run_tests.run_all(root, runs, build, args.jobs, args.timeout, COVERAGE_FLAGS)
+    # the data comes from the test run; tests missing from it or built from older sources run now
+    fresh = run_tests.fresh_results(root, tests.values(), build)
+    stale = [test for name, test in tests.items() if name not in fresh]
+    if stale:
+        print(f"{len(stale)} of {len(tests)} tests have no result from the current sources in "
+              f"{args.build}, running them")
+        run_tests.run_all(root, stale, build, args.jobs, args.timeout, cache=args.cache)
+        fresh = run_tests.fresh_results(root, tests.values(), build)
+    else:
+        print(f"coverage data of the test run in {args.build}")
+    recorded = run_tests.load_results(build)
 
     # only a passing test counts, because a failed check leaves its lines untested
     files = []
-    silent = []
+    shortfalls = []
     for name in tests:
-        passed, reason, log = results[name]
-        if not passed:
-            print(f"not merged: {name} failed ({reason}), see {log}")
-        elif not (data / f"{name}.dat").exists():
-            print(f"not merged: {name} passed but wrote no coverage data, see {log}")
-            silent.append(name)
+        entry = fresh.get(name)
+        if entry is None:
+            shortfalls.append((f"coverage:{name}", "no result from the current sources"))
+        elif not entry["passed"]:
+            print(f"not merged: {name} failed ({entry['reason']}), see {entry['log']}")
+        elif not Path(entry["coverage"]).exists():
+            shortfalls.append((f"coverage:{name}",
+                               f"passed but wrote no coverage data, see {entry['log']}"))
         else:
-            files.append(data / f"{name}.dat")
+            files.append(Path(entry["coverage"]))
     print(f"coverage data from {len(files)} of {len(tests)} tests")
     if not files:
         print("coverage failed: no passing test wrote coverage data")
@@ -164,8 +171,8 @@ def main():
                     break
 
     # per file figures
-    shortfalls = [(f"coverage:{name}", "passed but wrote no coverage data", {}) for name in silent]
-    built = built_sources(build, root)
+    built = {source for entry in recorded["builds"].values() if entry["ok"]
+             for source in entry["sources"]}
     totals = defaultdict(lambda: [0, 0])
     print(f"\n{'file':34} {'line':>20} {'branch':>20}")
     for file in [*rtl, "total"]:
@@ -182,15 +189,14 @@ def main():
             figures[kind] = (covered, total)
         print(f"{file:34} {percent(*figures['line']):>20} {percent(*figures['branch']):>20}")
         if file != "total" and file not in built:
-            shortfalls.append((f"coverage:{file}", "not in any testbench that built",
-                               {"line": 0.0, "branch": 0.0}))
+            shortfalls.append((f"coverage:{file}", "not in any testbench that built"))
             continue
         low = {kind: 100.0 * covered / total for kind, (covered, total) in figures.items()
                if total and 100.0 * covered / total < TARGET}
         if low:
             text = ", ".join(f"{kind} {value:.1f}%" for kind, value in low.items())
             shortfalls.append((f"coverage:{'rtl' if file == 'total' else file}",
-                               f"{text} against {TARGET:.0f}%", low))
+                               f"{text} against {TARGET:.0f}%"))
 
     uncovered = []
     sources = {file: (root / file).read_text(errors="replace").splitlines() for file in rtl
@@ -201,6 +207,7 @@ def main():
             uncovered.append(f"{file}:{line}:{column} {kind} {name}: {text}")
 
     # cover points: covergroup bins by name, cover properties by place
+    waivable = []
     cover = defaultdict(int)
     for (file, line, _, kind, name), count in points.items():
         if kind == "covergroup":
@@ -211,46 +218,42 @@ def main():
     print(f"\ncover points: {hit} of {len(cover)} bins hit")
     plan = read_plan(root / args.plan)
     if not plan:
-        shortfalls.append(("coverage:plan", f"no cover point found in {args.plan}", {}))
+        shortfalls.append(("coverage:plan", f"no cover point found in {args.plan}"))
     for point in plan:
         bins = [name for name in cover if name.split(".")[1:2] == [point]]
         print(f"  {point:24} {sum(1 for name in bins if cover[name])} of {len(bins)} bins hit")
         if not bins:
-            shortfalls.append((f"coverage:{point}", "test plan cover point not in the data", {}))
+            waivable.append((f"coverage:{point}", "test plan cover point not in the data"))
     for name, count in sorted(cover.items()):
         if not count:
-            shortfalls.append((f"coverage:{name}", "never hit", {}))
+            waivable.append((f"coverage:{name}", "never hit"))
 
     print(f"\nexclusions: {len(exclusions)}")
     for exclusion in exclusions:
         print(f"  {exclusion['where']} {exclusion['file']}: {exclusion['points']} points, "
               f"{exclusion['reason']}")
         if not exclusion["points"]:
-            shortfalls.append((exclusion["where"], "exclusion matches no coverage point", {}))
+            shortfalls.append((exclusion["where"], "exclusion matches no coverage point"))
 
     (build / "uncovered.txt").write_text("".join(line + "\n" for line in uncovered))
     print(f"\n{len(uncovered)} uncovered RTL points listed in {build / 'uncovered.txt'}, "
           f"annotated sources in {annotate}")
 
-    # a shortfall passes only as a known issue that states a figure it still meets
+    # A line or branch figure, missing data or a stale exclusion always fails. A cover bin that is
+    # never hit passes only as a known issue with its reason.
     failed = 0
-    for name, text, low in shortfalls:
-        listed = known.get(name)
-        figures = {kind: float(value) for kind, value in FIGURE.findall(listed or "")}
-        if listed is None:
+    for name, text in shortfalls:
+        print(f"FAIL {name}: {text}")
+        failed += 1
+    for name, text in waivable:
+        if name in known:
+            print(f"known issue: {name}: {text}; listed as: {known[name]}")
+        else:
             print(f"FAIL {name}: {text}")
             failed += 1
-        elif low and not set(low) <= set(figures):
-            print(f"FAIL {name}: {text}; the known issue must state the figure ({listed})")
-            failed += 1
-        elif any(round(value, 1) < figures[kind] for kind, value in low.items()):
-            print(f"FAIL {name}: {text}, below the figure listed as known: {listed}")
-            failed += 1
-        else:
-            print(f"known issue: {name}: {text}; listed as: {listed}")
     for name in known:
-        if name.startswith("coverage:") and name not in {item[0] for item in shortfalls}:
-            print(f"known issue, target met now: {name}; listed as: {known[name]}")
+        if name.startswith("coverage:") and name not in {item[0] for item in waivable}:
+            print(f"known issue, met now: {name}; listed as: {known[name]}")
 
     print(f"\ncoverage took {time.monotonic() - start:.0f} s")
     print("coverage failed" if failed else "coverage passed")

@@ -23,6 +23,7 @@ PREAMBLE = """\
 # line is gone, and later draws only add rows.
 """
 MAX_WAIVERS = 2
+PROOFS = "dv/equiv"
 
 # unit test that should catch a fault in each file, by file name after rfdr_
 UNIT_TESTS = [
@@ -101,46 +102,126 @@ def read_table(path):
     return mutants
 
 
-def apply(mutant, root):
-    """Write the mutated file under root; return an error text or None."""
+def locate(mutant, root):
+    """Index of the mutant's line in its file, found again by its old text if it moved.
+
+    Return (index or None, note). A line that no longer holds the old text is looked for
+    elsewhere in the file, and only a single match is taken.
+    """
     path = Path(root) / mutant.file
     if not path.exists():
-        return f"{mutant.file} is gone"
-    lines = path.read_text().splitlines(keepends=True)
+        return None, f"{mutant.file} is gone"
+    lines = path.read_text().splitlines()
     index = mutant.line - 1
-    if not (0 <= index < len(lines) and lines[index].strip() == mutant.old):
-        # the line may have moved, so look for exactly one line with the old text
-        matches = [i for i, text in enumerate(lines) if text.strip() == mutant.old]
-        if len(matches) != 1:
-            return f"line {mutant.line} of {mutant.file} is gone"
-        index = matches[0]
+    if 0 <= index < len(lines) and lines[index].strip() == mutant.old:
+        return index, ""
+    matches = [i for i, text in enumerate(lines) if text.strip() == mutant.old]
+    if not matches:
+        return None, f"the old text is gone from {mutant.file}"
+    if len(matches) > 1:
+        where = ", ".join(str(i + 1) for i in matches)
+        return None, (f"line {mutant.line} moved and the old text is ambiguous, it stands on lines "
+                      f"{where} of {mutant.file}; set the line column to the intended one")
+    return matches[0], f"moved from line {mutant.line} to {matches[0] + 1}"
+
+
+def apply(mutant, root):
+    """Write the mutated file under root; return (error text or None, note)."""
+    index, note = locate(mutant, root)
+    if index is None:
+        return note, note
+    path = Path(root) / mutant.file
+    lines = path.read_text().splitlines(keepends=True)
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + mutant.new + "\n"
     path.write_text("".join(lines))
-    return None
+    return None, note
 
 
-def check(mutant, tests, build, timeout):
+def check(mutant, tests, build, timeout, cache):
     """Apply one mutant to a copy and run its test; return (caught or waived, verdict)."""
     work = Path(build) / mutant.id
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv"):
-        shutil.copytree(folder, work / folder)
-    error = apply(mutant, work)
+        shutil.copytree(folder, work / folder, ignore=shutil.ignore_patterns("__pycache__"))
+    error, note = apply(mutant, work)
     if error:
         return False, f"cannot apply: {error}"
+    note = f", {note}" if note else ""
     test = tests[mutant.test]
-    binary, log = run_tests.build(work, test.testbench, work / "build")
+    binary, log, seconds = run_tests.build(work, test.testbench, work / "build", cache=cache)
     if binary is None:
-        return False, f"does not build, see {log}"
-    passed, reason, log = run_tests.run(test, binary, work / "build", timeout)
+        return False, f"does not build, which is no kill, see {log}{note}"
+    passed, reason, log, _ = run_tests.run(test, binary, work / "build", timeout)
+    built = f"built in {seconds:.0f} s{note}"
     if reason.startswith("time-out"):
-        return False, f"survives, {reason} is no kill, see {log}"
+        return False, f"survives, {reason} is no kill, see {log}, {built}"
     if not passed:
-        return True, f"caught ({reason})"
+        return True, f"caught ({reason}), {built}"
+    proof = Path(PROOFS) / f"{mutant.id}.eqy"
+    if proof.exists():
+        return prove(mutant, work, proof, built)
     if mutant.waiver:
-        return True, f"survives, waived: {mutant.waiver}"
-    return False, f"survives, see {log}"
+        return True, f"survives, waived: {mutant.waiver}, {built}"
+    return False, f"survives, see {log}, {built}"
+
+
+def prove(mutant, work, proof, built):
+    """Equivalence of the unchanged RTL (gold) and the mutant's copy (gate) by eqy.
+
+    The proof script reads gold/rtl/ and rtl/ relative to the mutant's folder.
+    """
+    shutil.copytree("rtl", work / "gold" / "rtl", dirs_exist_ok=True)
+    log = work / "eqy.log"
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run(["eqy", "-f", "-d", "equiv", str(proof.resolve())], cwd=work,
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=3600)
+        except subprocess.TimeoutExpired:
+            return False, f"survives, its eqy proof timed out, see {log}, {built}"
+    status = (work / "equiv" / "status").read_text().split() if (work / "equiv" / "status").exists() \
+        else ["MISSING"]
+    if result.returncode == 0 and status[:1] == ["PASS"]:
+        return True, f"survives its test, equivalent by eqy ({proof}), {built}"
+    return False, f"survives, eqy gave {' '.join(status) or 'no status'}, see {log}, {built}"
+
+
+def cache_counts(cache):
+    """Cacheable compilations and direct or preprocessed hits so far, or None without ccache."""
+    environment = run_tests.cache_environment(cache)
+    if not environment:
+        return None
+    result = subprocess.run(["ccache", "--print-stats"], env=environment, capture_output=True,
+                            text=True)
+    stats = dict(line.split("\t", 1) for line in result.stdout.splitlines() if "\t" in line)
+    hits = sum(int(stats.get(key, 0)) for key in ("direct_cache_hit", "preprocessed_cache_hit"))
+    misses = int(stats.get("cache_miss", 0))
+    return hits, misses
+
+
+def locate_all(args):
+    """Find every row's line in the current RTL without building anything. With --update, the
+    line column of each row that moved and was found exactly once is rewritten."""
+    failed = 0
+    moved = {}
+    for mutant in read_table(args.table):
+        index, note = locate(mutant, ".")
+        if index is None:
+            failed += 1
+            print(f"FAIL {mutant.id} {mutant.file}:{mutant.line}: {note}")
+        elif note:
+            moved[mutant.number] = index + 1
+            print(f"{mutant.id} {mutant.file}: {note}")
+    if args.update and moved:
+        lines = Path(args.table).read_text().splitlines(keepends=True)
+        for number, line in moved.items():
+            fields = lines[number - 1].split("\t")
+            fields[2] = str(line)
+            lines[number - 1] = "\t".join(fields)
+        Path(args.table).write_text("".join(lines))
+        print(f"line column updated for {len(moved)} rows")
+    print(f"{failed} rows cannot be placed" if failed else "every row is placed")
+    return 1 if failed else 0
 
 
 def run(args):
@@ -165,27 +246,46 @@ def run(args):
         print("0 passed, 1 failed")
         return 1
 
-    # every test used must pass on the unchanged design first
-    baseline_tests = [tests[name] for name in sorted({m.test for m in mutants}) if name in tests]
-    baseline = run_tests.run_all(".", baseline_tests, Path(args.build) / "baseline", args.jobs,
-                                 args.timeout)
+    # every test used must pass on the unchanged design first; the test run's results are taken
+    # where its build is from the current sources, so no testbench is built twice for them
+    used = [tests[name] for name in sorted({m.test for m in mutants}) if name in tests]
+    baseline = run_tests.fresh_results(".", used, args.results)
+    stale = [test for test in used if test.name not in baseline]
+    if stale:
+        print(f"running {len(stale)} tests that have no result from the current sources in "
+              f"{args.results}")
+        run_tests.run_all(".", stale, args.results, args.jobs, args.timeout, cache=args.cache)
+        baseline = run_tests.fresh_results(".", used, args.results)
     for mutant in mutants:
-        if mutant.test in baseline and not baseline[mutant.test][0]:
+        entry = baseline.get(mutant.test)
+        if mutant.id in problems:
+            continue
+        if entry is None:
+            problems[mutant.id] = f"test {mutant.test} has no result"
+        elif not entry["passed"]:
             problems[mutant.id] = f"test {mutant.test} fails without the mutant"
 
     # a mutant that hangs stops at ten times its test's own run time, and a time-out is no kill
-    timeouts = {name: min(args.timeout, 60 + 10 * float(reason.split()[0]))
-                for name, (passed, reason, _) in baseline.items() if passed}
+    timeouts = {name: min(args.timeout, 60 + 10 * entry["seconds"])
+                for name, entry in baseline.items() if entry["passed"]}
 
+    before = cache_counts(args.cache)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-        futures = {m.id: pool.submit(check, m, tests, Path(args.build).resolve(), timeouts[m.test])
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // run_tests.BUILD_THREADS)) \
+            as pool:
+        futures = {m.id: pool.submit(check, m, tests, Path(args.build).resolve(),
+                                     timeouts[m.test], args.cache)
                    for m in mutants if m.id not in problems}
         for mutant in mutants:
             if mutant.id in problems:
                 results[mutant.id] = (False, problems[mutant.id])
             else:
                 results[mutant.id] = futures[mutant.id].result()
+    after = cache_counts(args.cache)
+    if before and after:
+        hits, misses = after[0] - before[0], after[1] - before[1]
+        share = 100.0 * hits / (hits + misses) if hits + misses else 0.0
+        print(f"compiler cache over the mutant builds: {hits} hits, {misses} misses ({share:.0f}%)")
 
     # a survivor listed in the known issues as mutant:<id> is reported but does not fail the run
     known = run_tests.read_known_issues(args.known)
@@ -313,15 +413,20 @@ def main():
     run_parser.add_argument("--tests", default="dv/tests.list")
     run_parser.add_argument("--known", default="dv/known_issues.list")
     run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--results", default="build/test", help="build folder of the test run")
+    run_parser.add_argument("--cache", default="build/ccache", help="ccache folder for the builds")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--timeout", type=int, default=600)
+    locate_parser = commands.add_parser("locate", help="find each row's line, without building")
+    locate_parser.add_argument("--update", action="store_true",
+                               help="rewrite the line column of rows found on another line")
     draw_parser = commands.add_parser("draw", help="append mutants on lines drawn with shuf")
     draw_parser.add_argument("--count", type=int, required=True, help="half control, half datapath")
     draw_parser.add_argument("--seed", required=True, help="recorded in the table")
     draw_parser.add_argument("--file-list", default="rtl/rfdr.f", help="packages are read from it")
     draw_parser.add_argument("files", nargs="+")
     args = parser.parse_args()
-    return run(args) if args.command == "run" else draw(args)
+    return {"run": run, "draw": draw, "locate": locate_all}[args.command](args)
 
 
 if __name__ == "__main__":

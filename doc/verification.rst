@@ -189,9 +189,19 @@ line count.
 Coverage
 --------
 
-``make coverage`` gathers Verilator line and branch coverage of the RTL over
-every test and reports it per file against 90%. Exclusions are listed with
-their reasons in ``dv/coverage_exclusions.list``.
+Every testbench is built with Verilator's line and user coverage, so one run of
+``make test`` gives both the verdicts and the coverage data. ``make coverage``
+merges the data of the passing tests of that run (it runs only tests whose
+result is missing or older than their sources) and requires 90% of the lines
+and of the branches, in every RTL file and in total. A missing data file, an
+unparsed line of the data, a figure below 90% or an exclusion that matches
+nothing fails the target. Exclusions are listed with their reasons in
+``dv/coverage_exclusions.list``. The CRC table functions of ``rfdr_crc32`` are
+excluded because they run only at elaboration.
+
+Every bin of the cover points below must be hit. A bin that no test reaches yet
+is listed in ``dv/known_issues.list`` as ``coverage:<bin>`` with its reason, and
+is reported without failing the target.
 
 The cover points of this plan are covergroups of the top-level testbench,
 collected with ``--coverage-user``. They are sampled from what the
@@ -241,3 +251,28 @@ Mutants
 ``dv/mutants.tsv`` holds 30 deliberate one-line faults, drawn once with
 ``shuf`` across the units, half in control logic. Each is applied to a copy of
 the RTL and run against the test named in its row by ``make mutants``.
+A mutant is killed when its test fails, including by the testbench's cycle
+watchdog. A build error or a wall-clock time-out (ten times the test's own run
+time plus a minute) is no kill. A mutant that survives its test passes only if
+an eqy proof in ``dv/equiv/`` shows the mutated copy equivalent to the
+unchanged RTL. At most two rows may carry a waiver, each with its reason.
+
+Rows are located by their old text. When a line has moved, the only line of
+the file that holds the old text is taken, and an old text that stands on
+several lines fails the run until the row's line column is set again
+(``python3 dv/mutants.py locate --update`` rewrites the rows it can place
+unambiguously). A row leaves the table only if it no longer builds or its line
+is gone, and later draws only add rows.
+
+The mutant builds reuse the test run's results as their baseline and share its
+compiler cache. Verilator splits its output into small files, so most of the
+compiled code of a mutant's testbench is unchanged and comes from the cache.
+
+Regression
+----------
+
+CI runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
+``make mutants`` and ``make formal`` in that order. ``make test`` builds each
+testbench once and prints each test's wall time, the build time of every
+testbench and the slowest tests. ``make formal`` runs every task of every
+``.sby`` file in ``dv/formal/``, default or not, and each must end in PASS.

@@ -169,21 +169,28 @@ def check(mutant, tests, build, timeout, cache):
 def prove(mutant, work, proof, built):
     """Equivalence of the unchanged RTL (gold) and the mutant's copy (gate) by eqy.
 
-    The proof script reads gold/rtl/ and rtl/ relative to the mutant's folder.
+    The proof script reads gold/rtl/, rtl/ and pdk/ relative to the mutant's folder.
     """
     shutil.copytree("rtl", work / "gold" / "rtl", dirs_exist_ok=True)
+    if not os.environ.get("PDK_ROOT"):
+        return False, f"survives, its eqy proof needs PDK_ROOT, {built}"
+    (work / "pdk").unlink(missing_ok=True)
+    (work / "pdk").symlink_to(os.environ["PDK_ROOT"])
     log = work / "eqy.log"
     with open(log, "w") as handle:
         try:
-            result = subprocess.run(["eqy", "-f", "-d", "equiv", str(proof.resolve())], cwd=work,
-                                    stdout=handle, stderr=subprocess.STDOUT, timeout=3600)
+            result = subprocess.run(["eqy", "-f", "-j", "2", "-d", "equiv", str(proof.resolve())],
+                                    cwd=work, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=3600)
         except subprocess.TimeoutExpired:
             return False, f"survives, its eqy proof timed out, see {log}, {built}"
-    status = (work / "equiv" / "status").read_text().split() if (work / "equiv" / "status").exists() \
-        else ["MISSING"]
-    if result.returncode == 0 and status[:1] == ["PASS"]:
+    # eqy leaves an empty file named after its verdict in its work folder
+    verdicts = [name for name in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT")
+                if (work / "equiv" / name).exists()]
+    if result.returncode == 0 and verdicts == ["PASS"]:
         return True, f"survives its test, equivalent by eqy ({proof}), {built}"
-    return False, f"survives, eqy gave {' '.join(status) or 'no status'}, see {log}, {built}"
+    verdict = " ".join(verdicts) or f"no verdict (exit code {result.returncode})"
+    return False, f"survives, eqy gave {verdict}, see {log}, {built}"
 
 
 def cache_counts(cache):
@@ -273,9 +280,13 @@ def run(args):
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // run_tests.BUILD_THREADS)) \
             as pool:
+        # the slowest testbenches go first, so that the pool does not end on one long build
+        builds = run_tests.load_results(args.results)["builds"]
+        order = sorted((m for m in mutants if m.id not in problems),
+                       key=lambda m: -builds.get(tests[m.test].testbench, {}).get("seconds", 0.0))
         futures = {m.id: pool.submit(check, m, tests, Path(args.build).resolve(),
                                      timeouts[m.test], args.cache)
-                   for m in mutants if m.id not in problems}
+                   for m in order}
         for mutant in mutants:
             if mutant.id in problems:
                 results[mutant.id] = (False, problems[mutant.id])

@@ -28,6 +28,7 @@ VERILATOR_FLAGS = [
 ]
 BUILD_THREADS = 2
 ERROR_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed|TEST FAILED")
+CPU_TIME = re.compile(r"Verilator: cpu ([0-9.]+) s")
 RESULTS = "results.json"
 SLOWEST = 12
 
@@ -332,11 +333,18 @@ def report_times(tests, results, builds, known):
         print(f"  {entry['seconds']:7.1f} s  {testbench} ({count} tests, {runs:.0f} s of runs)")
     ranked = sorted(tests, key=lambda test: -results[test.name][3])
     total = sum(results[test.name][3] for test in tests)
-    print(f"\nslowest tests ({total:.0f} s of runs in all)")
+    print(f"\nslowest tests ({total:.0f} s of runs in all; wall time, and the simulator's own "
+          f"CPU time, which a loaded machine does not stretch)")
     for test in ranked[:SLOWEST]:
-        passed, _, _, seconds = results[test.name]
+        passed, _, log, seconds = results[test.name]
         note = "" if passed else ", failed" if test.name not in known else ", known issue"
-        print(f"  {seconds:7.1f} s  {test.name}{note}")
+        print(f"  {seconds:7.1f} s  {cpu_seconds(log):>9}  {test.name}{note}")
+
+
+def cpu_seconds(log):
+    """CPU time that Verilator reports at the end of a run, as text."""
+    found = CPU_TIME.findall(Path(log).read_text(errors="replace")) if Path(log).exists() else []
+    return f"{float(found[-1]):.1f} s cpu" if found else "no cpu"
 
 
 def main():

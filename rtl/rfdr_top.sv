@@ -29,6 +29,7 @@ module rfdr_top
   logic quiesced;
   logic media_fault;
   logic log_full;
+  logic erase_fault;
   logic [IrqCount-1:0] irq_event;
   logic err_valid;
   logic [7:0] err_code;
@@ -516,6 +517,7 @@ module rfdr_top
       .rpt_ready_o  (rpt_ready),
       .rpt_i        (rpt),
       .wr_pos_i     (wr_pos),
+      .seq_pos_i    (seq_pos),
       .stg_valid_o  (writer_stg_valid),
       .stg_ready_i  (writer_stg_ready),
       .stg_o        (writer_stg),
@@ -533,6 +535,7 @@ module rfdr_top
       .done_valid_i (done_valid),
       .done_i       (done),
       .replay_req_i (replay_req),
+      .erase_fault_i(erase_fault),
       .prog_pos_o   (prog_pos),
       .media_fault_o(media_fault),
       .idle_o       (writer_idle)
@@ -623,6 +626,7 @@ module rfdr_top
       .bbt_rdata_o       (bbt_rdata),
       .bad_block_o       (bad_block),
       .log_full_o        (log_full),
+      .erase_fault_o     (erase_fault),
       .idle_o            (space_idle)
   );
 

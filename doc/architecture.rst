@@ -232,7 +232,9 @@ replay DMA, which writes long address-sequential bursts with the write
 address issued ahead of the data and at least eight bursts outstanding.
 
 Each lane gathers eight read beats into one line and pauses its read while
-that line waits for staging. The lanes, the trailer check and the
+that line waits for staging. It decodes the body CRC word of each trailer as
+the line passes and reports only whether it matches the CRC of the read
+status, so the slots keep one bit per unit instead of the CRC. The lanes, the trailer check and the
 de-striper share the scanner's staging port round robin, and a choice is
 held until staging takes it, because staging needs a stable request. The
 de-striper's words pass through a skid buffer, so the parser's ready never

@@ -888,7 +888,11 @@ log at the expected position, whatever its epoch, and its epoch becomes the
 expected one. A unit whose trailer decodes at the expected position with an
 older epoch (16-bit signed difference) is stale, and a stripe is stale when
 each of its units continues or is stale and at least one is stale. Any other
-unit that does not continue is lost. The position advances page by page and
+unit that does not continue is lost. A page read whose status has the fail
+bit set gives a unit whose trailer does not decode, whatever data came with
+it. Such a unit is erased if its trailer words read all ones and lost
+otherwise, unless a spare probe finds the unit. The read is not repeated and
+the scan completes normally. The position advances page by page and
 block by block. Where it wraps from the last log block to block 0, the
 expected epoch advances by one.
 

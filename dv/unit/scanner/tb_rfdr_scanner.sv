@@ -782,6 +782,69 @@ module tb_rfdr_scanner;
       scan_and_check("stale_lane", 230, 0, 9);
     end
 
+    // torn tail on the last stripe of a segment, the next stripe being the segment start itself
+    if (want("torn_segment_end")) begin
+      int t;
+      reset_env();
+      b = new_log(47, Pages - 4, 3, 4, 4, 32'h0009_0000);
+      fill_log(b, 4, 3000, 5);
+      b.write(image);
+      t = -1;
+      foreach (b.stripes[s]) begin
+        if ((b.stripes[s].block == 47) && (b.stripes[s].page == Pages - 1)) t = s;
+      end
+      for (int s = t + 1; s < b.stripes.size(); s++) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          image.erase_page(lane, b.stripes[s].block, b.stripes[s].page);
+        end
+      end
+      image.erase_page(2, b.stripes[t].block, b.stripes[t].page);
+      image.erase_page(3, b.stripes[t].block, b.stripes[t].page);
+      scan_and_check("torn_segment_end", 47, Pages - 4, 3);
+    end
+
+    // a log that ends in the last segment of the ring, so the search wraps to block 0
+    if (want("end_at_ring_end")) begin
+      reset_env();
+      b = new_log(LogBlocks - 5, Pages - 3, 6, 2, 4, 32'h000A_0000);
+      fill_log(b, 5, 3000, 4);
+      b.write(image);
+      scan_and_check("end_at_ring_end", LogBlocks - 5, Pages - 3, 6);
+    end
+
+    // a generation start on the stripe after the erased one that ends the previous generation,
+    // found while slow host writes keep the parser busy
+    if (want("gen_next_stripe")) begin
+      int last_page;
+      reset_env();
+      wr_ready_pct = 10;
+      b = new_log(120, 0, 2, 4, 4, 32'h000B_0000);
+      fill_log(b, 4, 4000, 3);
+      b.write(image);
+      last_page = b.stripes[$].page;
+      b2 = new_log(120, last_page + 2, 3, 2, 4, b.next_lsn);
+      b2.prev_last = b.last_host;
+      fill_log(b2, 3, 2000, 3);
+      b2.write(image);
+      scan_and_check("gen_next_stripe", 120, 0, 2);
+    end
+
+    // a chain of generations, one a segment, once around the ring, so the search for a further
+    // generation stops after one lap
+    if (want("lap_chain")) begin
+      bit [31:0] prev;
+      reset_env();
+      prev = 32'h000C_0000 - 1;
+      for (int segment = 0; segment < LogBlocks / 16; segment++) begin
+        b = new_log(16 * segment, 0, 2 + segment, 1, 4, prev + 1);
+        if (segment != 0) b.prev_last = prev;
+        fill_log(b, 1, 600, 2);
+        b.write(image);
+        prev = b.last_host;
+      end
+      scan_and_check("lap_chain", 0, 0, 2);
+    end
+
     // host write errors: the scan runs to its end and reports them
     if (want("write_error")) begin
       reset_env();

@@ -64,8 +64,8 @@ Units
      - barrier table, group commit, in-order completion
    * - scanner
      - ``rfdr_scanner``
-     - stripe reads, trailer checks, de-striping, record checks, gaps,
-       replay
+     - stripe reads, trailer checks, spare probes, de-striping, record
+       checks, gap list on a two-port macro, replay
    * - replay DMA
      - ``rfdr_replay_dma``
      - AXI AW/W/B for completions and scan output

@@ -21,57 +21,55 @@ module rfdr_scan_destripe
     output logic                 idle_o
 );
 
-  localparam int unsigned StreamBytes = 32 * MaxLanes;
-
-  logic                                        queue_valid;
-  logic                                        queue_ready;
-  scan_stripe_t                                queue_head;
+  logic                                          queue_valid;
+  logic                                          queue_ready;
+  scan_stripe_t                                  queue_head;
 
   // the controller never has more stripes out than slots, so the queue count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [             1:0]             queue_count;
+  logic         [             1:0]               queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                        take;
+  logic                                          take;
 
-  logic                                        active_q;
+  logic                                          active_q;
 
   // the parse flag is only looked at on intake
   /* verilator lint_off UNUSEDSIGNAL */
-  scan_stripe_t                                cur_q;
+  scan_stripe_t                                  cur_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                        carry_restart_q;
-  logic                                        carry_gen_q;
-  logic                                        skip_stripe;
-  logic                                        restart_now;
+  logic                                          carry_restart_q;
+  logic                                          carry_gen_q;
+  logic                                          skip_stripe;
+  logic                                          restart_now;
 
   // read side
-  logic         [UnitLineBits-1:0]             issue_group_q;
-  logic         [             1:0]             issue_lane_q;
-  logic         [            15:0]             issue_base_q;
-  logic                                        issue_more;
-  logic                                        issue_room;
-  logic                                        rd_fire;
-  logic         [             1:0]             ret_lane_q;
-  logic                                        ret_buf_q;
-  logic         [             1:0][3:0][255:0] lines_q;
-  logic         [             1:0]             full_q;
+  logic         [UnitLineBits-1:0]               issue_group_q;
+  logic         [             1:0]               issue_lane_q;
+  logic         [            15:0]               issue_base_q;
+  logic                                          issue_more;
+  logic                                          issue_room;
+  logic                                          rd_fire;
+  logic         [             1:0]               ret_lane_q;
+  logic                                          ret_buf_q;
+  logic         [             1:0][  3:0][255:0] lines_q;
+  logic         [             1:0]               full_q;
 
   // output side
-  logic                                        out_buf_q;
-  logic         [UnitLineBits-1:0]             out_group_q;
-  logic         [             3:0]             out_word_q;
-  logic         [            15:0]             out_pos_q;
-  logic                                        first_word_q;
-  logic                                        load;
-  logic                                        word_ready;
-  scan_word_t                                  word;
-  logic                                        last_in_group;
-  logic                                        last_in_stripe;
-  logic         [            15:0]             bytes_left;
-  logic         [ StreamBytes-1:0][7:0]        stream;
-  logic         [             7:0][7:0]        word_bytes;
+  logic                                          out_buf_q;
+  logic         [UnitLineBits-1:0]               out_group_q;
+  logic         [             3:0]               out_word_q;
+  logic         [            15:0]               out_pos_q;
+  logic                                          first_word_q;
+  logic                                          load;
+  logic                                          word_ready;
+  scan_word_t                                    word;
+  logic                                          last_in_group;
+  logic                                          last_in_stripe;
+  logic         [            15:0]               bytes_left;
+  logic         [             3:0][255:0]        out_lines;
+  logic         [             7:0][  7:0]        word_bytes;
 
   if (Cfg.StagingLines < ScanSlots * MaxLanes * UnitLines) begin : gen_staging_check
     $error("the scanner needs four stripes of four units in staging");
@@ -183,20 +181,25 @@ module rfdr_scan_destripe
     end
   end
 
-  // stream byte j of a group is byte j div N of lane j mod N
+  // stream byte j of a group is byte j div N of lane j mod N, so byte k of word w is stream byte
+  // 8w + k, selected per lane count from the few words it can come from
+  assign out_lines = lines_q[out_buf_q];
+
   always_comb begin
-    stream = '0;
-    for (int j = 0; j < StreamBytes; j++) begin
-      case (cur_q.lanes_m1)
-        2'd0: stream[j] = lines_q[out_buf_q][0][8*(j%32)+:8];
-        2'd1: if (j < 64) stream[j] = lines_q[out_buf_q][j%2][8*(j/2)+:8];
-        2'd2: if (j < 96) stream[j] = lines_q[out_buf_q][j%3][8*(j/3)+:8];
-        default: stream[j] = lines_q[out_buf_q][j%4][8*(j/4)+:8];
-      endcase
+    word_bytes = '0;
+    for (int k = 0; k < 8; k++) begin
+      for (int w = 0; w < 4 * MaxLanes; w++) begin
+        if (out_word_q == 4'(w)) begin
+          case (cur_q.lanes_m1)
+            2'd0: if (w < 4) word_bytes[k] = out_lines[0][8*(8*w+k)+:8];
+            2'd1: if (w < 8) word_bytes[k] = out_lines[(8*w+k)%2][8*((8*w+k)/2)+:8];
+            2'd2: if (w < 12) word_bytes[k] = out_lines[(8*w+k)%3][8*((8*w+k)/3)+:8];
+            default: word_bytes[k] = out_lines[(8*w+k)%4][8*((8*w+k)/4)+:8];
+          endcase
+        end
+      end
     end
   end
-
-  assign word_bytes = stream[8*out_word_q+:8];
   assign bytes_left = cur_q.valid_bytes - out_pos_q;
   assign last_in_stripe = (bytes_left <= 16'd8);
   assign last_in_group = last_in_stripe || (out_word_q == {cur_q.lanes_m1, 2'b11});

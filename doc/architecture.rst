@@ -64,8 +64,8 @@ Units
      - barrier table, group commit, in-order completion
    * - scanner
      - ``rfdr_scanner``
-     - stripe reads, trailer checks, de-striping, record checks, gaps,
-       replay
+     - stripe reads, trailer checks, spare probes, de-striping, record
+       checks, gap list on a two-port macro, replay
    * - replay DMA
      - ``rfdr_replay_dma``
      - AXI AW/W/B for completions and scan output
@@ -261,7 +261,9 @@ ended leaves its address in a queue of four. The address, write data and
 response channels are registered at the port.
 
 Each lane gathers eight read beats into one line and pauses its read while
-that line waits for staging. The lanes, the trailer check and the
+that line waits for staging. It decodes the body CRC word of each trailer as
+the line passes and reports only whether it matches the CRC of the read
+status, so the slots keep one bit per unit instead of the CRC. The lanes, the trailer check and the
 de-striper share the scanner's staging port round robin, and a choice is
 held until staging takes it, because staging needs a stable request. The
 de-striper's words pass through a skid buffer, so the parser's ready never

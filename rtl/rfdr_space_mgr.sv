@@ -694,10 +694,10 @@ module rfdr_space_mgr
   assign idle_o = idle_q;
 
   // assertions
-  function automatic logic [Spares-1:0] spare_used_of(input logic [1:0] lane);
+  function automatic logic [Spares-1:0] spare_used_of(input bbt_entry_t entries[Entries]);
     spare_used_of = '0;
     for (int unsigned i = 0; i < Entries; i++) begin
-      spare_used_of |= spare_slot(table_q[lane][i].valid, table_q[lane][i].spare);
+      spare_used_of |= spare_slot(entries[i].valid, entries[i].spare);
     end
   endfunction
 
@@ -735,7 +735,7 @@ module rfdr_space_mgr
     assert property (map_req_valid_i[lane] |=> map_rsp_valid_o[lane]);
     assert property (map_req_valid_i[lane] |=> !map_req_valid_i[lane]);
     assert property (spare_req_valid_i[lane] |=> spare_rsp_valid_o[lane]);
-    assert property (spare_used_q[lane] == spare_used_of(2'(lane)));
+    assert property (spare_used_q[lane] == spare_used_of(table_q[lane]));
   end
 
 endmodule

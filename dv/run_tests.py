@@ -228,7 +228,8 @@ def fresh_results(root, tests, build_dir):
     for test in tests:
         entry = recorded["tests"].get(test.name)
         built = recorded["builds"].get(test.testbench)
-        if not entry or not built or entry["testbench"] != test.testbench \
+        # a build that failed recorded no sources, so it is never taken as current
+        if not entry or not built or not built["ok"] or entry["testbench"] != test.testbench \
                 or entry["plusargs"] != test.plusargs or entry["seed"] != test.seed:
             continue
         if entry["build_digest"] != built["digest"] \
@@ -238,18 +239,17 @@ def fresh_results(root, tests, build_dir):
     return fresh
 
 
-def run_all(root, tests, build_dir, jobs, timeout, flags=(), cache=None, record=True,
-            history=None):
+def run_all(root, tests, build_dir, jobs, timeout, flags=(), cache=None, record=True):
     """Build each distinct testbench once and run its tests as soon as it is built.
 
     Builds and runs draw on one pool of job slots, a build taking two. Longer testbenches and
-    tests start first, by the times of the previous run where there is one. Return
-    {name: (passed, reason, log, seconds)}.
+    tests start first, by the times of the previous run where there is one. Return the results
+    {name: (passed, reason, log, seconds)} and the builds {testbench: record}.
     """
     tests = list(tests)
     build_dir = Path(build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
-    previous = history if history is not None else load_results(build_dir)
+    previous = load_results(build_dir)
     slots = Slots(max(1, jobs))
     lock = threading.Lock()
     results = {}

@@ -64,8 +64,8 @@ Units
      - barrier table, group commit, in-order completion
    * - scanner
      - ``rfdr_scanner``
-     - stripe reads, trailer checks, de-striping, record checks, gaps,
-       replay
+     - stripe reads, trailer checks, spare probes, de-striping, record
+       checks, gap list on a two-port macro, replay
    * - replay DMA
      - ``rfdr_replay_dma``
      - AXI AW/W/B for completions and scan output
@@ -259,6 +259,24 @@ address reported with a write error follows from the end of the burst before
 it, and only a command that does not start where the client's previous one
 ended leaves its address in a queue of four. The address, write data and
 response channels are registered at the port.
+
+Each lane gathers eight read beats into one line and pauses its read while
+that line waits for staging. It decodes the body CRC word of each trailer as
+the line passes and reports only whether it matches the CRC of the read
+status, so the slots keep one bit per unit instead of the CRC. The lanes, the trailer check and the
+de-striper share the scanner's staging port round robin, and a choice is
+held until staging takes it, because staging needs a stable request. The
+de-striper's words pass through a skid buffer, so the parser's ready never
+reaches the line buffer or its counters.
+
+A unit that does not continue the log, or whose body CRC fails, is probed
+in the lane's next two unused spares, one after the other. No read ahead is
+issued from a stripe's first probe until its verdict is taken, so that a
+probe never waits behind reads that a log end would discard. A clean log
+still costs up to six probe reads per lane at its end (the erased stripe,
+the next stripe and page 0 of the next segment). The gap list is kept in a
+256 x 32 two-port macro, three words an entry, with the closed flags in
+flops. It is written once per gap and read once at the end.
 
 Budgets
 -------

@@ -582,6 +582,9 @@ write moves the checkpoint on. The trailers
 of the generation's first stripe carry the generation-start flag and the last
 LSN of the previous generation, which is NEXT_LSN minus one unless a media
 fault dropped staged records, and then the last LSN that was programmed.
+A mode command accepted in media fault drops every record sequenced before
+it, also those whose payload is still being fetched or framed, and the new
+generation starts with the first record sequenced after the mode command.
 Until the first mode command after reset no stripe is programmed: appends are
 staged and wait. The block knows only the head register, so a segment holds no
 programmed page when the head is at page 0 of its first block. After reset the
@@ -909,6 +912,11 @@ Where requests meet
    * - completion ring doorbell and completion write
      - CQ_HEAD written in the cycle a completion is decided is seen by the
        next decision.
+   * - mode command in media fault and records sequenced before the fault
+       still being framed
+     - The records are dropped with the rest of the old generation. Their
+       appends still complete once they are staged. The new generation
+       starts behind them.
 
 Redo scan
 ---------
@@ -927,7 +935,11 @@ log at the expected position, whatever its epoch, and its epoch becomes the
 expected one. A unit whose trailer decodes at the expected position with an
 older epoch (16-bit signed difference) is stale, and a stripe is stale when
 each of its units continues or is stale and at least one is stale. Any other
-unit that does not continue is lost. The position advances page by page and
+unit that does not continue is lost. A page read whose status has the fail
+bit set gives a unit whose trailer does not decode, whatever data came with
+it. Such a unit is erased if its trailer words read all ones and lost
+otherwise, unless a spare probe finds the unit. The read is not repeated and
+the scan completes normally. The position advances page by page and
 block by block. Where it wraps from the last log block to block 0, the
 expected epoch advances by one.
 

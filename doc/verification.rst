@@ -173,6 +173,10 @@ Features and cases
        pool, so the pool itself cannot be emptied)
      - ``top_spare_exhausted``; ``space_mgr_ring*`` for an erase fail with
        no entry left (unit level only)
+   * - spare pool of one lane emptied by earlier retries in that lane
+     - ``stripe_writer_spare_pool*`` (unit level only)
+   * - reset while a unit is replayed or programmed on its spare
+     - ``stripe_writer_reset_retry*``, ``top_program_fail*``
    * - erase fail: the block remapped whole to a spare that is erased
        before use, BAD_BLOCK, the table entry read back over APB
      - ``top_erase_fail_*``, ``space_mgr_ring*``
@@ -238,6 +242,10 @@ Features and cases
    * - scan of clean, torn, dropped, corrupted and stale images, generation
        continuation
      - ``scanner*``, ``top_power_cut_twice_*``
+   * - unsaved remaps behind units that are erased, stale, or whose trailer
+       survived a wrong body, a stale lane whose probes find nothing, no gap
+       offered between reset and the first scan
+     - ``scanner``, ``scanner_s2``, ``scanner_s3``, ``scanner_spare_alone``
    * - FIFO, skid buffer and RAM wrappers, also against the PDK's macro
        models
      - ``common_*``
@@ -264,7 +272,9 @@ Figures
    * - barrier latency under the throughput load
      - ``top_perf_throughput_4``, ``top_perf_throughput_1``
    * - scan rate of a clean four-lane 2 MiB log
-     - ``top_perf_scan``
+     - ``top_perf_scan`` (bytes read over the time from the first read),
+       ``scanner_scan_rate*`` (log bytes over the whole scan, unit lane
+       model)
 
 Design review
 -------------
@@ -282,17 +292,37 @@ skipped, commit and end-of-burst placement, admission), the barrier tracker
 writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
 beats, no stall while staging and the lanes are ready). The sequencer and
 barrier tracker properties are also written as concurrent SVA in the units.
-The dealer's byte mapping is checked in simulation by the stripe writer
-testbench against its own reference instead. The dealer proof holds the lane
-count constant within a run and assumes the writer's formulas for G and the
-line count.
+
+The dealer proof takes its sizes from the stripe writer's own sizing unit
+(``rfdr_stripe_size``) and proves that they are G = ceil(V / 4N), ceil(4NG /
+32) staging lines and ceil(V / N) bytes a unit for every valid count. Each
+task fixes the number of lanes built (one to four), and the lane count of
+the run may change between passes whenever no pass, read or beat is in
+flight, as a mode command on a quiesced log does. Reset may be asserted in
+any cycle, and the tracked byte is chosen afresh at each pass. The prove tasks
+are complete proofs by k-induction at depth 2 and the cover tasks are bounded
+at 32 cycles. In simulation the same properties are concurrent assertions of
+``rfdr_stripe_deal_check``, which the stripe writer testbench binds to the
+dealer and which checks every byte of every pass rather than one tracked
+byte. The sizing relations are also concurrent assertions in
+``rfdr_stripe_size``.
 
 Coverage
 --------
 
-``make coverage`` gathers Verilator line and branch coverage of the RTL over
-every test and reports it per file against 90%. Exclusions are listed with
-their reasons in ``dv/coverage_exclusions.list``.
+Every testbench is built with Verilator's line and user coverage, so one run of
+``make test`` gives both the verdicts and the coverage data. ``make coverage``
+merges the data of the passing tests of that run (it runs only tests whose
+result is missing or older than their sources) and requires 90% of the lines
+and of the branches, in every RTL file and in total. A missing data file, an
+unparsed line of the data, a figure below 90% or an exclusion that matches
+nothing fails the target. Exclusions are listed with their reasons in
+``dv/coverage_exclusions.list``. The CRC table functions of ``rfdr_crc32`` are
+excluded because they run only at elaboration.
+
+Every bin of the cover points below must be hit. A bin that no test reaches yet
+is listed in ``dv/known_issues.list`` as ``coverage:<bin>`` with its reason, and
+is reported without failing the target.
 
 The cover points of this plan are covergroups of the top-level testbench,
 collected with ``--coverage-user``. They are sampled from what the
@@ -342,3 +372,28 @@ Mutants
 ``dv/mutants.tsv`` holds 30 deliberate one-line faults, drawn once with
 ``shuf`` across the units, half in control logic. Each is applied to a copy of
 the RTL and run against the test named in its row by ``make mutants``.
+A mutant is killed when its test fails, including by the testbench's cycle
+watchdog. A build error or a wall-clock time-out (ten times the test's own run
+time plus a minute) is no kill. A mutant that survives its test passes only if
+an eqy proof in ``dv/equiv/`` shows the mutated copy equivalent to the
+unchanged RTL. At most two rows may carry a waiver, each with its reason.
+
+Rows are located by their old text. When a line has moved, the only line of
+the file that holds the old text is taken, and an old text that stands on
+several lines fails the run until the row's line column is set again
+(``python3 dv/mutants.py locate --update`` rewrites the rows it can place
+unambiguously). A row leaves the table only if it no longer builds or its line
+is gone, and later draws only add rows.
+
+The mutant builds reuse the test run's results as their baseline and share its
+compiler cache. Verilator splits its output into small files, so most of the
+compiled code of a mutant's testbench is unchanged and comes from the cache.
+
+Regression
+----------
+
+CI runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
+``make mutants`` and ``make formal`` in that order. ``make test`` builds each
+testbench once and prints each test's wall time, the build time of every
+testbench and the slowest tests. ``make formal`` runs every task of every
+``.sby`` file in ``dv/formal/``, default or not, and each must end in PASS.

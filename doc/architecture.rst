@@ -163,6 +163,16 @@ running counters into per-lane FIFOs of 32-bit beats, so every lane sends one
 beat a cycle from its first beat. The lane engine adds fill, computes the body
 CRC as the beats go out and appends the four trailer words.
 
+The dealer keeps the lines it has asked for in a queue of five 256-bit lines
+in flops ahead of its two-line window. A line holds its place from the read
+request until the window takes it, about five cycles at one line every two,
+and the spare places let reads catch up after the port was withheld. Four
+places let a four-lane unit run dry in the stripe writer testbench when the
+staging port is ready only 70% of the time at random, and with five no lane
+queue fell below four beats there. Two-port macros do not pay for storage this
+small: a 256-bit line needs eight RM_IHPSG13_2P_256x32 side by side, each of
+about 0.096 mm², against about 0.1 mm² for the whole flop queue.
+
 Barriers
 --------
 

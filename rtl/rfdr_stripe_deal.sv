@@ -27,7 +27,10 @@ module rfdr_stripe_deal
     output logic                             busy_o
 );
 
-  localparam int unsigned LineDepth = 6;
+  // a line is owed for about five cycles at one line every two, and the spare places take the
+  // reads that catch up after the port was withheld. Four places let a four-lane unit run dry
+  // when the port is ready only 70% of the time.
+  localparam int unsigned LineDepth = 5;
   localparam int unsigned LineWords = LineBytes / 4;
   localparam int unsigned GroupBytes = 4 * MaxLanes;
   localparam int unsigned OwedWidth = $clog2(LineDepth + 1);
@@ -315,7 +318,9 @@ module rfdr_stripe_deal
 
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_o));
   assert property (line_push |-> line_ready);
-  assert property (owed_q <= OwedWidth'(LineDepth));
+  if (LineDepth + 1 != 2 ** OwedWidth) begin : gen_owed_range
+    assert property (owed_q <= OwedWidth'(LineDepth));
+  end
   assert property (tokens_q <= TokenWidth'(ReadBurst));
   assert property (start_i |-> !active_q && owed_q == '0 && !stg_valid_q);
   assert property (start_i |-> groups_i != '0 && lines_i != '0);

@@ -20,7 +20,7 @@ module rfdr_stripe_deal_formal
     input logic [            1:0] track_lane_i
 );
 
-  localparam int unsigned LineDepth = 6;
+  localparam int unsigned LineDepth = 5;
   localparam int unsigned LaneDepth = 16;
   localparam int unsigned Prefill = 8;
   localparam int unsigned Latency = StagingReadLatency;
@@ -312,7 +312,7 @@ module rfdr_stripe_deal_formal
     if (rst_ni) begin
       if (stg_valid) assert (!stg.we);
       if (dut.line_push) assert (line_fifo_ready);
-      assert (dut.owed_q <= 3'(LineDepth));
+      assert (32'(dut.owed_q) <= LineDepth);
       assert (dut.tokens_q <= 4'd8);
       if (start_i) assert (!dut.active_q && dut.owed_q == '0 && !dut.stg_valid_q);
       if (dut.extract && dut.last_group) begin
@@ -404,26 +404,28 @@ module rfdr_stripe_deal_formal
   end
 
   // induction strengthening: the tracked byte wherever it waits in the line queue or window
-  logic [2:0] line_slot;
-  logic [3:0] line_sum;
+  logic [31:0] line_slot;
+  logic [31:0] line_sum;
+  line_t       line_ahead;
 
-  assign line_sum  = 4'(dut.u_line_fifo.read_ptr_q) + 4'(track_line - line_t'(taken_q));
-  assign line_slot = (line_sum >= 4'(LineDepth)) ? 3'(line_sum - 4'(LineDepth)) : 3'(line_sum);
+  assign line_ahead = track_line - line_t'(taken_q);
+  assign line_sum   = 32'(dut.u_line_fifo.read_ptr_q) + 32'(line_ahead);
+  assign line_slot  = (line_sum >= LineDepth) ? line_sum - LineDepth : line_sum;
 
-  logic [2:0] write_slot;
-  logic [3:0] write_sum;
+  logic [31:0] write_slot;
+  logic [31:0] write_sum;
 
-  assign write_sum  = 4'(dut.u_line_fifo.read_ptr_q) + 4'(dut.u_line_fifo.count_q);
-  assign write_slot = (write_sum >= 4'(LineDepth)) ? 3'(write_sum - 4'(LineDepth)) : 3'(write_sum);
+  assign write_sum  = 32'(dut.u_line_fifo.read_ptr_q) + 32'(dut.u_line_fifo.count_q);
+  assign write_slot = (write_sum >= LineDepth) ? write_sum - LineDepth : write_sum;
 
   always_comb begin
     if (rst_ni) begin
-      assert (dut.u_line_fifo.count_q <= 3'(LineDepth));
-      assert (dut.u_line_fifo.read_ptr_q < 3'(LineDepth));
-      assert (dut.u_line_fifo.write_ptr_q < 3'(LineDepth));
+      assert (32'(dut.u_line_fifo.count_q) <= LineDepth);
+      assert (32'(dut.u_line_fifo.read_ptr_q) < LineDepth);
+      assert (32'(dut.u_line_fifo.write_ptr_q) < LineDepth);
       assert (dut.u_line_fifo.valid_q == (dut.u_line_fifo.count_q != '0));
-      if (dut.u_line_fifo.ready_q) assert (dut.u_line_fifo.count_q != 3'(LineDepth));
-      assert (dut.u_line_fifo.write_ptr_q == write_slot);
+      if (dut.u_line_fifo.ready_q) assert (32'(dut.u_line_fifo.count_q) != LineDepth);
+      assert (32'(dut.u_line_fifo.write_ptr_q) == write_slot);
       if (tracked && dut.active_q) begin
         if (32'(track_line) >= 32'(taken_q) &&
             32'(track_line) < 32'(taken_q) + 32'(dut.line_count)) begin
@@ -487,7 +489,7 @@ module rfdr_stripe_deal_formal
              track_index >= pass_bytes_q);
       cover (pass_seen_q && !busy && wdata_valid == '0 && pass_lines_q >= 10'd2 &&
              pass_mask_q == 4'((1 << Lanes) - 1) && pass_lanes_q == 3'(Lanes));
-      cover (dut.line_count >= 3'd2);
+      cover (32'(dut.line_count) >= 2);
       cover (start_i && pass_seen_q);
       cover (stall_q == 3'(StallLimit - 2));
     end

@@ -1111,7 +1111,7 @@ module tb_rfdr_stripe_writer;
       // with a retry planned, the cut lands while the unit is replayed or programmed on its spare
       if (fault_kind == 1) begin
         while (replays_seen == replays_before) @(posedge clk);
-        wait_cycles($urandom_range(2200));
+        wait_cycles($urandom_range(1500));
         if (lane_retrying != '0) resets_in_retry++;
       end else begin
         wait_cycles($urandom_range(1500, 10));

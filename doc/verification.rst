@@ -127,6 +127,11 @@ Features and cases
      - ``stripe_writer_fault_mode*`` (unit level only)
    * - reset while a unit is replayed or programmed on its spare
      - ``stripe_writer_reset_retry*``, ``top_program_fail*``
+   * - lane engine alone: units of every body length with fill and trailer
+       against an independent encoder, retries on one and two spares, both
+       spares failed, an empty pool, read-back by logical and physical
+       address, erases beside programs, reset in mid-unit
+     - ``lane_engine_units*``
    * - erase fail, log full released by a checkpoint write
      - ``space_mgr_ring*`` (unit level only)
    * - 178-byte burst over three lanes with two pad bytes, zero-length

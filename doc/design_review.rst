@@ -66,7 +66,8 @@ second reading of the plan added the cases at the end of the table.
      - high
      - In media fault every barrier and new append completes with a media
        error, staging is dropped and the log counts as quiesced.
-     - ``stripe_writer_faults*`` (unit level only)
+     - ``stripe_writer_faults*``, ``stripe_writer_spare_pool*``,
+       ``stripe_writer_fault_mode*`` (unit level only)
    * - A single header bit flip fails the whole unit's CRC, becomes a
        dropped-unit gap and loses every acknowledged record after it.
      - high
@@ -129,7 +130,9 @@ second reading of the plan added the cases at the end of the table.
      - high
      - The generation start names the last LSN actually programmed, and the
        LSNs lost in the fault are listed as a closed entry, not a gap.
-     - ``scanner*`` (closed dropped-at-media-fault entry, unit level only)
+     - ``scanner*`` (closed dropped-at-media-fault entry),
+       ``stripe_writer_faults*`` and ``stripe_writer_fault_mode*``
+       (previous last LSN in the trailers), unit level only
    * - Under load a durable barrier whose commit lands behind a long record
        in a stripe that cannot be flushed misses two program times.
      - high

@@ -69,7 +69,8 @@ second reading of the plan added the cases at the end of the table.
        error, staging is dropped and the log counts as quiesced.
      - ``top_media_fault_*``, ``top_media_fault_early``,
        ``top_spare_exhausted``, ``top_l2_media_fault``,
-       ``stripe_writer_faults*``
+       ``stripe_writer_faults*``, ``stripe_writer_spare_pool*``,
+       ``stripe_writer_fault_mode*``
    * - A single header bit flip fails the whole unit's CRC, becomes a
        dropped-unit gap and loses every acknowledged record after it.
      - high
@@ -134,7 +135,8 @@ second reading of the plan added the cases at the end of the table.
        LSNs lost in the fault are listed as a closed entry, not a gap.
      - ``top_media_fault_*``, ``top_spare_exhausted`` (closed
        dropped-at-media-fault entry in a scan over both generations),
-       ``scanner*``
+       ``scanner*``, ``stripe_writer_faults*`` and
+       ``stripe_writer_fault_mode*`` (previous last LSN in the trailers)
    * - Under load a durable barrier whose commit lands behind a long record
        in a stripe that cannot be flushed misses two program times.
      - high

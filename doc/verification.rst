@@ -166,7 +166,7 @@ Features and cases
      - ``top_media_fault_*``, ``top_l2_media_fault``, ``stripe_writer_faults*``
    * - a mode command in media fault while records sequenced before the
        fault may still be framed
-     - ``top_media_fault_early``
+     - ``top_media_fault_early``, ``stripe_writer_fault_mode*``
    * - bad-block table exhausted by repeated program fails in one lane,
        the table saved over APB and loaded before the scan (with eight
        entries and 16 spares per lane the table runs out before the spare
@@ -177,6 +177,11 @@ Features and cases
      - ``stripe_writer_spare_pool*`` (unit level only)
    * - reset while a unit is replayed or programmed on its spare
      - ``stripe_writer_reset_retry*``, ``top_program_fail*``
+   * - lane engine alone: units of every body length with fill and trailer
+       against an independent encoder, retries on one and two spares, both
+       spares failed, an empty pool, read-back by logical and physical
+       address, erases beside programs, reset in mid-unit
+     - ``lane_engine_units*``
    * - erase fail: the block remapped whole to a spare that is erased
        before use, BAD_BLOCK, the table entry read back over APB
      - ``top_erase_fail_*``, ``space_mgr_ring*``

@@ -85,9 +85,10 @@ driven as zero.
      - Use
    * - 0-7
      - AR/R
-     - Payload bursts, one burst per ID in flight, split at 256-byte host
-       address boundaries. Read data of different IDs may return in any
-       order.
+     - Payload bursts, one burst per ID in flight. A payload is split into
+       bursts of 32 beats from its first beat, and a burst is cut short only
+       at a 4 KiB boundary or at the end of the payload. Read data of
+       different IDs may return in any order.
    * - 8
      - AR/R
      - Descriptor reads, up to 8 descriptors (32 beats) per burst.
@@ -320,12 +321,13 @@ written).
      - RW
      - 0
      - [7:0] first error since cleared: 1 descriptor read error, 2 host
-       write error. Any write clears ERR_CODE and ERR_ADDR.
+       write error, 3 stray response. Any write clears ERR_CODE and
+       ERR_ADDR.
    * - 0x07C
      - ERR_ADDR
      - RO
      - 0
-     - Host address of that error
+     - Host address of that error, or the AXI ID of a stray response
 
 Interrupt causes
 ~~~~~~~~~~~~~~~~
@@ -354,7 +356,7 @@ Interrupt causes
      - The block entered media fault (rising edge of STATUS.MEDIA_FAULT).
    * - 5
      - BAD_BLOCK
-     - A bad-block table entry was added by the block.
+     - A bad-block table entry was added or changed by the block.
    * - 6
      - CKPT_REFUSED
      - A checkpoint submission was refused.
@@ -380,6 +382,18 @@ forward, in ring order from the current checkpoint block, and not past the
 head block. Otherwise it is refused (IRQ_STATUS.CKPT_REFUSED) and the
 checkpoint is unchanged. An erase that was refused because its segment held
 the checkpoint is tried again after every accepted checkpoint write.
+
+The live part of the log runs from the checkpoint block forward to the head.
+When the checkpoint block equals the head block, it is empty while the head
+is still in the checkpoint's lap, and it is the whole ring once the head has
+come a full lap around to the checkpoint block. The head is in the
+checkpoint's lap from the moment the checkpoint and the head are on the same
+block (after reset, a checkpoint write, a HEAD write or the start of a
+generation) until the head leaves that block. So with the checkpoint on the
+head block, a submission for the head block is always accepted, and one for
+any other log block is accepted only after the head has come a full lap
+around (for example the checkpoint at block 0 and the head wrapped from the
+last log block to block 0, page 0).
 
 A descriptor read error stops the submission ring at the failed batch. SQ_HEAD
 stays at the first descriptor of that batch. Writing CTRL.ENABLE to 0 and then
@@ -568,6 +582,9 @@ write moves the checkpoint on. The trailers
 of the generation's first stripe carry the generation-start flag and the last
 LSN of the previous generation, which is NEXT_LSN minus one unless a media
 fault dropped staged records, and then the last LSN that was programmed.
+A mode command accepted in media fault drops every record sequenced before
+it, also those whose payload is still being fetched or framed, and the new
+generation starts with the first record sequenced after the mode command.
 Until the first mode command after reset no stripe is programmed: appends are
 staged and wait. The block knows only the head register, so a segment holds no
 programmed page when the head is at page 0 of its first block. After reset the
@@ -764,9 +781,12 @@ log block to block 0.
 
 Erase-ahead: when the head enters a segment, the blocks of the next segment
 are erased on every active lane, one block at a time per lane, beside the
-programs. A segment that holds the checkpoint block is not erased, unless the
-checkpoint equals the head, because then nothing live is left in it. The erase
-is tried again after each accepted checkpoint write. When the head needs a
+programs. A segment that holds the checkpoint block is not erased, because it
+can hold live records, unless nothing live is left in it: the checkpoint
+block equals the head block in the checkpoint's lap (see Register rules), or
+the checkpoint lies behind the head in the head's own segment in the same
+lap, and then only the blocks from the head on are erased. The erase is
+tried again after each accepted checkpoint write. When the head needs a
 segment that is not erased because of the checkpoint, programs stall and
 STATUS.LOG_FULL is set. A program never waits on an erase as long as the erase
 time t_e meets t_e <= F (2k' - 1) / k'^2, where k' = 2^k blocks and F is the
@@ -781,9 +801,15 @@ lane's next unused spare (the lowest spare block not in the table), adds an
 entry with first page p, raises IRQ_STATUS.BAD_BLOCK and programs the unit
 again at page p of the spare. At most two spares are tried for one unit. After
 the second failure, or with no spare or entry left, the block enters media
-fault. An erase fail remaps the whole block (first page 0) to a spare, which is
-erased before use. Firmware saves the table and loads it through the BBT
-registers before a scan.
+fault. An erase fail remaps the whole block (first page 0) to the lane's next
+unused spare, which is erased before use, and raises IRQ_STATUS.BAD_BLOCK. An
+erase fail on that spare takes the next one in the same way. With no spare or
+entry left the block enters media fault, and the failed block is never
+programmed. When the erase-ahead reaches a block whose entry starts at a page
+above 0, it erases the spare only and sets the entry's first page to 0, so
+the whole block is then read and programmed in the spare, and it raises
+IRQ_STATUS.BAD_BLOCK because the table changed. Firmware saves the table and
+loads it through the BBT registers before a scan.
 
 Error cases
 -----------
@@ -807,12 +833,17 @@ Error cases
        CQ_TAIL still advances.
    * - host write error during a scan
      - The scan runs to its end and completes with WRITE_ERROR.
+   * - stray response (a read beat or write response whose ID has no burst
+       of the block outstanding)
+     - The beat or response is accepted and discarded, ERR_CODE 3 with the
+       ID in ERR_ADDR. No interrupt is raised.
    * - program fail
      - Retry at the same page of the next spare, the next stripe waits, up
        to two spares.
    * - erase fail
      - The block is remapped whole to a spare, which is erased.
-   * - spare pool empty, or two spares failed
+   * - spare pool empty or table full at a program or erase fail, or two
+       spares failed for one unit
      - Media fault: every pending and new barrier and every new append
        completes with MEDIA_ERROR, staged bytes are dropped, the log counts
        as quiesced, MEDIA_FAULT raised. The next mode command clears it and
@@ -840,6 +871,17 @@ and ready output is low and ``pready`` is low, so no port accepts a transfer.
 The reset is released synchronously, and the first APB access after its
 release is served normally. The flash channel controllers share the block's
 reset.
+
+The host bus need not be reset with the block. For 1,024 cycles after the
+reset is released the block issues no read or write address, while
+``r_ready`` and ``b_ready`` are high, so that bursts issued before the reset
+can finish. Requests from inside the block are accepted in that time and wait.
+Read beats and write responses that arrive then are stray responses (see
+Error cases) and change nothing else. The block cannot tell a late beat of an
+earlier burst from a beat of a new burst on the same ID, so the host bus must
+return every beat and response of the earlier bursts within those 1,024
+cycles. Write data of a burst that the reset cut short is never completed by
+the block, and the host bus must drop it.
 
 Where requests meet
 -------------------
@@ -870,6 +912,11 @@ Where requests meet
    * - completion ring doorbell and completion write
      - CQ_HEAD written in the cycle a completion is decided is seen by the
        next decision.
+   * - mode command in media fault and records sequenced before the fault
+       still being framed
+     - The records are dropped with the rest of the old generation. Their
+       appends still complete once they are staged. The new generation
+       starts behind them.
 
 Redo scan
 ---------
@@ -888,7 +935,11 @@ log at the expected position, whatever its epoch, and its epoch becomes the
 expected one. A unit whose trailer decodes at the expected position with an
 older epoch (16-bit signed difference) is stale, and a stripe is stale when
 each of its units continues or is stale and at least one is stale. Any other
-unit that does not continue is lost. The position advances page by page and
+unit that does not continue is lost. A page read whose status has the fail
+bit set gives a unit whose trailer does not decode, whatever data came with
+it. Such a unit is erased if its trailer words read all ones and lost
+otherwise, unless a spare probe finds the unit. The read is not repeated and
+the scan completes normally. The position advances page by page and
 block by block. Where it wraps from the last log block to block 0, the
 expected epoch advances by one.
 

@@ -19,5 +19,6 @@ rtl/rfdr_scan_parse.sv
 rtl/rfdr_scan_report.sv
 rtl/rfdr_scanner.sv
 dv/tb/rfdr_zlib.c
+dv/tb/rfdr_tb_cfg_pkg.sv
 dv/tb/rfdr_ref_pkg.sv
 dv/unit/scanner/tb_rfdr_scanner.sv

@@ -386,8 +386,9 @@ unambiguously). A row leaves the table only if it no longer builds or its line
 is gone, and later draws only add rows.
 
 The mutant builds reuse the test run's results as their baseline and share its
-compiler cache. Verilator splits its output into small files, so most of the
-compiled code of a mutant's testbench is unchanged and comes from the cache.
+compiler cache. Verilator splits its output into small files that are compiled
+one by one, so most of the compiled code of a mutant's testbench is unchanged
+and comes from the cache.
 
 Regression
 ----------

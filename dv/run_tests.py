@@ -15,7 +15,9 @@ import time
 from pathlib import Path
 
 # Every build carries coverage, so that one run of the suite gives both the verdicts and the
-# coverage data, and the mutant builds share the test builds' compiler cache.
+# coverage data, and the mutant builds share the test builds' compiler cache. The generated code
+# is split into small files that are compiled one by one (no output groups), because a mutant then
+# changes only a few of them and the rest are cache hits.
 VERILATOR_FLAGS = [
     "--binary",
     "--assert",
@@ -25,6 +27,7 @@ VERILATOR_FLAGS = [
     "--coverage-user",
     "--output-split", "5000",
     "--output-split-cfuncs", "500",
+    "--output-groups", "0",
 ]
 BUILD_THREADS = 2
 ERROR_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed|TEST FAILED")

@@ -64,8 +64,8 @@ coverage:
 	python3 dv/coverage.py --build $(BUILD)/test --cache $(BUILD)/ccache --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT)
 
-# Every task of every proof runs, default or not, and must end in PASS. A failed, undecided,
-# timed-out or missing result fails the run.
+# Every task of every proof runs, default or not, and the proofs run side by side. Each task
+# must end in PASS; a failed, undecided, timed-out or missing result fails the run.
 FORMAL_JOBS = $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 FORMAL_TIMEOUT ?= 3600
 
@@ -77,12 +77,16 @@ formal:
 	@failed=0; for job in $(FORMAL_JOBS); do \
 	  tasks=$$(cd dv/formal && sby --dumptasks $$job.sby) || \
 	    { echo "FAIL $$job: sby cannot read its task list"; failed=1; continue; }; \
+	  echo "$$tasks" > $(BUILD)/formal/$$job.tasks; \
 	  mkdir -p $(BUILD)/formal/$$job; \
-	  start=$$(date +%s); \
 	  (cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f -j $(JOBS) \
 	    --prefix $(abspath $(BUILD))/formal/$$job/$$job $$job.sby $$tasks) \
-	    > $(BUILD)/formal/$$job.log 2>&1 || true; \
-	  echo "$$job: $$(( $$(date +%s) - start )) s"; \
+	    > $(BUILD)/formal/$$job.log 2>&1 & \
+	done; \
+	start=$$(date +%s); wait; echo "proofs took $$(( $$(date +%s) - start )) s"; \
+	for job in $(FORMAL_JOBS); do \
+	  test -f $(BUILD)/formal/$$job.tasks || continue; \
+	  tasks=$$(cat $(BUILD)/formal/$$job.tasks); \
 	  for task in $${tasks:-.}; do \
 	    dir=$(BUILD)/formal/$$job/$$job; \
 	    test "$$task" = . || dir=$${dir}_$$task; \

@@ -14,10 +14,6 @@ module rfdr_crc32 #(
   localparam logic [31:0] Polynomial = 32'hEDB8_8320;
   localparam int unsigned DataBits = 8 * Bytes;
 
-  typedef logic [Bytes:1][31:0][31:0] state_rows_t;
-  typedef logic [Bytes:1][31:0][DataBits-1:0] data_rows_t;
-  typedef logic [Bytes:1][31:0] restart_t;
-
   // one byte of zeros through the reflected register
   function automatic logic [31:0] zero_byte(input logic [31:0] value);
     logic [31:0] result;
@@ -29,43 +25,54 @@ module rfdr_crc32 #(
   endfunction
 
   // The update is linear, so each result bit is the parity of a constant selection of state and
-  // data bits. The selections are built here, which gives one balanced xor tree per bit. A data
-  // bit of byte b over count bytes acts as that bit alone followed by count - 1 - b zero bytes.
-  function automatic state_rows_t make_state_rows();
+  // data bits, which gives one balanced xor tree per bit. A data bit of byte b over count bytes
+  // acts as that bit alone followed by count - 1 - b zero bytes. The selections are built from
+  // zero-byte chains a word or one count at a time, because a function that fills the whole
+  // table bit by bit takes minutes to elaborate at 32 bytes.
+  typedef logic [7:0][Bytes-1:0][31:0] data_chain_t;
+  typedef logic [31:0][31:0] state_rows_t;
+
+  function automatic data_chain_t make_data_chain();
+    data_chain_t chain;
+    for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+      logic [31:0] column;
+      column = 32'd1 << bit_index;
+      for (int unsigned step = 0; step < Bytes; step++) begin
+        column = zero_byte(column);
+        chain[bit_index][step] = column;
+      end
+    end
+    return chain;
+  endfunction
+
+  localparam data_chain_t DataChain = make_data_chain();
+
+  function automatic state_rows_t state_rows(input int unsigned count);
     state_rows_t rows;
     for (int unsigned i = 0; i < 32; i++) begin
       logic [31:0] column;
       column = 32'd1 << i;
-      for (int unsigned count = 1; count <= Bytes; count++) begin
-        column = zero_byte(column);
-        for (int unsigned j = 0; j < 32; j++) rows[count][j][i] = column[j];
-      end
+      for (int unsigned step = 0; step < count; step++) column = zero_byte(column);
+      for (int unsigned j = 0; j < 32; j++) rows[j][i] = column[j];
     end
     return rows;
   endfunction
 
-  function automatic data_rows_t make_data_rows();
-    data_rows_t rows;
-    for (int unsigned count = 1; count <= Bytes; count++) begin
-      for (int unsigned j = 0; j < 32; j++) rows[count][j] = '0;
-    end
+  // the row over count bytes is the full-width row without its first Bytes - count bytes
+  function automatic logic [31:0][DataBits-1:0] make_data_rows();
+    logic [31:0][DataBits-1:0] rows;
     for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
-      logic [31:0] column;
-      column = zero_byte(32'd1 << bit_index);
       for (int unsigned trailing = 0; trailing < Bytes; trailing++) begin
-        for (int unsigned count = trailing + 1; count <= Bytes; count++) begin
-          for (int unsigned j = 0; j < 32; j++) begin
-            rows[count][j][8*(count-1-trailing)+bit_index] = column[j];
-          end
-        end
-        column = zero_byte(column);
+        logic [31:0] column;
+        column = DataChain[bit_index][trailing];
+        for (int unsigned j = 0; j < 32; j++) rows[j][8*(Bytes-1-trailing)+bit_index] = column[j];
       end
     end
     return rows;
   endfunction
 
-  function automatic restart_t make_restart();
-    restart_t constants;
+  function automatic logic [Bytes:1][31:0] make_restart();
+    logic [Bytes:1][31:0] constants;
     logic [31:0] value;
     value = '1;
     for (int unsigned count = 1; count <= Bytes; count++) begin
@@ -75,9 +82,8 @@ module rfdr_crc32 #(
     return constants;
   endfunction
 
-  localparam state_rows_t StateRows = make_state_rows();
-  localparam data_rows_t DataRows = make_data_rows();
-  localparam restart_t Restart = make_restart();
+  localparam logic [Bytes:1][31:0] Restart = make_restart();
+  localparam logic [31:0][DataBits-1:0] DataRows = make_data_rows();
 
   logic [31:0] state_q;
   logic [31:0] state_d;
@@ -87,13 +93,17 @@ module rfdr_crc32 #(
 
   // Both results start from the state and the data, so init_i, valid_i and nbytes_i only
   // drive the final muxes and may arrive late in the cycle.
-  always_comb begin
-    for (int unsigned count = 1; count <= Bytes; count++) begin
-      for (int unsigned j = 0; j < 32; j++) begin
-        data_part[count][j] = ^(data_i & DataRows[count][j]);
-        continued[count][j] = ^(state_q & StateRows[count][j]) ^ data_part[count][j];
-        restarted[count][j] = Restart[count][j] ^ data_part[count][j];
-      end
+  for (genvar count = 1; count <= Bytes; count++) begin : g_count
+    localparam state_rows_t StateRows = state_rows(count);
+
+    for (genvar result_bit = 0; result_bit < 32; result_bit++) begin : g_bit
+      localparam logic [DataBits-1:0] CountRow = DataRows[result_bit] >> (8 * (Bytes - count));
+
+      assign data_part[count][result_bit] = ^(data_i & CountRow);
+      assign continued[count][result_bit] = ^(state_q & StateRows[result_bit]) ^
+          data_part[count][result_bit];
+      assign restarted[count][result_bit] = Restart[count][result_bit] ^
+          data_part[count][result_bit];
     end
   end
 

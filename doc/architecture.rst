@@ -100,17 +100,47 @@ difference.
        staging space is free
 
 Admission keeps the staging ring from overrunning and bounds how far the host
-runs ahead of the media. A host record byte at position p is written only when
-p is below ``admit_pos = prog_pos + min(2C, 65472)``, where C is the stripe
-capacity, so the media holds at most the stripe being programmed and the open
-one. A larger window (two stripes plus the bursts in flight) let a loaded
-barrier at one lane wait behind a third stripe, beyond two program times. The fetch DMA issues a burst once the burst's first byte is
-below the limit, so the open stripe can fill to its end while the stripe
-before it is programmed. Payload may therefore run up to one burst past the
-limit, which the ring's free space absorbs. The framer writes a record's
-header and CRC only below the limit, so a record counts as staged only when it
-lies wholly below it. Commit and end-of-burst records
-skip the check, and the 64 bytes kept free make room for them.
+runs ahead of the media. Two limits are taken from ``prog_pos``, where C is
+the stripe capacity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Limit
+     - Value
+     - Applies to
+   * - ``fetch_pos``
+     - ``prog_pos + 2C``
+     - the header of a record the sequencer places, and the first byte of a
+       burst the fetch DMA issues
+   * - ``admit_pos``
+     - end of the second stripe that is not yet programmed
+     - the header and the CRC of a host record or abort marker the framer
+       writes
+
+A record therefore counts as staged only while at most one stripe waits
+before its own, so the media holds at most the stripe being programmed and
+the one being filled. With full stripes the two limits are equal. A flushed
+stripe is shorter than C, and a byte count alone would then let records be
+staged in a third stripe, which at one lane kept a loaded barrier 2.6 program
+times behind its cover. The sequencer keeps the ends of up to four flushed
+stripes ahead of ``prog_pos`` and forms ``admit_pos`` from the first two, in
+two register stages. An end-of-burst record that closes a stripe early waits
+while all four are taken.
+
+Stripes closed by a commit are the exception. They are left out of the queue
+and counted as bytes, because staging would otherwise stop behind every
+durable barrier until the stripe before the commit is programmed, which cost
+about 1.5% of the four-lane throughput. A record staged next to a commit
+stripe can therefore wait behind three stripes. Under the throughput load the
+next barrier is 256 KiB away, so no cover is staged there, but a durable
+barrier issued within two stripes of the previous one can take up to three
+program times.
+
+Placement and fetch still run on the byte count, so payload for the next
+stripe is already in flight, held in the reorder buffer, when staging opens.
+Payload may run up to one burst past ``fetch_pos``. Commit and end-of-burst
+records skip the check.
 
 Because ``staged_pos`` moves only after the append's completion has been
 accepted by the rings, a lazy barrier that completes on ``staged_pos`` can
@@ -120,11 +150,17 @@ Append path
 -----------
 
 The rings fetch up to eight descriptors in one burst and queue them for the
-sequencer. The sequencer keeps a short input queue so that it can see a
-durable barrier behind the append it is placing. For an append it checks the
-type, takes the LSN, fixes the extent ``[seq_pos, seq_pos + 12 + len)`` and
-sends the record command to the framer and the payload command to the fetch
-DMA on separate channels. Both consume in sequence order.
+sequencer. For an append it checks the type, takes the LSN, fixes the extent
+``[seq_pos, seq_pos + 12 + len)`` and sends the record command to the framer
+and the payload command to the fetch DMA on separate channels. Both consume in
+sequence order.
+
+The sequencer's dispatch decision reads only registers. The comparisons of
+the head against the open stripe and ``fetch_pos`` are registered one cycle
+before the decision, so a dispatch waits one cycle after anything that moves
+the head or the open stripe, and the sequencer places at most one item every
+two cycles. Every record end is summed from registers beside the decision,
+which only selects among the sums.
 
 The fetch DMA splits a payload at 256-byte host address boundaries, so no
 burst is longer than 32 beats, and issues up to eight bursts on IDs 0 to 7.
@@ -175,6 +211,18 @@ program time plus the pipeline. Under load it costs the program in flight plus
 its own. The sequencer keeps 24 bytes at the end of the open stripe while a
 durable barrier waits for its commit, so that the commit lands in the stripe
 that holds the cover.
+
+A barrier can arrive after its cover has been placed, so the sequencer also
+never places a host record that would end in the last 11 bytes of a stripe or
+exactly at its end, where no commit could follow it in the same stripe. The
+open stripe is closed before such a record instead, unless the record would
+end there from an empty stripe as well. That happens only at one lane, for a
+record of 4,041 to 4,052 payload bytes. On an idle log the open stripe is also
+closed before a record that does not fit in it, which the sequencer takes to
+be the case whenever the stripe writer has nothing to program. The same close
+is made when a durable barrier follows the record in the input queue,
+because a cover that spills a few bytes into the next stripe holds back the
+stripe before it until the cover is staged.
 
 Two cycle rules keep a group to one commit. The tracker's ``commit_req`` is
 a register computed from its table after the bindings of a ``commit_done``
@@ -252,9 +300,15 @@ Budgets
    * - staging port
      - at most 75% busy while logging
    * - idle barrier
-     - one program time plus under 30 cycles of pipeline
+     - one program time plus under 30 cycles of pipeline. A record that
+       leaves no room for its commit in its stripe, a record larger than the
+       room left behind a partly filled stripe and a record larger than a
+       stripe each need a second program time, so the block misses the
+       target for them (``top_perf_barrier_idle`` reports them)
    * - loaded barrier
-     - two program times
+     - two program times plus about 20 cycles of stripe pipeline per
+       program, less the time from staging opening to the cover's CRC being
+       written
    * - scan
      - 720 MB/s of reads against about 93% of the 64-bit write channel for
        the replay

@@ -39,9 +39,11 @@ second reading of the plan added the cases at the end of the table.
    * - At one lane the host runs about 15 units ahead of the media, so a
        loaded barrier waits about 16 program times.
      - high
-     - Admitted, unprogrammed bytes are capped at two stripes plus the bursts
-       in flight.
-     - ``top_perf_throughput_1`` (loaded latency at one lane)
+     - Staging is capped at the end of the second stripe that is not yet
+       programmed, counted in stripes so that short flushed stripes do not
+       bring in a third. Placement and payload fetch are capped at two
+       stripes of bytes.
+     - ``top_perf_throughput_1*`` (loaded latency at one lane)
    * - A 256-byte burst from an address that is not 8-byte aligned takes 33
        beats and overwrites the next reorder slot, storing wrong bytes under
        a valid CRC.
@@ -133,10 +135,11 @@ second reading of the plan added the cases at the end of the table.
    * - Under load a durable barrier whose commit lands behind a long record
        in a stripe that cannot be flushed misses two program times.
      - high
-     - The end-of-burst record follows the commit at once, and the commit
-       room is also kept when a durable barrier is waiting in the
-       sequencer's input queue.
-     - ``top_perf_throughput_4``, ``top_perf_throughput_1``
+     - The end-of-burst record follows the commit at once. The open stripe
+       is closed before a cover that would spill into the next stripe when a
+       durable barrier follows it in the sequencer's input queue, and no
+       host record is placed to end where its commit cannot follow.
+     - ``top_perf_throughput_4*``, ``top_perf_throughput_1*``
    * - A checkpoint written at the head of a full ring blocks the erase the
        head is waiting for, and the log never resumes.
      - high

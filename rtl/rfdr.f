@@ -9,6 +9,8 @@ rtl/rfdr_crc32.sv
 rtl/rfdr_regs.sv
 rtl/rfdr_rings.sv
 rtl/rfdr_fetch_dma.sv
+rtl/rfdr_sequencer_stream.sv
+rtl/rfdr_sequencer_command.sv
 rtl/rfdr_sequencer.sv
 rtl/rfdr_framer_pack.sv
 rtl/rfdr_framer.sv

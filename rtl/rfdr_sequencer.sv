@@ -41,6 +41,7 @@ module rfdr_sequencer
     input  pos_t       prog_pos_i,
     input  logic       writer_idle_i,
     output pos_t       admit_pos_o,
+    output pos_t       fetch_pos_o,
     output logic       cpl_valid_o,
     input  logic       cpl_ready_i,
     output cpl_req_t   cpl_o,
@@ -52,14 +53,10 @@ module rfdr_sequencer
   localparam int unsigned InputCountWidth = $clog2(InputDepth + 1);
   localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
 
-  // room in the open stripe, negative while a long record is being stepped over
   localparam int unsigned RoomWidth = 18;
   localparam int unsigned SizeWidth = 17;
   localparam int unsigned CommitRoom = 2 * RecOverhead;
   localparam int unsigned AbortBytes = RecOverhead + 4;
-  localparam int unsigned SettleCycles = 4;
-  localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
-  localparam int unsigned AdmitCeiling = RingBytes - 64;
   localparam int unsigned BlockKib = Cfg.PagesPerBlock * PageBytes / 1024;
 
   typedef logic signed [RoomWidth-1:0] room_t;
@@ -94,35 +91,7 @@ module rfdr_sequencer
     size_t size;
     room_t need;
     logic  mode_ok;
-    room_t mode_capacity;
-    pos_t  mode_window;
   } head_t;
-
-  function automatic room_t capacity_of(input logic [2:0] lanes);
-    case (lanes)
-      3'd2: return room_t'(2 * UnitBodyBytes);
-      3'd3: return room_t'(3 * UnitBodyBytes);
-      3'd4: return room_t'(4 * UnitBodyBytes);
-      default: return room_t'(UnitBodyBytes);
-    endcase
-  endfunction
-
-  // two stripes in all, bursts in flight included: with more, a loaded barrier's commit can sit
-  // behind the program in flight and a full stripe at one lane, past two program times
-  function automatic int unsigned window_bytes(input int unsigned lanes);
-    int unsigned window;
-    window = 2 * lanes * UnitBodyBytes;
-    return (window < AdmitCeiling) ? window : AdmitCeiling;
-  endfunction
-
-  function automatic pos_t admit_window_of(input logic [2:0] lanes);
-    case (lanes)
-      3'd2: return pos_t'(window_bytes(2));
-      3'd3: return pos_t'(window_bytes(3));
-      3'd4: return pos_t'(window_bytes(4));
-      default: return pos_t'(window_bytes(1));
-    endcase
-  endfunction
 
   function automatic logic segment_ok(input logic [15:0] segment_kib);
     logic ok;
@@ -156,8 +125,6 @@ module rfdr_sequencer
     head.need = room_t'(desc.w1[15:0]) + room_t'(RecOverhead + CommitRoom);
     head.mode_ok = desc.w1[2:0] != 3'd0 && 32'(desc.w1[2:0]) <= Cfg.Lanes &&
         32'(desc.w1[2:0]) <= MaxLanes && segment_ok(desc.w1[31:16]);
-    head.mode_capacity = capacity_of(desc.w1[2:0]);
-    head.mode_window = admit_window_of(desc.w1[2:0]);
     return head;
   endfunction
 
@@ -166,9 +133,6 @@ module rfdr_sequencer
   logic input_ready;
   desc_t input_desc;
   logic [InputCountWidth-1:0] input_count;
-  logic [InputCountWidth-1:0] queued_durable_q;
-  logic push_durable;
-  logic pop_durable;
 
   // head register
   head_t head_q;
@@ -182,21 +146,16 @@ module rfdr_sequencer
   lsn_t last_lsn_q;
   logic has_cover_q;
   pos_t cover_end_q;
-  pos_t seq_pos_q;
-  pos_t stripe_start_q;
-  room_t room_q;
-  room_t capacity_q;
-  pos_t admit_window_q;
-  pos_t admit_pos_q;
+  pos_t seq_pos;
+  pos_t record_end;
+  pos_t admit_pos;
+  pos_t fetch_pos;
   logic durable_open_q;
   logic marker_open_q;
   logic eob_owed_q;
   logic commit_done_q;
   pos_t commit_end_q;
-  logic [SettleWidth-1:0] settle_q;
-  logic scan_wait_q;
-  logic mode_set_q;
-  mode_t mode_new_q;
+  logic scan_wait;
   logic append_waiting_q;
   logic stripe_tight_q;
   logic idle_q;
@@ -204,8 +163,7 @@ module rfdr_sequencer
   // output registers and queues
   logic barrier_valid_q;
   barrier_t barrier_q;
-  logic scan_valid_q;
-  scan_cmd_t scan_q;
+  logic scan_valid;
   logic rec_push;
   logic rec_space;
   rec_cmd_t rec_push_data;
@@ -225,25 +183,18 @@ module rfdr_sequencer
   // dispatch
   action_e action;
   logic [7:0] complete_status;
+  logic fresh_q;
+  logic cover_next_q;
   logic catching_up;
   logic settled;
-  logic stripe_open;
   logic tight;
+  logic idle_close;
+  logic commit_close;
   logic header_admitted;
+  logic flush_space;
   logic barrier_space;
   logic host_append;
-  logic closes_for_lookahead;
-  logic closes_for_idle;
-  pos_t record_end;
-  pos_t append_end;
-  pos_t abort_end;
-  pos_t fixed_end;
-  room_t append_room;
-  room_t abort_room;
-  room_t fixed_room;
-  pos_t eob_next;
-  pos_t line_pos;
-  room_t room_after;
+  logic closes_stripe;
 
   rfdr_fifo #(
       .data_t(desc_t),
@@ -260,20 +211,6 @@ module rfdr_sequencer
       .data_o (input_desc),
       .count_o(input_count)
   );
-
-  // durable barriers waiting behind the head
-  assign push_durable = desc_valid_i && desc_ready_o && desc_i.opcode == OpDurable;
-  assign pop_durable  = input_valid && input_ready && input_desc.opcode == OpDurable;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_durable_q <= '0;
-    end else if (push_durable && !pop_durable) begin
-      queued_durable_q <= queued_durable_q + 1'b1;
-    end else if (pop_durable && !push_durable) begin
-      queued_durable_q <= queued_durable_q - 1'b1;
-    end
-  end
 
   // head decode
   assign head_d = decode_head(input_desc);
@@ -300,38 +237,44 @@ module rfdr_sequencer
     end
   end
 
+  // The stream flags are registered from the head and the open stripe as they stood in the
+  // previous cycle, so a dispatch waits one cycle after anything that moves either of them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q      <= 1'b0;
+      cover_next_q <= 1'b0;
+    end else begin
+      fresh_q      <= action == ActNone && !head_load && !catching_up && !lsn_wr_i;
+      cover_next_q <= input_valid && input_desc.opcode == OpDurable;
+    end
+  end
+
   // dispatch conditions
-  assign catching_up = room_q <= 0;
-  assign settled = settle_q == SettleCycles[SettleWidth-1:0];
-  assign stripe_open = room_q != capacity_q;
-  assign tight = room_q < head_q.need;
-  assign host_append = head_q.kind == KindAppend && !head_q.reserved && !media_fault_i;
-  assign header_admitted = $signed(admit_pos_q - seq_pos_q) >= $signed(pos_t'(HeaderBytes));
+  assign host_append   = head_q.kind == KindAppend && !head_q.reserved && !media_fault_i;
   assign barrier_space = !barrier_valid_q || barrier_ready_i;
 
-  // with a durable barrier only in the queue, the tracker cannot place a commit, so the stripe
-  // is closed before the cover instead of holding it
-  assign closes_for_lookahead = !durable_open_q && queued_durable_q != '0 && tight &&
-      stripe_open && head_q.need <= capacity_q;
-  assign closes_for_idle = writer_idle_i && stripe_open && room_q < room_t'(head_q.size) &&
-      room_t'(head_q.size) <= capacity_q;
+  // The stripe is closed before a record that does not fit in it on an idle log, or when a
+  // durable barrier follows the record, because a cover that spills a few bytes into the next
+  // stripe holds back the stripe before it. It is also closed before a record that would end
+  // where its commit cannot follow.
+  assign closes_stripe = (writer_idle_i || cover_next_q) && idle_close || commit_close;
 
   always_comb begin
     action = ActNone;
     complete_status = StsOk;
     // a next-lsn write takes the cycle, so no record carries a field from either side of it
-    if (lsn_wr_i) begin
+    if (lsn_wr_i || !fresh_q) begin
       action = ActNone;
     end else if (eob_owed_q) begin
       if (rec_space) action = ActEob;
-    end else if (scan_wait_q || catching_up) begin
+    end else if (scan_wait || catching_up) begin
       action = ActNone;
     end else if (commit_req_i && !commit_done_q) begin
       if (rec_space) action = ActCommit;
     end else if (abort_valid) begin
       if (rec_space) action = ActAbort;
     end else if (marker_open_q && (!head_valid_q || head_q.kind inside {KindMode, KindScan})) begin
-      if (rec_space) action = ActEob;
+      if (rec_space && flush_space) action = ActEob;
     end else if (head_valid_q) begin
       case (head_q.kind)
         KindAppend: begin
@@ -343,8 +286,8 @@ module rfdr_sequencer
             if (cpl_space) action = ActComplete;
           end else if (durable_open_q && tight) begin
             action = ActNone;
-          end else if (closes_for_lookahead || closes_for_idle) begin
-            if (rec_space) action = ActEob;
+          end else if (closes_stripe) begin
+            if (rec_space && flush_space) action = ActEob;
           end else if (header_admitted && rec_space &&
                        (head_q.desc.w1[15:0] == '0 || pay_space)) begin
             action = ActAppend;
@@ -373,7 +316,7 @@ module rfdr_sequencer
           if (settled && !quiesced_i) begin
             complete_status = StsNotQuiesced;
             if (cpl_space) action = ActComplete;
-          end else if (settled && idle_q && !scan_valid_q) begin
+          end else if (settled && idle_q && !scan_valid) begin
             action = ActScan;
           end
         end
@@ -388,38 +331,36 @@ module rfdr_sequencer
   assign head_consume = action inside {ActAppend, ActBarrier, ActComplete, ActMode, ActScan};
   assign abort_pop = action == ActAbort;
 
-  // stream arithmetic: every sum is formed from registers beside the dispatch decision, which
-  // only selects among them, so no adder follows the decision
-  assign append_end = seq_pos_q + pos_t'(head_q.size);
-  assign abort_end = seq_pos_q + pos_t'(AbortBytes);
-  assign fixed_end = seq_pos_q + pos_t'(RecOverhead);
-  assign append_room = room_q - room_t'(head_q.size);
-  assign abort_room = room_q - room_t'(AbortBytes);
-  assign fixed_room = room_q - room_t'(RecOverhead);
-  assign eob_next = align_line(seq_pos_q + pos_t'(RecOverhead + LineBytes - 1));
-  assign line_pos = align_line(seq_pos_q + pos_t'(LineBytes - 1));
-
-  always_comb begin
-    case (action)
-      ActAbort: begin
-        record_end = abort_end;
-        room_after = abort_room;
-      end
-      ActAppend: begin
-        record_end = append_end;
-        room_after = append_room;
-      end
-      default: begin
-        record_end = fixed_end;
-        room_after = fixed_room;
-      end
-    endcase
-  end
+  // stream position, open stripe and admission
+  rfdr_sequencer_stream u_stream (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .put_append_i  (action == ActAppend),
+      .put_commit_i  (action == ActCommit),
+      .put_abort_i   (action == ActAbort),
+      .put_eob_i     (action == ActEob),
+      .eob_commit_i  (eob_owed_q),
+      .put_mode_i    (action == ActMode),
+      .mode_lanes_i  (head_q.desc.w1[2:0]),
+      .head_size_i   (head_q.size),
+      .head_need_i   (head_q.need),
+      .prog_pos_i    (prog_pos_i),
+      .seq_pos_o     (seq_pos),
+      .record_end_o  (record_end),
+      .admit_pos_o   (admit_pos),
+      .fetch_pos_o   (fetch_pos),
+      .stepping_o    (catching_up),
+      .tight_o       (tight),
+      .idle_close_o  (idle_close),
+      .commit_close_o(commit_close),
+      .header_ok_o   (header_admitted),
+      .flush_space_o (flush_space)
+  );
 
   // records to the framer
   always_comb begin
     rec_push_data = '0;
-    rec_push_data.pos = seq_pos_q;
+    rec_push_data.pos = seq_pos;
     rec_push_data.lsn = last_lsn_q;
     case (action)
       ActCommit: rec_push_data.rtype = RecCommit;
@@ -446,7 +387,7 @@ module rfdr_sequencer
   assign pay_push_data = '{
           addr: head_q.desc.w2,
           len: head_q.desc.w1[15:0],
-          pos: seq_pos_q + pos_t'(HeaderBytes)
+          pos: seq_pos + pos_t'(HeaderBytes)
       };
 
   // completions decided here
@@ -544,51 +485,6 @@ module rfdr_sequencer
     end
   end
 
-  // stream position and open stripe
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_pos_q      <= '0;
-      stripe_start_q <= '0;
-      room_q         <= capacity_of(3'd1);
-      capacity_q     <= capacity_of(3'd1);
-      admit_window_q <= admit_window_of(3'd1);
-    end else begin
-      case (action)
-        ActEob: begin
-          seq_pos_q      <= eob_next;
-          stripe_start_q <= eob_next;
-          room_q         <= capacity_q;
-        end
-        ActCommit, ActAbort, ActAppend: begin
-          seq_pos_q <= record_end;
-          room_q    <= room_after;
-        end
-        ActMode: begin
-          seq_pos_q      <= line_pos;
-          stripe_start_q <= line_pos;
-          room_q         <= head_q.mode_capacity;
-          capacity_q     <= head_q.mode_capacity;
-          admit_window_q <= head_q.mode_window;
-        end
-        default: begin
-          // a full stripe closes and the next one opens C bytes on
-          if (catching_up) begin
-            stripe_start_q <= stripe_start_q + pos_t'(capacity_q);
-            room_q         <= room_q + capacity_q;
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      admit_pos_q <= '0;
-    end else begin
-      admit_pos_q <= prog_pos_i + admit_window_q;
-    end
-  end
-
   // commit placement
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -648,55 +544,23 @@ module rfdr_sequencer
     end
   end
 
-  // mode and scan
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mode_set_q   <= 1'b0;
-      scan_valid_q <= 1'b0;
-      scan_wait_q  <= 1'b0;
-      settle_q     <= '0;
-    end else begin
-      mode_set_q <= action == ActMode;
-      if (action == ActScan) begin
-        scan_valid_q <= 1'b1;
-      end else if (scan_ready_i) begin
-        scan_valid_q <= 1'b0;
-      end
-      if (action == ActScan) begin
-        scan_wait_q <= 1'b1;
-      end else if (settled && !scan_valid_q && !scan_busy_i) begin
-        scan_wait_q <= 1'b0;
-      end
-      // quiesced arrives through registers, so it is trusted only some cycles after a dispatch
-      if (action != ActNone || scan_valid_q || mode_set_q) begin
-        settle_q <= '0;
-      end else if (!settled) begin
-        settle_q <= settle_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (action == ActMode) begin
-      mode_new_q <= '{
-          lanes: head_q.desc.w1[2:0],
-          segment_kib: head_q.desc.w1[31:16],
-          group_commit: head_q.desc.w2,
-          epoch: head_q.desc.w3[15:0]
-      };
-    end
-    if (action == ActScan) begin
-      scan_q <= '{
-          tag: head_q.desc.tag,
-          dest: head_q.desc.w2,
-          result: head_q.desc.w3,
-          from_position: head_q.desc.w1[0],
-          block: head_q.desc.w5[15:0],
-          page: head_q.desc.w5[23:16],
-          epoch: head_q.desc.w6[15:0]
-      };
-    end
-  end
+  // mode and scan handoff
+  rfdr_sequencer_command u_command (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .dispatch_i  (action != ActNone),
+      .mode_go_i   (action == ActMode),
+      .scan_go_i   (action == ActScan),
+      .desc_i      (head_q.desc),
+      .settled_o   (settled),
+      .scan_wait_o (scan_wait),
+      .mode_set_o  (mode_set_o),
+      .mode_new_o  (mode_new_o),
+      .scan_valid_o(scan_valid),
+      .scan_ready_i(scan_ready_i),
+      .scan_o      (scan_o),
+      .scan_busy_i (scan_busy_i)
+  );
 
   // status to the tracker and the register file
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -704,27 +568,24 @@ module rfdr_sequencer
       stripe_tight_q <= 1'b0;
       idle_q         <= 1'b0;
     end else begin
-      stripe_tight_q <= head_valid_q && host_append && !catching_up &&
-          (durable_open_q || queued_durable_q != '0) && tight;
+      stripe_tight_q <= head_valid_q && host_append && !catching_up && durable_open_q && tight;
       idle_q <= action == ActNone && !rec_valid_o && !pay_cmd_valid_o && !barrier_valid_q &&
-          !scan_valid_q && !abort_valid && !eob_owed_q && !commit_done_q && !mode_set_q &&
-          !scan_wait_q && seq_pos_q == prog_pos_i;
+          !scan_valid && !abort_valid && !eob_owed_q && !commit_done_q && !mode_set_o &&
+          !scan_wait && seq_pos == prog_pos_i;
     end
   end
 
   assign next_lsn_o       = next_lsn_q;
-  assign mode_set_o       = mode_set_q;
-  assign mode_new_o       = mode_new_q;
-  assign scan_valid_o     = scan_valid_q;
-  assign scan_o           = scan_q;
+  assign scan_valid_o     = scan_valid;
   assign barrier_valid_o  = barrier_valid_q;
   assign barrier_o        = barrier_q;
   assign commit_done_o    = commit_done_q;
   assign commit_end_o     = commit_end_q;
-  assign seq_pos_o        = seq_pos_q;
+  assign seq_pos_o        = seq_pos;
   assign append_waiting_o = append_waiting_q;
   assign stripe_tight_o   = stripe_tight_q;
-  assign admit_pos_o      = admit_pos_q;
+  assign admit_pos_o      = admit_pos;
+  assign fetch_pos_o      = fetch_pos;
   assign idle_o           = idle_q;
 
   // assertions
@@ -738,15 +599,14 @@ module rfdr_sequencer
 
 `ifdef RFDR_SEQUENCER_CHECKS
   // the record stream as the framer sees it
-  logic  rec_take;
-  logic  rec_host;
-  pos_t  rec_next;
-  lsn_t  check_lsn_q;
-  pos_t  check_pos_q;
-  logic  check_eob_q;
-  pos_t  check_commit_end_q;
-  pos_t  check_commit_end;
-  room_t check_room;
+  logic rec_take;
+  logic rec_host;
+  pos_t rec_next;
+  lsn_t check_lsn_q;
+  pos_t check_pos_q;
+  logic check_eob_q;
+  pos_t check_commit_end_q;
+  pos_t check_commit_end;
 
   assign rec_take = rec_valid_o && rec_ready_i;
   assign rec_host = rec_o.rtype < RecCommit;
@@ -754,7 +614,6 @@ module rfdr_sequencer
       rec_o.pos + pos_t'(RecOverhead + LineBytes - 1)
   ) : rec_o.pos + pos_t'(RecOverhead) + pos_t'(rec_o.len);
   assign check_commit_end = commit_done_o ? commit_end_o : check_commit_end_q;
-  assign check_room = room_t'(stripe_start_q + pos_t'(capacity_q) - seq_pos_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -786,8 +645,6 @@ module rfdr_sequencer
   default disable iff (!rst_ni);
 
   assert property (barrier_valid_o && !barrier_ready_i |=> barrier_valid_o && $stable(barrier_o));
-  assert property (scan_valid_o && !scan_ready_i |=> scan_valid_o && $stable(scan_o));
-  assert property (mode_set_o |=> !mode_set_o);
   assert property (commit_done_o |=> !commit_done_o);
 
   // lsns are issued consecutively, each once, to host types only
@@ -810,28 +667,19 @@ module rfdr_sequencer
   assert property (action == ActCommit |=> eob_owed_q);
   assert property (eob_owed_q |-> action inside {ActNone, ActEob});
 
-  // open stripe bookkeeping
-  assert property (stripe_start_q[4:0] == '0);
-  assert property (room_q <= capacity_q);
-  assert property (room_q > -room_t'(MaxPayload + RecOverhead));
-  assert property (check_room == room_q);
-  assert property (capacity_q == capacity_of(
-      3'd1
-  ) || capacity_q == capacity_of(
-      3'd2
-  ) || capacity_q == capacity_of(
-      3'd3
-  ) || capacity_q == capacity_of(
-      3'd4
-  ));
-  assert property (mode_set_o |-> capacity_q == capacity_of(mode_new_o.lanes));
-  assert property (!mode_set_o |-> capacity_q == capacity_of(mode_i.lanes));
+  // the open stripe follows the mode
+  assert property (mode_set_o |->
+                   32'(u_stream.capacity_q) == 32'(mode_new_o.lanes) * UnitBodyBytes);
+  assert property (!mode_set_o |-> 32'(u_stream.capacity_q) == 32'(mode_i.lanes) * UnitBodyBytes);
 
   // commit room is kept while a durable barrier waits, and headers stay inside admission
-  assert property (action == ActAppend && durable_open_q |-> room_q >= head_q.need);
+  assert property (action == ActAppend && durable_open_q |-> u_stream.room_q >= head_q.need);
   assert property (action == ActAppend |-> header_admitted);
 
-  assert property (queued_durable_q <= input_count);
+  // dispatch only on flags taken from the state as it stands
+  assert property (action != ActNone |-> $past(action) == ActNone);
+
+  assert property (32'(input_count) <= InputDepth);
   assert property (head_valid_q |-> head_q == decode_head(head_q.desc));
   assert property (32'(rec_count) <= OutputDepth);
   assert property (32'(pay_count) <= OutputDepth);
@@ -851,32 +699,9 @@ module rfdr_sequencer
         assert (check_commit_end == rec_o.pos + pos_t'(RecOverhead));
       end
       if (eob_owed_q) assert (action == ActNone || action == ActEob);
-      assert (stripe_start_q[4:0] == '0);
-      assert (room_q <= capacity_q);
-      assert (room_q > -room_t'(MaxPayload + RecOverhead));
-      assert (check_room == room_q);
-      assert (capacity_q == capacity_of(
-          3'd1
-      ) || capacity_q == capacity_of(
-          3'd2
-      ) || capacity_q == capacity_of(
-          3'd3
-      ) || capacity_q == capacity_of(
-          3'd4
-      ));
-      if (action == ActAppend && durable_open_q) assert (room_q >= head_q.need);
+      if (action == ActAppend && durable_open_q) assert (u_stream.room_q >= head_q.need);
       if (action == ActAppend) assert (header_admitted);
-      assert (queued_durable_q <= input_count);
       if (head_valid_q) assert (head_q == decode_head(head_q.desc));
-      assert (admit_window_q == admit_window_of(
-          3'd1
-      ) || admit_window_q == admit_window_of(
-          3'd2
-      ) || admit_window_q == admit_window_of(
-          3'd3
-      ) || admit_window_q == admit_window_of(
-          3'd4
-      ));
       assert (32'(rec_count) <= OutputDepth);
       assert (32'(pay_count) <= OutputDepth);
       assert (32'(cpl_count) <= OutputDepth);

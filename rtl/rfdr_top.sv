@@ -113,6 +113,7 @@ module rfdr_top
   logic append_waiting;
   logic stripe_tight;
   pos_t admit_pos;
+  pos_t fetch_pos;
 
   // payload
   logic pay_valid;
@@ -370,7 +371,7 @@ module rfdr_top
       .pay_cmd_valid_i  (pay_cmd_valid),
       .pay_cmd_ready_o  (pay_cmd_ready),
       .pay_cmd_i        (pay_cmd),
-      .admit_pos_i      (admit_pos),
+      .admit_pos_i      (fetch_pos),
       .pay_valid_o      (pay_valid),
       .pay_ready_i      (pay_ready),
       .pay_o            (pay),
@@ -424,6 +425,7 @@ module rfdr_top
       .prog_pos_i      (prog_pos),
       .writer_idle_i   (writer_idle),
       .admit_pos_o     (admit_pos),
+      .fetch_pos_o     (fetch_pos),
       .cpl_valid_o     (seq_cpl_valid),
       .cpl_ready_i     (seq_cpl_ready),
       .cpl_o           (seq_cpl),

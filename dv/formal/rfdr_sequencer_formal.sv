@@ -44,6 +44,7 @@ module rfdr_sequencer_formal
   logic append_waiting;
   logic stripe_tight;
   pos_t admit_pos;
+  pos_t fetch_pos;
   logic cpl_valid;
   cpl_req_t cpl;
   logic idle;
@@ -87,6 +88,7 @@ module rfdr_sequencer_formal
       .prog_pos_i      (prog_pos_i),
       .writer_idle_i   (writer_idle_i),
       .admit_pos_o     (admit_pos),
+      .fetch_pos_o     (fetch_pos),
       .cpl_valid_o     (cpl_valid),
       .cpl_ready_i     (cpl_ready_i),
       .cpl_o           (cpl),
@@ -100,12 +102,16 @@ module rfdr_sequencer_formal
     return record.pos + pos_t'(RecOverhead) + pos_t'(record.len);
   endfunction
 
-  // one reset at the start
+  // reset in the first cycle, and again at any later cycle
   logic initial_q = 1'b1;
   logic idle_before_q;
 
+  // a reset after the first one, kept through the reset itself
+  logic reset_seen_q = 1'b0;
+
   always_ff @(posedge clk_i) begin
     initial_q <= 1'b0;
+    if (!initial_q && !rst_ni) reset_seen_q <= 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -115,23 +121,9 @@ module rfdr_sequencer_formal
 
   // the register file writes the lsn and reports quiesced only behind an idle sequencer
   always_comb begin
-    if (initial_q)
-      assume (!rst_ni);
-      else assume (rst_ni);
+    if (initial_q) assume (!rst_ni);
     if (lsn_wr_i) assume (idle);
     if (quiesced_i) assume (idle_before_q);
-  end
-
-  int unsigned durable_entries;
-
-  always_comb begin
-    durable_entries = 0;
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (entry < 32'(dut.u_input.count_q) &&
-          dut.u_input.storage_q[dut.u_input.read_ptr_q ^ 1'(entry)].opcode == OpDurable) begin
-        durable_entries++;
-      end
-    end
   end
 
   // induction strengthening: the library queues keep their pointers and flags consistent
@@ -153,7 +145,6 @@ module rfdr_sequencer_formal
       if (dut.u_cpl.ready_q) assert (dut.u_cpl.count_q != 2'd2);
       assert (dut.u_cpl.valid_q == (dut.u_cpl.count_q != 2'd0));
       assert (dut.u_cpl.write_ptr_q == dut.u_cpl.read_ptr_q + dut.u_cpl.count_q[0]);
-      assert (dut.queued_durable_q == 2'(durable_entries));
       if (dut.u_abort.skid_valid_q) assert (dut.u_abort.output_valid_q && !dut.u_abort.ready_q);
     end
   end
@@ -203,9 +194,9 @@ module rfdr_sequencer_formal
       assert (eob == dut.eob_owed_q);
       if (mode_set) begin
         assert (queued_count == '0);
-        assert (((pos + pos_t'(LineBytes - 1)) & ~pos_t'(LineBytes - 1)) == dut.seq_pos_q);
+        assert (((pos + pos_t'(LineBytes - 1)) & ~pos_t'(LineBytes - 1)) == dut.u_stream.seq_pos_q);
       end else begin
-        assert (pos == dut.seq_pos_q);
+        assert (pos == dut.u_stream.seq_pos_q);
       end
       if (!commit_done) assert (dut.check_commit_end_q == dut.commit_end_q);
       if (idle) assert (queued_count == '0 && !dut.eob_owed_q && !mode_set);
@@ -216,12 +207,15 @@ module rfdr_sequencer_formal
   // reachability of the cases the properties are about
   always_comb begin
     if (rst_ni) begin
+      cover (reset_seen_q && dut.rec_take && rec.rtype < RecCommit);
       cover (dut.rec_take && rec.rtype == RecEob && dut.check_eob_q);
       cover (dut.rec_take && rec.rtype < RecCommit && rec.lsn == 32'd2);
       cover (dut.rec_take && rec.rtype == RecAbort);
-      cover (mode_set && dut.seq_pos_q != '0);
+      cover (mode_set && dut.u_stream.seq_pos_q != '0);
       cover (dut.rec_push && dut.rec_push_data.rtype == RecEob && !dut.eob_owed_q);
-      cover (dut.room_q <= 0);
+      cover (dut.u_stream.room_q <= 0);
+      cover (dut.u_stream.put_eob_i && dut.commit_close && !dut.eob_owed_q);
+      cover (dut.u_stream.flush_count_q == 3'd2);
     end
   end
 

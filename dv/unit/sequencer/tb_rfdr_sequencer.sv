@@ -62,6 +62,7 @@ module tb_rfdr_sequencer;
   pos_t staged_pos;
   logic writer_idle;
   pos_t admit_pos;
+  pos_t fetch_pos;
   logic seq_cpl_valid;
   logic seq_cpl_ready;
   cpl_req_t seq_cpl;
@@ -119,6 +120,7 @@ module tb_rfdr_sequencer;
       .prog_pos_i      (prog_pos),
       .writer_idle_i   (writer_idle),
       .admit_pos_o     (admit_pos),
+      .fetch_pos_o     (fetch_pos),
       .cpl_valid_o     (seq_cpl_valid),
       .cpl_ready_i     (seq_cpl_ready),
       .cpl_o           (seq_cpl),
@@ -376,6 +378,15 @@ module tb_rfdr_sequencer;
   pos_t push_stripe;
   int unsigned push_capacity;
   int idle_close_checks;
+  int commit_room_checks;
+
+  // room left after a record in the stripe where it ends, for records spanning up to two ends
+  function automatic int end_room(input pos_t stripe, input int unsigned capacity, input pos_t stop);
+    for (int unsigned k = 1; k <= 3; k++) begin
+      if (!earlier(stripe + pos_t'(k * capacity), stop)) return int'(stripe + pos_t'(k * capacity) - stop);
+    end
+    return -1;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,8 +400,8 @@ module tb_rfdr_sequencer;
         r = u_seq.rec_push_data;
         stop = r.pos + pos_t'(RecOverhead) + pos_t'(r.len);
         if (r.rtype < RecCommit) begin
-          if (earlier(admit_pos, r.pos + pos_t'(HeaderBytes))) begin
-            $display("ERROR: record at %0h sequenced above admit_pos %0h", r.pos, admit_pos);
+          if (earlier(fetch_pos, r.pos + pos_t'(HeaderBytes))) begin
+            $display("ERROR: record at %0h sequenced above fetch_pos %0h", r.pos, fetch_pos);
             errors++;
           end
           if (writer_idle && r.pos != push_stripe &&
@@ -402,6 +413,19 @@ module tb_rfdr_sequencer;
             errors++;
           end
           if (writer_idle && r.pos != push_stripe) idle_close_checks++;
+          // a record may end where no commit fits only if it would from an empty stripe too
+          if (r.pos != push_stripe) begin
+            int room;
+            int fresh;
+            room  = end_room(push_stripe, push_capacity, stop);
+            fresh = end_room(r.pos, push_capacity, r.pos + pos_t'(RecOverhead) + pos_t'(r.len));
+            if (room >= 0 && room < int'(RecOverhead) && !(fresh >= 0 && fresh < int'(RecOverhead)))
+            begin
+              $display("ERROR: record at %0h ends %0d bytes before its stripe end", r.pos, room);
+              errors++;
+            end
+            if (room >= 0 && room < int'(3 * RecOverhead)) commit_room_checks++;
+          end
           if (media_fault) begin
             $display("ERROR: record at %0h sequenced in media fault", r.pos);
             errors++;
@@ -571,7 +595,7 @@ module tb_rfdr_sequencer;
                  desc_valid, desc_ready, pending_desc.size());
         $display("  head %0d kind %0d tag %0d, durable open %0d, tight %0d, room %0d, action %0d",
                  u_seq.head_valid_q, u_seq.head_q.kind, u_seq.head_q.desc.tag,
-                 u_seq.durable_open_q, u_seq.tight, u_seq.room_q, u_seq.action);
+                 u_seq.durable_open_q, u_seq.tight, u_seq.u_stream.room_q, u_seq.action);
         for (int i = sent.size() - 4; i < sent.size(); i++) begin
           $display("  descriptor %0d opcode %0d tag %0d ident %0h", i, sent[i].desc.opcode,
                    sent[i].desc.tag, sent[i].desc.ident);
@@ -979,9 +1003,10 @@ module tb_rfdr_sequencer;
 
     $display("%0d full and %0d end-of-burst stripe closes, %0d modes accepted, %0d refused",
              full_closes, eob_closes, stats_modes, stats_not_quiesced);
-    $display("%0d scans, %0d records checked for the idle close", stats_scans, idle_close_checks);
+    $display("%0d scans, %0d records checked for the idle close, %0d near a stripe end", stats_scans,
+             idle_close_checks, commit_room_checks);
     if (full_closes == 0 || eob_closes == 0 || stats_modes < 3 || stats_scans == 0 ||
-        idle_close_checks == 0) begin
+        idle_close_checks == 0 || commit_room_checks == 0) begin
       $display("ERROR: a case this test is for did not happen");
       errors++;
     end

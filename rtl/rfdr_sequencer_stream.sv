@@ -1,0 +1,354 @@
+module rfdr_sequencer_stream
+  import rfdr_pkg::*;
+#(
+    localparam int unsigned RoomWidth = 18,
+    localparam int unsigned SizeWidth = 17
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        put_append_i,
+    input  logic                        put_commit_i,
+    input  logic                        put_abort_i,
+    input  logic                        put_eob_i,
+    input  logic                        eob_commit_i,
+    input  logic                        put_mode_i,
+    input  logic        [          2:0] mode_lanes_i,
+    input  logic        [SizeWidth-1:0] head_size_i,
+    input  logic signed [RoomWidth-1:0] head_need_i,
+    input  pos_t                        prog_pos_i,
+    output pos_t                        seq_pos_o,
+    output pos_t                        record_end_o,
+    output pos_t                        admit_pos_o,
+    output pos_t                        fetch_pos_o,
+    output logic                        stepping_o,
+    output logic                        tight_o,
+    output logic                        idle_close_o,
+    output logic                        commit_close_o,
+    output logic                        header_ok_o,
+    output logic                        flush_space_o
+);
+
+  localparam int unsigned CommitRoom = RecOverhead;
+  localparam int unsigned AbortBytes = RecOverhead + 4;
+  localparam int unsigned FlushDepth = 4;
+  localparam int unsigned FlushCountWidth = $clog2(FlushDepth + 1);
+  localparam int unsigned FlushPtrWidth = $clog2(FlushDepth);
+  localparam int unsigned WideWidth = RoomWidth + 2;
+
+  typedef logic signed [RoomWidth-1:0] room_t;
+  typedef logic signed [WideWidth-1:0] wide_t;
+
+  function automatic room_t capacity_of(input logic [2:0] lanes);
+    case (lanes)
+      3'd2: return room_t'(2 * UnitBodyBytes);
+      3'd3: return room_t'(3 * UnitBodyBytes);
+      3'd4: return room_t'(4 * UnitBodyBytes);
+      default: return room_t'(UnitBodyBytes);
+    endcase
+  endfunction
+
+  function automatic pos_t align_line(input pos_t pos);
+    return pos & ~pos_t'(LineBytes - 1);
+  endfunction
+
+  function automatic logic reached(input pos_t pos, input pos_t target);
+    return $signed(pos - target) >= 0;
+  endfunction
+
+  // room left in the stripe where a record ends, when that room cannot take a commit
+  function automatic logic short_of_commit(input wide_t room);
+    return room >= 0 && room < wide_t'(CommitRoom);
+  endfunction
+
+  // open stripe
+  pos_t seq_pos_q;
+  pos_t stripe_start_q;
+  room_t room_q;
+  room_t capacity_q;
+  pos_t capacity_pos_q;
+  logic stepping;
+  room_t room_after;
+  pos_t append_end;
+  pos_t abort_end;
+  pos_t fixed_end;
+  pos_t eob_next;
+  pos_t line_pos;
+
+  // flushed stripe ends ahead of prog_pos, oldest first
+  pos_t flush_end_q[FlushDepth];
+  logic [FlushCountWidth-1:0] flush_count_q;
+  logic [FlushPtrWidth-1:0] flush_slot;
+  logic flush_push;
+  logic flush_pop;
+
+  // admission pipeline
+  pos_t one_ahead_q;
+  pos_t first_flush_q;
+  pos_t second_flush_q;
+  pos_t after_first_q;
+  logic first_valid_q;
+  logic second_valid_q;
+  logic oldest_flushed;
+  logic [1:0] restart_q;
+  pos_t admit_pos_q;
+  pos_t fetch_pos_q;
+  pos_t header_end;
+
+  // head flags
+  wide_t end_room;
+  wide_t end_room_next;
+  wide_t end_room_last;
+  wide_t fresh_room;
+  wide_t fresh_room_next;
+  wide_t fresh_room_last;
+  logic short_end;
+  logic short_fresh;
+  logic tight_q;
+  logic idle_close_q;
+  logic commit_close_q;
+  logic header_ok_q;
+
+  // record ends, all from registers
+  assign stepping   = room_q <= 0;
+  assign append_end = seq_pos_q + pos_t'(head_size_i);
+  assign abort_end  = seq_pos_q + pos_t'(AbortBytes);
+  assign fixed_end  = seq_pos_q + pos_t'(RecOverhead);
+
+  always_comb begin
+    if (put_append_i) begin
+      record_end_o = append_end;
+      room_after   = room_q - room_t'(head_size_i);
+    end else if (put_abort_i) begin
+      record_end_o = abort_end;
+      room_after   = room_q - room_t'(AbortBytes);
+    end else begin
+      record_end_o = fixed_end;
+      room_after   = room_q - room_t'(RecOverhead);
+    end
+  end
+
+  // next stripe starts
+  assign eob_next = align_line(seq_pos_q + pos_t'(RecOverhead + LineBytes - 1));
+  assign line_pos = align_line(seq_pos_q + pos_t'(LineBytes - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_pos_q      <= '0;
+      stripe_start_q <= '0;
+      room_q         <= capacity_of(3'd1);
+      capacity_q     <= capacity_of(3'd1);
+      capacity_pos_q <= pos_t'(UnitBodyBytes);
+    end else if (put_eob_i) begin
+      seq_pos_q      <= eob_next;
+      stripe_start_q <= eob_next;
+      room_q         <= capacity_q;
+    end else if (put_append_i || put_commit_i || put_abort_i) begin
+      seq_pos_q <= record_end_o;
+      room_q    <= room_after;
+    end else if (put_mode_i) begin
+      seq_pos_q      <= line_pos;
+      stripe_start_q <= line_pos;
+      room_q         <= capacity_of(mode_lanes_i);
+      capacity_q     <= capacity_of(mode_lanes_i);
+      capacity_pos_q <= pos_t'(capacity_of(mode_lanes_i));
+    end else if (stepping) begin
+      // a full stripe closes and the next one opens C bytes on
+      stripe_start_q <= stripe_start_q + capacity_pos_q;
+      room_q         <= room_q + capacity_q;
+    end
+  end
+
+  // flushed stripe ends
+  assign flush_push = put_eob_i && !eob_commit_i;
+  assign flush_pop  = flush_count_q != '0 && reached(prog_pos_i, flush_end_q[0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_count_q <= '0;
+    end else begin
+      if (put_mode_i) begin
+        flush_count_q <= '0;
+      end else if (flush_push && !flush_pop) begin
+        flush_count_q <= flush_count_q + 1'b1;
+      end else if (flush_pop && !flush_push) begin
+        flush_count_q <= flush_count_q - 1'b1;
+      end
+    end
+  end
+
+  assign flush_slot = FlushPtrWidth'(flush_pop ? flush_count_q - 1'b1 : flush_count_q);
+
+  always_ff @(posedge clk_i) begin
+    if (flush_pop) begin
+      for (int unsigned entry = 0; entry + 1 < FlushDepth; entry++) begin
+        flush_end_q[entry] <= flush_end_q[entry+1];
+      end
+    end
+    if (flush_push) begin
+      flush_end_q[flush_slot] <= eob_next;
+    end
+  end
+
+  // Staging ends at the second unprogrammed stripe's end, so a record is staged only while at
+  // most one stripe waits before its own. Counting bytes instead let a short flushed stripe
+  // bring a third stripe into the window. Stripes closed by a commit are left out and counted
+  // as bytes, because staging would otherwise stall behind every barrier, and under load the
+  // next barrier is far away. Placement and fetch keep the plain two-stripe byte count, so
+  // payload for the next stripe is in flight when staging opens.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_pos_q    <= '0;
+      one_ahead_q    <= '0;
+      first_flush_q  <= '0;
+      second_flush_q <= '0;
+      after_first_q  <= '0;
+      first_valid_q  <= 1'b0;
+      second_valid_q <= 1'b0;
+      restart_q      <= '0;
+      admit_pos_q    <= '0;
+    end else begin
+      restart_q      <= {restart_q[0], put_mode_i};
+      fetch_pos_q    <= prog_pos_i + (capacity_pos_q << 1);
+      one_ahead_q    <= prog_pos_i + capacity_pos_q;
+      first_flush_q  <= flush_end_q[0];
+      second_flush_q <= flush_end_q[1];
+      after_first_q  <= flush_end_q[0] + capacity_pos_q;
+      first_valid_q  <= flush_count_q != '0;
+      second_valid_q <= flush_count_q > FlushCountWidth'(1);
+      // the pipeline still holds the old capacity for two cycles after a mode
+      if (restart_q != '0) begin
+        admit_pos_q <= prog_pos_i;
+      end else if (oldest_flushed) begin
+        admit_pos_q <= (second_valid_q && !reached(second_flush_q, after_first_q)) ?
+            second_flush_q : after_first_q;
+      end else begin
+        admit_pos_q <= (first_valid_q && !reached(first_flush_q, fetch_pos_q)) ? first_flush_q :
+            fetch_pos_q;
+      end
+    end
+  end
+
+  assign oldest_flushed = first_valid_q && reached(one_ahead_q, first_flush_q);
+
+  // A host record never ends in the last bytes of a stripe, where its commit would not fit,
+  // unless it does so from an empty stripe too. A record spans at most two stripe ends here.
+  assign end_room = wide_t'(room_q) - wide_t'(head_size_i);
+  assign end_room_next = end_room + wide_t'(capacity_q);
+  assign end_room_last = end_room_next + wide_t'(capacity_q);
+  assign fresh_room = wide_t'(capacity_q) - wide_t'(head_size_i);
+  assign fresh_room_next = fresh_room + wide_t'(capacity_q);
+  assign fresh_room_last = fresh_room_next + wide_t'(capacity_q);
+  assign short_end = short_of_commit(
+      end_room
+  ) || short_of_commit(
+      end_room_next
+  ) || short_of_commit(
+      end_room_last
+  );
+  assign short_fresh = short_of_commit(
+      fresh_room
+  ) || short_of_commit(
+      fresh_room_next
+  ) || short_of_commit(
+      fresh_room_last
+  );
+
+  assign header_end = seq_pos_q + pos_t'(HeaderBytes);
+
+  // flags for the head as it stands, read a cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tight_q        <= 1'b0;
+      idle_close_q   <= 1'b0;
+      commit_close_q <= 1'b0;
+      header_ok_q    <= 1'b0;
+    end else begin
+      tight_q <= room_q < head_need_i;
+      idle_close_q <= room_q != capacity_q && room_q < room_t'(head_size_i) &&
+          room_t'(head_size_i) <= capacity_q;
+      commit_close_q <= room_q != capacity_q && short_end && !short_fresh;
+      header_ok_q <= reached(fetch_pos_q, header_end);
+    end
+  end
+
+  assign seq_pos_o      = seq_pos_q;
+  assign admit_pos_o    = admit_pos_q;
+  assign fetch_pos_o    = fetch_pos_q;
+  assign stepping_o     = stepping;
+  assign tight_o        = tight_q;
+  assign idle_close_o   = idle_close_q;
+  assign commit_close_o = commit_close_q;
+  assign header_ok_o    = header_ok_q;
+  assign flush_space_o  = flush_count_q < FlushCountWidth'(FlushDepth);
+
+  // assertions
+`ifdef FORMAL
+  `define RFDR_SEQUENCER_STREAM_CHECKS
+`elsif SYNTHESIS
+`else
+  `define RFDR_SEQUENCER_STREAM_CHECKS
+`endif
+
+`ifdef RFDR_SEQUENCER_STREAM_CHECKS
+  room_t check_room;
+
+  assign check_room = room_t'(stripe_start_q + capacity_pos_q - seq_pos_q);
+
+`ifndef FORMAL
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property ($onehot0({put_append_i, put_commit_i, put_abort_i, put_eob_i, put_mode_i}));
+  assert property ((put_append_i || put_commit_i || put_abort_i) |-> !stepping);
+  assert property (flush_push |-> flush_count_q < FlushCountWidth'(FlushDepth));
+  assert property (put_append_i |-> !short_end || room_q == capacity_q || short_fresh);
+  assert property (flush_count_q <= FlushCountWidth'(FlushDepth));
+
+  // open stripe bookkeeping
+  assert property (stripe_start_q[4:0] == '0);
+  assert property (room_q <= capacity_q);
+  assert property (room_q > -room_t'(MaxPayload + RecOverhead));
+  assert property (check_room == room_q);
+  assert property (capacity_pos_q == pos_t'(capacity_q));
+  assert property (capacity_q == capacity_of(
+      3'd1
+  ) || capacity_q == capacity_of(
+      3'd2
+  ) || capacity_q == capacity_of(
+      3'd3
+  ) || capacity_q == capacity_of(
+      3'd4
+  ));
+
+  // staging never reaches past the fetch limit, two stripes on from the oldest unprogrammed one
+  assert property (reached(fetch_pos_q, admit_pos_q));
+  assert property (reached(prog_pos_i + pos_t'(2 * MaxLanes * UnitBodyBytes), fetch_pos_q));
+`else
+  always_comb begin
+    if (rst_ni) begin
+      if (put_append_i || put_commit_i || put_abort_i) assert (!stepping);
+      if (flush_push) assert (flush_count_q < FlushCountWidth'(FlushDepth));
+      if (put_append_i) assert (!short_end || room_q == capacity_q || short_fresh);
+      assert (flush_count_q <= FlushCountWidth'(FlushDepth));
+      assert (stripe_start_q[4:0] == '0);
+      assert (room_q <= capacity_q);
+      assert (room_q > -room_t'(MaxPayload + RecOverhead));
+      assert (check_room == room_q);
+      assert (capacity_pos_q == pos_t'(capacity_q));
+      assert (capacity_q == capacity_of(
+          3'd1
+      ) || capacity_q == capacity_of(
+          3'd2
+      ) || capacity_q == capacity_of(
+          3'd3
+      ) || capacity_q == capacity_of(
+          3'd4
+      ));
+    end
+  end
+`endif
+  `undef RFDR_SEQUENCER_STREAM_CHECKS
+`endif
+
+endmodule

@@ -157,13 +157,20 @@ Figures
    * - Figure
      - Test
    * - payload throughput, four and one lanes
-     - ``top_perf_throughput_4``, ``top_perf_throughput_1``
+     - ``top_perf_throughput_4*``, ``top_perf_throughput_1*``
    * - barrier latency, idle log, every lane count and record size
-     - ``top_perf_barrier_idle``
+     - ``top_perf_barrier_idle*``
    * - barrier latency under the throughput load
-     - ``top_perf_throughput_4``, ``top_perf_throughput_1``
+     - ``top_perf_throughput_4*``, ``top_perf_throughput_1*``
    * - scan rate of a clean four-lane 2 MiB log
-     - ``top_perf_scan``
+     - ``top_perf_scan*``
+
+Each figure is measured on five seeds, and the worst seed is the one
+reported. The idle-latency test also measures, without holding them to the
+target, a record that leaves no room for its commit in its stripe, a record
+larger than the room left behind a partly filled stripe and a record larger
+than a stripe. Each of them needs a second program time, and they are listed
+as known issues with their figures.
 
 Design review
 -------------
@@ -181,6 +188,10 @@ skipped, commit and end-of-burst placement, admission), the barrier tracker
 writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
 beats, no stall while staging and the lanes are ready). The sequencer and
 barrier tracker properties are also written as concurrent SVA in the units.
+Their harnesses assert reset in the first cycle and leave it free after
+that, so a reset may come at any cycle, and a cover shows a completion after
+such a reset. Both are proved by k-induction of depth 8, and their covers
+run to depths 16 (sequencer) and 24 (barrier tracker).
 The dealer's byte mapping is checked in simulation by the stripe writer
 testbench against its own reference instead. The dealer proof holds the lane
 count constant within a run and assumes the writer's formulas for G and the

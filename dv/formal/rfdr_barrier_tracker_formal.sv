@@ -67,17 +67,19 @@ module rfdr_barrier_tracker_formal
     return $signed(pos - target) >= 0;
   endfunction
 
-  // one reset at the start
+  // reset in the first cycle, and again at any later cycle
   logic initial_q = 1'b1;
+
+  // a reset after the first one, kept through the reset itself
+  logic reset_seen_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
     initial_q <= 1'b0;
+    if (!initial_q && !rst_ni) reset_seen_q <= 1'b1;
   end
 
   always_comb begin
-    if (initial_q)
-      assume (!rst_ni);
-      else assume (rst_ni);
+    if (initial_q) assume (!rst_ni);
   end
 
   // tags are opaque to the tracker, so numbering arrivals 0, 1, 2 ... loses no generality
@@ -201,6 +203,7 @@ module rfdr_barrier_tracker_formal
   // reachability of the cases the properties are about
   always_comb begin
     if (rst_ni) begin
+      cover (reset_seen_q && cpl_take && cpl.status == StsOk && watch_durable_q);
       cover (cpl_take && cpl.tag == watch_tag && watch_durable_q && cpl.status == StsOk);
       cover (cpl_take && cpl.tag == watch_tag && !watch_durable_q && watch_has_cover_q &&
              cpl.status == StsOk && !watch_programmed_q);

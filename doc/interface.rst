@@ -1061,12 +1061,8 @@ the lane model above.
      - as above
    * - barrier latency, idle log
      - one program time plus 96 cycles after the last record is staged
-     - every lane count, record sizes from 0 bytes up to a stripe less the
-       24 bytes of the commit and end-of-burst records, placed in an empty
-       open stripe or in one whose remaining room holds the record and the
-       commit. A larger record, or one behind a partly filled stripe it does
-       not fit in, needs one program time per stripe and cannot meet this
-       figure. Those cases are measured and reported.
+     - every lane count and record size, in an empty open stripe or behind
+       a partly filled one
    * - barrier latency, loaded
      - at most two stripe program times after the last record is staged
      - the throughput load, at one and at four lanes

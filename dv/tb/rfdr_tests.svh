@@ -585,7 +585,7 @@ class rfdr_test_perf_barrier_idle extends rfdr_test;
                    latency
                    ));
     if (!enforce) begin
-      rfdr_log::info("perf: the case above is outside the idle target and only reported");
+      rfdr_log::info("perf: the case above needs a second program time and is not held to the target");
       return;
     end
     measured++;

@@ -30,7 +30,7 @@ need_pdk = test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }; \
 	for lib in $(STDCELL_LIB) $(SRAM_LIBS); do \
 	  test -f $$lib || { echo "PDK file $$lib not found"; exit 1; }; done
 
-.PHONY: all lint elab test coverage formal synth model mutants format clean
+.PHONY: all lint elab test coverage formal synth pnr gate model mutants format clean
 
 all: lint elab test
 
@@ -91,15 +91,23 @@ formal:
 TECH_LEFS = $(SG13G2)/sg13g2_stdcell/lef/sg13g2_tech.lef $(SG13G2)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
 	$(foreach macro,$(SRAM_MACROS),$(SG13G2)/sg13g2_sram/lef/$(macro).lef)
 
-# the timing step writes its reports before failing on negative slack, so the path summary runs
-# either way and the step's exit status is kept for the end
+PLATFORM_HOME = $(FLOW_HOME)/platforms/ihp-sg13g2
+PLACE_ENV = RFDR_TRACKS=$(PLATFORM_HOME)/make_tracks.tcl RFDR_WIRE_RC=$(PLATFORM_HOME)/setRC.tcl \
+	RFDR_UTILIZATION=40 RFDR_DENSITY=0.6 RFDR_THREADS=$(PLACE_THREADS)
+PLACE_THREADS ?= 4
+
+# each timing step writes its reports before failing on negative slack, so the path summaries
+# run either way and the steps' exit status is kept for the end
 synth:
 	@$(call need_tools,yosys openroad python3)
 	@$(need_sources)
 	@$(need_pdk)
 	@for lef in $(TECH_LEFS); do test -f $$lef || { echo "PDK file $$lef not found"; exit 1; }; done
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set, the placed timing needs its platform"; exit 1; }
+	@for tcl in make_tracks.tcl setRC.tcl; do \
+	  test -f $(PLATFORM_HOME)/$$tcl || { echo "$(PLATFORM_HOME)/$$tcl not found"; exit 1; }; done
 	rm -rf $(BUILD)/synth
-	mkdir -p $(BUILD)/synth
+	mkdir -p $(BUILD)/synth/placed
 	TMPDIR=/tmp $(YOSYS_ENV) RFDR_BUILD=$(BUILD)/synth \
 	  yosys -q -l $(BUILD)/synth/yosys.log -c syn/synth.tcl
 	awk '$$1 ~ /^RM_IHPSG13_/ { print $$1, $$2 }' $(BUILD)/synth/netlist.v \
@@ -107,12 +115,78 @@ synth:
 	python3 syn/cells_by_unit.py --area $(BUILD)/synth/area_by_unit.txt \
 	  --units $(BUILD)/synth/units.txt --top $(TOP) --output $(BUILD)/synth/cells_by_unit.txt
 	status=0; $(YOSYS_ENV) RFDR_LEFS="$(TECH_LEFS)" RFDR_BUILD=$(BUILD)/synth \
+	  RFDR_NETLIST=$(BUILD)/synth/netlist.v \
 	  openroad -no_splash -exit syn/timing.tcl > $(BUILD)/synth/timing.log 2>&1 || status=$$?; \
 	python3 syn/paths_by_unit.py --units $(BUILD)/synth/units.txt \
 	  --endpoints $(BUILD)/synth/endpoints.tsv --output $(BUILD)/synth/paths_by_unit.txt; \
+	placed_status=0; $(YOSYS_ENV) $(PLACE_ENV) RFDR_LEFS="$(TECH_LEFS)" RFDR_PLACE=1 \
+	  RFDR_BUILD=$(BUILD)/synth/placed RFDR_NETLIST=$(BUILD)/synth/netlist.v \
+	  openroad -no_splash -exit syn/timing.tcl > $(BUILD)/synth/placed/timing.log 2>&1 \
+	  || placed_status=$$?; \
+	python3 syn/paths_by_unit.py --units $(BUILD)/synth/units.txt \
+	  --endpoints $(BUILD)/synth/placed/endpoints.tsv --output $(BUILD)/synth/placed/paths_by_unit.txt \
+	  --stage "after global placement and repair_design, estimated wires"; \
 	cat $(BUILD)/synth/cells_by_unit.txt $(BUILD)/synth/timing_summary.txt; \
-	echo "macros: $$(wc -l < $(BUILD)/synth/macros.txt), reports in $(BUILD)/synth"; \
-	test $$status -eq 0 || { tail -n 3 $(BUILD)/synth/timing.log; exit $$status; }
+	echo; cat $(BUILD)/synth/placed/timing_summary.txt; \
+	echo "macros: $$(wc -l < $(BUILD)/synth/macros.txt), reports in $(BUILD)/synth and $(BUILD)/synth/placed"; \
+	test $$status -eq 0 || { tail -n 3 $(BUILD)/synth/timing.log; exit $$status; }; \
+	test $$placed_status -eq 0 || { tail -n 3 $(BUILD)/synth/placed/timing.log; exit $$placed_status; }
+
+# layout unit by unit in the OpenROAD flow, each unit at its full size; the units run one after
+# the other and every unit is checked, so one failure does not hide the others
+PNR_UNITS ?= rfdr_fetch_dma rfdr_sequencer rfdr_barrier_tracker
+PNR_CORES ?= 4
+
+pnr:
+	@$(call need_tools,yosys openroad klayout python3)
+	@$(need_sources)
+	@$(need_pdk)
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "the OpenROAD flow is not found, set FLOW_HOME"; exit 1; }
+	rm -rf $(BUILD)/pnr
+	mkdir -p $(BUILD)/pnr
+	@failed=0; for unit in $(PNR_UNITS); do \
+	  work=$(abspath $(BUILD))/pnr/$$unit; mkdir -p $$work; \
+	  echo "layout of $$unit, log in $$work/flow.log"; \
+	  MAKEFLAGS= make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+	    RFDR_UNIT=$$unit WORK_HOME=$$work NUM_CORES=$(PNR_CORES) > $$work/flow.log 2>&1 \
+	    || { echo "FAIL $$unit: the flow stopped, see $$work/flow.log"; \
+	         echo "FAIL $$unit: the flow stopped" >> $(BUILD)/pnr/summary.txt; failed=1; continue; }; \
+	  python3 syn/pnr/check_pnr.py --work $$work --unit $$unit --summary $(BUILD)/pnr/summary.txt \
+	    || failed=1; \
+	done; test $$failed -eq 0
+	@echo "pnr passed: $(PNR_UNITS)"
+
+# gate level, on the netlist of make synth
+SRAM_MODELS = $(foreach model,RM_IHPSG13_1P_core_behavioral_bm_bist RM_IHPSG13_1P_1024x64_c2_bm_bist \
+	RM_IHPSG13_2P_core_behavioral_bm_bist_ideal RM_IHPSG13_2P_256x32_c2_bm_bist,\
+	$(SG13G2)/sg13g2_sram/verilog/$(model).v)
+GATE_NETLIST = $(BUILD)/synth/netlist_ports.v
+GATE_SEED ?= 1
+
+gate:
+	@$(call need_tools,yosys verilator iverilog vvp)
+	@$(need_pdk)
+	@test -f $(GATE_NETLIST) || { echo "$(GATE_NETLIST) not found, run make synth first"; exit 1; }
+	rm -rf $(BUILD)/gate
+	mkdir -p $(BUILD)/gate
+	$(YOSYS_ENV) RFDR_BUILD=$(BUILD)/gate RFDR_NETLIST=$(GATE_NETLIST) \
+	  yosys -q -l $(BUILD)/gate/cells.log -c dv/gate/rfdr_gate_cells.tcl
+	RFDR_BUILD=$(BUILD)/gate RFDR_NETLIST=$(GATE_NETLIST) yosys -q -l $(BUILD)/gate/harness.log -c dv/gate/rfdr_gate_harness.tcl
+	iverilog -g2012 -gno-specify -DFUNCTIONAL -s tb_rfdr_gate_reset -o $(BUILD)/gate/reset.vvp \
+	  dv/gate/tb_rfdr_gate_reset.v $(BUILD)/gate/rfdr_gate_harness.v $(GATE_NETLIST) \
+	  $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_stdcell.v $(SRAM_MODELS)
+	vvp -n $(BUILD)/gate/reset.vvp > $(BUILD)/gate/reset.log 2>&1
+	grep -qx "TEST PASSED" $(BUILD)/gate/reset.log || { tail -n 5 $(BUILD)/gate/reset.log; exit 1; }
+	RFDR_GATE_CELLS=$(abspath $(BUILD))/gate/rfdr_top_cells.v verilator --binary --assert \
+	  --x-assign unique --x-initial unique -j 2 --top-module rfdr_tb_top -Mdir $(BUILD)/gate/obj \
+	  -o rfdr_tb_top -f dv/gate/rfdr_gate_top.f rtl/lint.vlt > $(BUILD)/gate/build.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/gate/build.log; exit 1; }
+	$(BUILD)/gate/obj/rfdr_tb_top +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
+	  +test=smoke_one_append > $(BUILD)/gate/smoke_one_append.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/gate/smoke_one_append.log; exit 1; }
+	! grep -E "%Error|%Fatal|Assertion failed|TEST FAILED" $(BUILD)/gate/smoke_one_append.log
+	grep -qx "TEST PASSED" $(BUILD)/gate/smoke_one_append.log
+	@echo "gate passed: reset from unknown values and smoke_one_append on the synthesized netlist"
 
 model:
 	@test -f dv/model/Makefile || { echo "dv/model/Makefile not found, no model to run"; exit 1; }

@@ -82,6 +82,7 @@ def main():
     parser.add_argument("--units", required=True)
     parser.add_argument("--endpoints", required=True)
     parser.add_argument("--output", required=True)
+    parser.add_argument("--stage", default="after repair_design, before placement")
     args = parser.parse_args()
 
     units = read_units(args.units)
@@ -105,7 +106,7 @@ def main():
             distinct[key] = dict(path, bits=1)
 
     header = "    slack  arrival stages max_stage  startpoint  ->  endpoint"
-    lines = ["Worst setup path by unit (ns, after repair_design, before placement)", "",
+    lines = [f"Worst setup path by unit (ns, {args.stage})", "",
              f"{'unit':32} {'failing':>7}  worst path", f"{'':32} {'':>7}  {header.strip()}"]
     for unit in sorted(worst, key=lambda unit: worst[unit]["slack"]):
         lines.append(f"{unit:32} {failing.get(unit, 0):7d}  {describe(worst[unit]).strip()}")

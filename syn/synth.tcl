@@ -23,7 +23,9 @@ foreach cell $dont_use {
 read_slang -D SYNTHESIS --ignore-assertions --ignore-timing --keep-hierarchy --top $top -f $file_list
 hierarchy -check -top $top
 
-synth -top $top
+# generic mapping is left to the timed abc pass below, because the generic abc of synth builds
+# ripple adders and spends most of the run on equivalence sweeps that the timed pass redoes
+synth -top $top -noabc
 
 # flops named after their register, so timing reports show the rtl name, before dfflibmap
 # inverts the flops that reset to one and their outputs lose the name
@@ -48,6 +50,10 @@ flatten
 opt_clean -purge
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO
 setundef -zero
+
+# the same netlist with whole ports, for the gate-level testbenches
+write_verilog -noattr -noexpr -nohex -nodec $build/netlist_ports.v
+
 splitnets -ports
 opt_clean -purge
 check -assert

@@ -1,5 +1,6 @@
 set top $::env(RFDR_TOP)
 set build $::env(RFDR_BUILD)
+set placed [expr {[info exists ::env(RFDR_PLACE)] && $::env(RFDR_PLACE)}]
 
 foreach lef $::env(RFDR_LEFS) {
   read_lef $lef
@@ -8,7 +9,7 @@ read_liberty $::env(RFDR_STDCELL_LIB)
 foreach lib $::env(RFDR_SRAM_LIBS) {
   read_liberty $lib
 }
-read_verilog $build/netlist.v
+read_verilog $::env(RFDR_NETLIST)
 link_design $top
 read_sdc $::env(RFDR_SDC)
 set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
@@ -16,11 +17,33 @@ set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 # data pins only, because resets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0
 
+if {$placed} {
+  set_thread_count $::env(RFDR_THREADS)
+
+  # floorplan, with the macros placed among the cells by the mixed-size global placement
+  initialize_floorplan -utilization $::env(RFDR_UTILIZATION) -aspect_ratio 1.0 -core_space 20 \
+    -site CoreSite
+  source $::env(RFDR_TRACKS)
+  source $::env(RFDR_WIRE_RC)
+
+  # cells first, then the pins next to their cells, then cells again against the pins
+  global_placement -skip_io -density $::env(RFDR_DENSITY)
+  place_pins -hor_layers Metal3 -ver_layers Metal2
+  global_placement -density $::env(RFDR_DENSITY)
+  estimate_parasitics -placement
+  report_design_area > $build/area_placed.txt
+}
+
 set unrepaired_slack [worst_slack -max]
 
-# buffer trees are built from fanout and pin load alone, because nothing is placed yet, and
-# wires are not modelled, so this slack is an upper bound on what layout will reach
-repair_design -pre_placement
+if {$placed} {
+  repair_design
+  estimate_parasitics -placement
+} else {
+  # buffer trees are built from fanout and pin load alone, because nothing is placed yet, and
+  # wires are not modelled, so this slack is an upper bound on what layout will reach
+  repair_design -pre_placement
+}
 report_design_area > $build/area_repaired.txt
 
 report_checks -path_delay max -group_path_count 20 -fields {slew cap fanout} -digits 3 \
@@ -66,6 +89,11 @@ set setup_slack [worst_slack -max]
 set hold_slack [worst_slack -min]
 set violations [regexp -all {VIOLATED} [read [open $build/design_rules.txt]]]
 set summary [open $build/timing_summary.txt w]
+if {$placed} {
+  puts $summary "after global placement with estimated wire parasitics"
+} else {
+  puts $summary "before placement, wires not modelled"
+}
 puts $summary [format "clock period        %.3f ns" [get_property [get_clocks clk] period]]
 puts $summary [format "worst setup slack   %.3f ns" $setup_slack]
 puts $summary [format "total negative setup slack %.3f ns" [total_negative_slack -max]]

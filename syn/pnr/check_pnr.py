@@ -1,0 +1,85 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("slow", "fast")
+SIGNOFF_FIELDS = {
+    **{f"corner {corner} {check}": float for corner in CORNERS for check in ("setup", "hold")},
+    "cells": int,
+    "cell area": float,
+    "macros": int,
+    "fill and decap cells": int,
+    "unrouted nets": int,
+}
+
+
+def read_signoff(path):
+    figures = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = re.fullmatch(r"(.*?) (-?[0-9.]+)", line.strip())
+        if line.startswith("core "):
+            continue
+        if not match or match.group(1) not in SIGNOFF_FIELDS:
+            raise ValueError(f"{path}:{number}: cannot parse '{line}'")
+        figures[match.group(1)] = SIGNOFF_FIELDS[match.group(1)](match.group(2))
+    missing = sorted(set(SIGNOFF_FIELDS) - set(figures))
+    if missing:
+        raise ValueError(f"{path}: no line for {', '.join(missing)}")
+    return figures
+
+
+def read_route_violations(path):
+    metrics = json.loads(path.read_text())
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise ValueError(f"{path}: no {key}")
+    return int(metrics[key])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", required=True, help="work folder of one flow run")
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--summary", help="file to append the result line to")
+    args = parser.parse_args()
+
+    work = Path(args.work)
+    reports = work / "reports" / "ihp-sg13g2" / "rfdr" / "base"
+    logs = work / "logs" / "ihp-sg13g2" / "rfdr" / "base"
+    try:
+        figures = read_signoff(reports / "rfdr_signoff.rpt")
+        violations = read_route_violations(logs / "5_2_route.json")
+    except (OSError, ValueError, json.JSONDecodeError) as error:
+        print(f"FAIL {args.unit}: {error}")
+        return 1
+
+    problems = []
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            slack = figures[f"corner {corner} {check}"]
+            if slack < 0:
+                problems.append(f"{check} slack {slack:.3f} ns at the {corner} corner")
+    if figures["unrouted nets"]:
+        problems.append(f"{figures['unrouted nets']} unrouted nets")
+    if violations:
+        problems.append(f"{violations} router DRC violations")
+
+    line = (f"{args.unit:24} cells {figures['cells']:6d}  area {figures['cell area']:10.1f} um2  "
+            f"macros {figures['macros']}  "
+            + "  ".join(f"{corner} setup {figures[f'corner {corner} setup']:.3f} "
+                        f"hold {figures[f'corner {corner} hold']:.3f}" for corner in CORNERS)
+            + f"  unrouted {figures['unrouted nets']}  drc {violations}")
+    verdict = f"FAIL {args.unit}: {', '.join(problems)}" if problems else f"PASS {args.unit}"
+    if args.summary:
+        with open(args.summary, "a") as handle:
+            handle.write(line + "\n" + verdict + "\n")
+    print(line)
+    print(verdict)
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

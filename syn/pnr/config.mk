@@ -1,0 +1,38 @@
+RFDR_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+RFDR_UNIT ?= rfdr_fetch_dma
+SRAM_HOME = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = RM_IHPSG13_1P_1024x64_c2_bm_bist RM_IHPSG13_2P_256x32_c2_bm_bist
+
+export PLATFORM = ihp-sg13g2
+export DESIGN_NAME = $(RFDR_UNIT)
+export DESIGN_NICKNAME = rfdr
+
+export VERILOG_FILES = $(addprefix $(RFDR_ROOT)/,$(shell grep -v -e '^[-+]' -e '^ *$$' $(RFDR_ROOT)/rtl/rfdr.f))
+export SDC_FILE = $(RFDR_ROOT)/syn/rfdr.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+
+# the timing controls ignored are the default clocking blocks of the assertions
+export SYNTH_SLANG_ARGS = --ignore-timing
+
+# macros, read at every corner
+export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lib/$(macro)_fast_1p32V_m55C.lib)
+export CORNERS = slow fast
+
+# floorplan
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 20 20
+export PDN_TCL = $(RFDR_ROOT)/syn/pnr/pdn.tcl
+
+# timing repair
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.05
+export TNS_END_PERCENT = 100
+
+export NUM_CORES ?= 4
+export POST_FINAL_REPORT_TCL = $(RFDR_ROOT)/syn/pnr/signoff.tcl

@@ -1,0 +1,51 @@
+# figures for the sign-off check, from the routed design with extracted parasitics
+set report [open $::env(REPORTS_DIR)/rfdr_signoff.rpt w]
+
+foreach corner $::env(CORNERS) {
+  puts $report [format "corner %s setup %.3f" $corner [worst_slack -corner $corner -max]]
+  puts $report [format "corner %s hold %.3f" $corner [worst_slack -corner $corner -min]]
+}
+
+# cells by kind, fill and decap cells counted apart
+set cells 0
+set macros 0
+set physical 0
+set cell_area 0.0
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master getType] in {CORE_SPACER CORE_ANTENNACELL CORE_WELLTAP ENDCAP}
+            || [string match sg13g2_decap_* [$master getName]]
+            || [string match sg13g2_fill_* [$master getName]]} {
+    incr physical
+  } else {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+puts $report "cells $cells"
+puts $report [format "cell area %.1f" $cell_area]
+puts $report "macros $macros"
+puts $report "fill and decap cells $physical"
+
+# a signal net with more than one pin and no wire is unrouted
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "unrouted nets $unrouted"
+
+set core [$block getCoreArea]
+puts $report [format "core %.1f x %.1f" [expr {double([$core dx]) / $dbu}] \
+  [expr {double([$core dy]) / $dbu}]]
+close $report

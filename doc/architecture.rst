@@ -113,25 +113,38 @@ lies wholly below it. Commit and end-of-burst records
 skip the check, and the 64 bytes kept free make room for them.
 
 Because ``staged_pos`` moves only after the append's completion has been
-accepted by the rings, a lazy barrier that completes on ``staged_pos`` can
-never be written to the completion ring ahead of its cover.
+accepted by the rings, and every barrier, lazy or durable, waits for
+``staged_pos`` to reach its cover, a barrier can never be written to the
+completion ring ahead of its cover. The rings therefore serve their four
+completion sources in plain round-robin order, through one queue.
 
 Append path
 -----------
 
 The rings fetch up to eight descriptors in one burst and queue them for the
-sequencer. The sequencer keeps a short input queue so that it can see a
+sequencer. The batch size is decided over two cycles: the room up to the tail
+and to the ring end is registered first, and the free slots are applied in the
+next cycle, so a batch is issued at most every other cycle. The eight slots
+keep only the descriptor words that a command reads (168 of 256 bits). The
+sequencer keeps a short input queue so that it can see a
 durable barrier behind the append it is placing. For an append it checks the
 type, takes the LSN, fixes the extent ``[seq_pos, seq_pos + 12 + len)`` and
 sends the record command to the framer and the payload command to the fetch
 DMA on separate channels. Both consume in sequence order.
 
-The fetch DMA splits a payload at 256-byte host address boundaries, so no
-burst is longer than 32 beats, and issues up to eight bursts on IDs 0 to 7.
-Each ID owns one 32-beat slot of the reorder buffer, which is two 256 x 32
-two-port macros side by side. Beats are written as they return and drained in
-submission order at one beat a cycle. Eight bursts of about 230 bytes cover
-200 cycles of host latency at 8 bytes a cycle.
+The fetch DMA splits a payload into bursts of 32 beats from its first beat,
+cut short only at a 4 KiB boundary or at the payload's end, and issues up to
+eight bursts on IDs 0 to 7. The reorder buffer is a ring of 256 beats in two
+256 x 32 two-port macros side by side. A burst is given the lowest free ID
+and as many ring beats as it has when its address is issued. Beats are
+written at the burst's base plus the beats received so far, each with a
+valid flag, and drained in issue order at one beat a cycle. An ID is free
+again as soon as its last beat is written, so a burst that returns early
+never waits for the drain of an earlier one, and a short burst holds only the
+ring space it needs. Eight bursts of about 230 bytes cover 200 cycles of host
+latency at 8 bytes a cycle. The read address is registered at the port, and a
+burst's admission is compared a cycle late, which is safe because
+``admit_pos`` only moves forward.
 
 The framer writes the header line first, then rotates the payload from its
 host alignment to its stream offset, runs the CRC and writes 32-byte lines
@@ -217,7 +230,14 @@ Space and erase
 The space manager holds the head as a block and page, so a change of segment
 size never moves it. Erase-ahead uses one erase slot per lane beside the
 programs. The bad-block table is a register array per lane, compared in
-parallel on every address lookup. A lookup answers in the next cycle.
+parallel on every address lookup. A lookup answers in the next cycle. A lane
+engine leaves a cycle between its map requests, and the space manager looks
+up the erase pointer with the same comparators in that cycle and keeps the
+result until the table or the pointer changes. The spares in use are kept as
+a bitmap per lane, set on an allocation and rebuilt from the entries of the
+lane that firmware writes, so the spare list needs no compare of its own. An
+erase fail with no spare or entry left stops the generation and puts the
+stripe writer into media fault once no stripe is being programmed.
 
 Scan
 ----
@@ -230,6 +250,31 @@ de-striper reads the regions line by line and rebuilds the stream at 8 bytes
 a cycle. The record parser checks headers and CRCs and hands records to the
 replay DMA, which writes long address-sequential bursts with the write
 address issued ahead of the data and at least eight bursts outstanding.
+
+The replay DMA has a splitter per client, and the write address goes to the
+client that has a burst and room for its response, alternating when both
+have, so a scan whose responses lag never holds back a completion write. A
+burst waiting for its response keeps only its length and two flags. The
+address reported with a write error follows from the end of the burst before
+it, and only a command that does not start where the client's previous one
+ended leaves its address in a queue of four. The address, write data and
+response channels are registered at the port.
+
+Each lane gathers eight read beats into one line and pauses its read while
+that line waits for staging. The lanes, the trailer check and the
+de-striper share the scanner's staging port round robin, and a choice is
+held until staging takes it, because staging needs a stable request. The
+de-striper's words pass through a skid buffer, so the parser's ready never
+reaches the line buffer or its counters.
+
+A unit that does not continue the log, or whose body CRC fails, is probed
+in the lane's next two unused spares, one after the other. No read ahead is
+issued from a stripe's first probe until its verdict is taken, so that a
+probe never waits behind reads that a log end would discard. A clean log
+still costs up to six probe reads per lane at its end (the erased stripe,
+the next stripe and page 0 of the next segment). The gap list is kept in a
+256 x 32 two-port macro, three words an entry, with the closed flags in
+flops. It is written once per gap and read once at the end.
 
 Budgets
 -------

@@ -30,12 +30,15 @@ Environment
      - ``dv/tb/rfdr_host_mem.svh``
      - AXI4 slave, sparse memory, configurable latency, out-of-order read
        return across IDs, random backpressure on every channel, injected
-       read and write errors, AXI rule checks
+       read and write errors, AXI rule checks, and optionally a bus that
+       is not reset with the block (bursts issued before a reset finish
+       after it, and the quiet time after the reset is checked)
    * - flash lane
      - ``dv/tb/rfdr_flash_lane.svh``
      - channel protocol and timing contract, sparse pages, page-order and
-       reprogram checks, program and erase failures, read bit flips, power
-       cut that tears in-flight programs and erases
+       reprogram checks, program and erase failures, a failed program that
+       keeps its trailer over a damaged body, read bit flips, power cut that
+       tears in-flight programs and erases
    * - drivers
      - ``dv/tb/rfdr_apb_driver.svh``, ``dv/tb/rfdr_ring_driver.svh``
      - APB4 accesses and the firmware calls ``fdr_mode``, ``fdr_append``,
@@ -44,11 +47,37 @@ Environment
      - ``dv/tb/rfdr_ref_pkg.sv``
      - records, SEC-DED, CRC, stripes, units and trailers at every lane
        count, completion and barrier prediction, media image checks, exact
-       scan prediction for any image, the four invariants
+       scan prediction for any image and bad-block table, the four
+       invariants
    * - scoreboard and monitors
      - ``dv/tb/rfdr_scoreboard.svh``, ``dv/tb/rfdr_monitors.svh``
      - completion matching, barrier order, throughput, barrier latency and
        scan rate against their targets
+   * - tests
+     - ``dv/tb/rfdr_tests.svh``, ``dv/tb/rfdr_ref_tests.svh``,
+       ``dv/tb/rfdr_tests_faults.svh``, ``dv/tb/rfdr_tests_corners.svh``
+     - directed and random top-level tests, selected by ``+test=``
+
+The testbench builds the block with four lanes. ``dv/tb/rfdr_tb_top_l2.f``
+builds it with ``Cfg.Lanes`` of two (``RFDR_TB_LANES``) for the
+``top_l2_*`` tests.
+
+Media faults
+~~~~~~~~~~~~
+
+The cycle at which the block enters media fault cannot be predicted from the
+ports, so a test that provokes one opens a window in which every append and
+barrier may complete either as usual or with MEDIA_ERROR. The scoreboard and
+the reference model require the MEDIA_ERROR appends to form a suffix of the
+window in submission order, and the MEDIA_ERROR barriers a suffix in issue
+order, with results of zero for appends and the cover LSN for barriers. Once
+every command of the window has completed, the faulted appends are taken out
+of the log, NEXT_LSN must equal the next LSN so found, and later commands
+must complete with MEDIA_ERROR until the next mode command. The generation
+after the fault is matched on the media with whatever previous last LSN its
+start names, which must not lie before the last acknowledged durable record,
+and the scan must list the LSNs in between as a closed dropped-at-media-fault
+entry.
 
 Invariants
 ----------
@@ -64,9 +93,13 @@ scans.
    * - After a power cut at any cycle the scan recovers every record covered
        by an acknowledged durable barrier, bit-exact and in LSN order.
      - ``top_power_cut_*``, ``top_power_cut_ack_*``, ``top_power_cut_twice_*``,
-       ``top_reset_mid_traffic*``, ``top_program_fail*``
+       ``top_reset_mid_traffic*``, ``top_program_fail*``,
+       ``top_power_cut_erase``, ``top_power_cut_retry``,
+       ``top_media_fault_*``, ``top_spare_exhausted``, ``top_lsn_wrap_cut_*``,
+       ``top_l2_power_cut``
    * - The scan recovers nothing past the first gap.
-     - the same, ``top_flip_header_two_*``, ``top_lsn_wrap_stale``
+     - the same, ``top_flip_header_two_*``, ``top_flip_trailer_two_*``,
+       ``top_scan_read_fail*``, ``top_lsn_wrap_stale``
    * - No LSN is issued twice or skipped.
      - every top-level test (completion check); the sequencer proof
    * - Barriers complete in issue order.
@@ -100,6 +133,11 @@ Features and cases
      - ``top_barrier_order*``, ``sequencer_tracker*``
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid_traffic*``, ``top_regs_reset``, ``regs_map*``
+   * - reset in mid-burst with a host bus that keeps its bursts: no address
+       and both response readies high for 1,024 cycles, stray beats and
+       responses discarded with ERR_CODE 3 and their ID, no interrupt, APB
+       access in the first cycle after reset
+     - ``top_reset_mid_burst_*``
    * - register map, reset values, W1C, PSLVERR, PREADY in reset
      - ``regs_map*``, ``top_regs_reset``
    * - power cuts at every lane count under random traffic, lanes at
@@ -118,25 +156,83 @@ Features and cases
    * - program fail and retry into a spare, fail on the first spare and pass
        on the second, power cut before firmware saves the table
      - ``top_program_fail*``, ``stripe_writer_faults*``
-   * - spare pool exhausted, media fault, a mode command after it
-     - ``stripe_writer_faults*`` (unit level only)
-   * - erase fail, log full released by a checkpoint write
+   * - program fail on a unit and both its spares under traffic: media
+       fault, MEDIA_ERROR for pending and new barriers and new appends,
+       staging dropped, interrupt and status, then a mode command, a new
+       generation, a power cut and a scan over both generations with the
+       dropped-at-media-fault entry
+     - ``top_media_fault_*``, ``top_l2_media_fault``, ``stripe_writer_faults*``
+   * - a mode command in media fault while records sequenced before the
+       fault may still be framed
+     - ``top_media_fault_early``
+   * - bad-block table exhausted by repeated program fails in one lane,
+       the table saved over APB and loaded before the scan (with eight
+       entries and 16 spares per lane the table runs out before the spare
+       pool, so the pool itself cannot be emptied)
+     - ``top_spare_exhausted``; ``space_mgr_ring*`` for an erase fail with
+       no entry left (unit level only)
+   * - spare pool of one lane emptied by earlier retries in that lane
+     - ``stripe_writer_spare_pool*`` (unit level only)
+   * - reset while a unit is replayed or programmed on its spare
+     - ``stripe_writer_reset_retry*``, ``top_program_fail*``
+   * - erase fail: the block remapped whole to a spare that is erased
+       before use, BAD_BLOCK, the table entry read back over APB
+     - ``top_erase_fail_*``, ``space_mgr_ring*``
+   * - an erase fail on the replacing spare
      - ``space_mgr_ring*`` (unit level only)
+   * - a failed program whose trailer survives over a bad body, the retry
+       passing in the spare, a power cut before the table is saved
+     - ``top_program_fail_trailer``
+   * - log full at the checkpoint's segment with the staging ring full and
+       a durable barrier waiting, released by a checkpoint write, a second
+       checkpoint write during the erase, refused writes (backward and past
+       the head)
+     - ``top_log_full``, ``space_mgr_ring*``
+   * - mode commands with a lane count or segment size out of range
+     - ``top_bad_mode``, ``top_l2_bad_mode``
+   * - host write error in the scan's replay: the scan runs to its end,
+       WRITE_ERROR, ERR_CODE and ERR_ADDR
+     - ``top_scan_write_error``
+   * - uncorrectable trailer word: dropped unit at the top level
+     - ``top_flip_trailer_two_*``
+   * - page reads that fail during a scan (status fail, the data unusable)
+       on one lane and on several: the units are lost and classified as
+       dropped units or a torn tail
+     - ``top_scan_read_fail``, ``top_scan_read_fail_several``
+   * - durable barrier whose cover ends within 24 bytes of a stripe end, at
+       every lane count, against two program times plus 30 cycles
+     - ``top_barrier_stripe_end``
+   * - power cut during an erase-ahead and during a program retry
+     - ``top_power_cut_erase``, ``top_power_cut_retry``
+   * - a barrier's completion after those of the appends it covers, with
+       slow payload reads, slow completion writes and a small completion
+       ring (checked on every barrier of every test)
+     - ``top_cover_order_*``
+   * - LSNs crossing 2^32 under traffic with a power cut, reached through
+       NEXT_LSN
+     - ``top_lsn_wrap_cut_*``, ``top_lsn_wrap_stale``
+   * - a build with two lanes
+     - ``top_l2_*``
    * - 178-byte burst over three lanes with two pad bytes, zero-length
        records, every burst length mod N, records spanning stripes, close
        before a record that does not fit
      - ``stripe_writer_*``
    * - out-of-order read return, unaligned addresses, 256 bytes at offset 4,
-       4 KiB crossings, read errors, reset in mid-burst
+       4 KiB crossings, read errors, reset in mid-burst with the slave's
+       bursts returned after it as stray beats, requests in the first cycle
+       after reset, no address in the quiet time
      - ``fetch_dma*``
-   * - replay writes, write errors, response order
+   * - replay writes, write errors and their addresses, response order,
+       stray responses after a reset, commands in the first cycle after
+       reset, completions beside a scan client whose responses are held
      - ``replay_dma*``
    * - CRC against zlib over lengths 0 to 65,535 at every alignment, SEC-DED
        against an independent encoder
      - ``framer_random*``, ``ref_model_selftest``
    * - staging port arbitration and read latency
      - ``staging_random*``
-   * - ring fetch in batches, completion writes with the phase bit
+   * - ring fetch in batches, completion writes with the phase bit,
+       round-robin service of the completion sources
      - ``rings_traffic*``
    * - segment ring, erase-ahead, checkpoint, bad-block table, generation
        placement
@@ -144,9 +240,20 @@ Features and cases
    * - scan of clean, torn, dropped, corrupted and stale images, generation
        continuation
      - ``scanner*``, ``top_power_cut_twice_*``
+   * - unsaved remaps behind units that are erased, stale, or whose trailer
+       survived a wrong body, a stale lane whose probes find nothing, no gap
+       offered between reset and the first scan
+     - ``scanner``, ``scanner_s2``, ``scanner_s3``, ``scanner_spare_alone``
    * - FIFO, skid buffer and RAM wrappers, also against the PDK's macro
        models
      - ``common_*``
+
+LSNs are carried past 2^32 by writing NEXT_LSN while the log is quiesced.
+Stream byte positions cannot be set from the ports: HEAD and NEXT_LSN are the
+only positions software writes, and the trailers show byte offsets only
+within one stripe. Carrying a stream byte position past 2^32 takes 4 GiB of
+logging, about 690 million cycles at the throughput target, which no test in
+CI can run, so that case is not covered at the top level.
 
 Figures
 -------
@@ -163,7 +270,9 @@ Figures
    * - barrier latency under the throughput load
      - ``top_perf_throughput_4``, ``top_perf_throughput_1``
    * - scan rate of a clean four-lane 2 MiB log
-     - ``top_perf_scan``
+     - ``top_perf_scan`` (bytes read over the time from the first read),
+       ``scanner_scan_rate*`` (log bytes over the whole scan, unit lane
+       model)
 
 Design review
 -------------
@@ -181,17 +290,37 @@ skipped, commit and end-of-burst placement, admission), the barrier tracker
 writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
 beats, no stall while staging and the lanes are ready). The sequencer and
 barrier tracker properties are also written as concurrent SVA in the units.
-The dealer's byte mapping is checked in simulation by the stripe writer
-testbench against its own reference instead. The dealer proof holds the lane
-count constant within a run and assumes the writer's formulas for G and the
-line count.
+
+The dealer proof takes its sizes from the stripe writer's own sizing unit
+(``rfdr_stripe_size``) and proves that they are G = ceil(V / 4N), ceil(4NG /
+32) staging lines and ceil(V / N) bytes a unit for every valid count. Each
+task fixes the number of lanes built (one to four), and the lane count of
+the run may change between passes whenever no pass, read or beat is in
+flight, as a mode command on a quiesced log does. Reset may be asserted in
+any cycle, and the tracked byte is chosen afresh at each pass. The prove tasks
+are complete proofs by k-induction at depth 2 and the cover tasks are bounded
+at 32 cycles. In simulation the same properties are concurrent assertions of
+``rfdr_stripe_deal_check``, which the stripe writer testbench binds to the
+dealer and which checks every byte of every pass rather than one tracked
+byte. The sizing relations are also concurrent assertions in
+``rfdr_stripe_size``.
 
 Coverage
 --------
 
-``make coverage`` gathers Verilator line and branch coverage of the RTL over
-every test and reports it per file against 90%. Exclusions are listed with
-their reasons in ``dv/coverage_exclusions.list``.
+Every testbench is built with Verilator's line and user coverage, so one run of
+``make test`` gives both the verdicts and the coverage data. ``make coverage``
+merges the data of the passing tests of that run (it runs only tests whose
+result is missing or older than their sources) and requires 90% of the lines
+and of the branches, in every RTL file and in total. A missing data file, an
+unparsed line of the data, a figure below 90% or an exclusion that matches
+nothing fails the target. Exclusions are listed with their reasons in
+``dv/coverage_exclusions.list``. The CRC table functions of ``rfdr_crc32`` are
+excluded because they run only at elaboration.
+
+Every bin of the cover points below must be hit. A bin that no test reaches yet
+is listed in ``dv/known_issues.list`` as ``coverage:<bin>`` with its reason, and
+is reported without failing the target.
 
 The cover points of this plan are covergroups of the top-level testbench,
 collected with ``--coverage-user``. They are sampled from what the
@@ -232,7 +361,7 @@ environment sees at the block's ports, never from RTL internals.
      - environment, power cut
    * - injected_fault
      - program fail, erase fail, header single flip, header double flip,
-       trailer flip, host read error, host write error
+       trailer flip, host read error, host write error, lane read fail
      - lane models, host memory model, bit-flip test
 
 Mutants
@@ -241,3 +370,28 @@ Mutants
 ``dv/mutants.tsv`` holds 30 deliberate one-line faults, drawn once with
 ``shuf`` across the units, half in control logic. Each is applied to a copy of
 the RTL and run against the test named in its row by ``make mutants``.
+A mutant is killed when its test fails, including by the testbench's cycle
+watchdog. A build error or a wall-clock time-out (ten times the test's own run
+time plus a minute) is no kill. A mutant that survives its test passes only if
+an eqy proof in ``dv/equiv/`` shows the mutated copy equivalent to the
+unchanged RTL. At most two rows may carry a waiver, each with its reason.
+
+Rows are located by their old text. When a line has moved, the only line of
+the file that holds the old text is taken, and an old text that stands on
+several lines fails the run until the row's line column is set again
+(``python3 dv/mutants.py locate --update`` rewrites the rows it can place
+unambiguously). A row leaves the table only if it no longer builds or its line
+is gone, and later draws only add rows.
+
+The mutant builds reuse the test run's results as their baseline and share its
+compiler cache. Verilator splits its output into small files, so most of the
+compiled code of a mutant's testbench is unchanged and comes from the cache.
+
+Regression
+----------
+
+CI runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
+``make mutants`` and ``make formal`` in that order. ``make test`` builds each
+testbench once and prints each test's wall time, the build time of every
+testbench and the slowest tests. ``make formal`` runs every task of every
+``.sby`` file in ``dv/formal/``, default or not, and each must end in PASS.

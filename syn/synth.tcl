@@ -23,8 +23,7 @@ foreach cell $dont_use {
 read_slang -D SYNTHESIS --ignore-assertions --ignore-timing --keep-hierarchy --top $top -f $file_list
 hierarchy -check -top $top
 
-# generic mapping is left to the timed abc pass below, because the generic abc of synth builds
-# ripple adders and spends most of the run on equivalence sweeps that the timed pass redoes
+# one abc pass only, the timed one below, which optimises the same logic again anyway
 synth -top $top -noabc
 
 # flops named after their register, so timing reports show the rtl name, before dfflibmap

@@ -140,9 +140,12 @@ synth:
 	test $$status -eq 0 || { tail -n 3 $(BUILD)/synth/timing.log; exit $$status; }; \
 	test $$placed_status -eq 0 || { tail -n 3 $(BUILD)/synth/placed/timing.log; exit $$placed_status; }
 
-# layout unit by unit in the OpenROAD flow, each unit at its full size; the units run one after
-# the other and every unit is checked, so one failure does not hide the others
-PNR_UNITS ?= rfdr_fetch_dma rfdr_sequencer rfdr_barrier_tracker
+# layout unit by unit in the OpenROAD flow, each unit at its full size, and the scanner, which is
+# over 40,000 cells, by its four parts; the units run one after the other and every unit is
+# checked, so one failure does not hide the others
+PNR_UNITS ?= rfdr_fetch_dma rfdr_sequencer rfdr_barrier_tracker rfdr_regs rfdr_rings \
+	rfdr_framer rfdr_staging rfdr_stripe_writer rfdr_lane_engine rfdr_space_mgr rfdr_replay_dma \
+	rfdr_scan_ctrl rfdr_scan_destripe rfdr_scan_parse rfdr_scan_report
 PNR_CORES ?= 4
 
 pnr:

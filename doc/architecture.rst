@@ -303,3 +303,37 @@ Budgets
    * - scan
      - 720 MB/s of reads against about 93% of the 64-bit write channel for
        the replay
+
+Implementation
+--------------
+
+``make synth`` synthesizes the whole block in Yosys against the slow corner
+of the SG13G2 cells and SRAM macros (1.08 V, 125 °C), with the hierarchy kept
+per unit for the cell counts and then flattened for timing. OpenROAD times
+the netlist twice, each time after ``repair_design``: before placement, and
+after a global placement of the whole netlist (40% utilization, macros placed
+with the cells) with wire parasitics estimated from the placement. The clock
+is ideal at both points and only data pins are timed, because the resets are
+not buffered before clock tree synthesis. Either point with negative setup
+slack fails the target. The worst paths are listed per unit in
+``paths_by_unit.txt`` of each point.
+
+The clock is 10.417 ns (96 MHz). Every input and output carries a maximum
+delay of 3.125 ns and a minimum delay of 0.5 ns (inputs) or 0 ns (outputs),
+as set in ``syn/rfdr.sdc``. The only timing exception is ``rst_ni``, which is
+false from the port because it is released through ``rfdr_reset_sync``.
+
+``make pnr`` takes the units through the stock OpenROAD flow on SG13G2 with
+its SRAM macros, one unit at a time and each at its full configuration, from
+one configuration (``syn/pnr/config.mk``) and the same SDC. The whole block
+is about four times larger than one layout run can take, and reduced sizes
+would shrink exactly the tables and buffers whose timing matters, so the
+units are laid out instead. The scanner is laid out as its four parts
+(``rfdr_scan_ctrl``, ``rfdr_scan_destripe``, ``rfdr_scan_parse`` and
+``rfdr_scan_report``), because it is over 40,000 cells on its own. Paths
+between units and the scanner's own glue logic are timed only by
+``make synth``. Each run must end with every net routed, no router DRC
+violation, and no negative setup or hold slack at the slow and fast corners,
+with a hold margin of 0.2 ns. The macros' supply pins (``VDD!``,
+``VDDARRAY!`` and ``VSS!`` on Metal4) are joined to the core grid by Metal5
+stripes.

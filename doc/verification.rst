@@ -395,3 +395,15 @@ CI runs ``make lint``, ``make elab``, ``make test``, ``make coverage``,
 testbench once and prints each test's wall time, the build time of every
 testbench and the slowest tests. ``make formal`` runs every task of every
 ``.sby`` file in ``dv/formal/``, default or not, and each must end in PASS.
+
+Gate level
+----------
+
+``make gate`` runs two checks on the netlist written by ``make synth``, with
+the SRAM macros' functional models from the PDK. The first, in Icarus with
+the PDK's cell models and no timing, starts every flop and macro output
+unknown, holds ``rst_ni`` low for three cycles with every input idle, and
+requires every handshake output, ``irq_o`` and ``pready`` to be known on
+every cycle from the first falling clock edge to 64 cycles after the release.
+The second runs ``smoke_one_append`` of the top-level testbench in Verilator
+on the same netlist, with the cells read from their Liberty functions.

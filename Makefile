@@ -185,7 +185,8 @@ gate:
 	RFDR_BUILD=$(BUILD)/gate RFDR_NETLIST=$(GATE_NETLIST) yosys -q -l $(BUILD)/gate/harness.log -c dv/gate/rfdr_gate_harness.tcl
 	iverilog -g2012 -gno-specify -DFUNCTIONAL -s tb_rfdr_gate_reset -o $(BUILD)/gate/reset.vvp \
 	  dv/gate/tb_rfdr_gate_reset.v $(BUILD)/gate/rfdr_gate_harness.v $(GATE_NETLIST) \
-	  $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_stdcell.v $(SRAM_MODELS)
+	  $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_stdcell.v $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+	  $(SRAM_MODELS)
 	vvp -n $(BUILD)/gate/reset.vvp > $(BUILD)/gate/reset.log 2>&1
 	grep -qx "TEST PASSED" $(BUILD)/gate/reset.log || { tail -n 5 $(BUILD)/gate/reset.log; exit 1; }
 	RFDR_GATE_CELLS=$(abspath $(BUILD))/gate/rfdr_top_cells.v verilator --binary --assert \

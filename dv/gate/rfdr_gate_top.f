@@ -14,6 +14,7 @@ $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_
 $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 $RFDR_GATE_CELLS
 dv/tb/rfdr_regs_pkg.sv
+dv/tb/rfdr_tb_cfg_pkg.sv
 dv/tb/rfdr_zlib.c
 dv/tb/rfdr_ref_pkg.sv
 dv/tb/rfdr_tb_if.sv

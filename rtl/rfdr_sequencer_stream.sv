@@ -39,12 +39,14 @@ module rfdr_sequencer_stream
   typedef logic signed [WideWidth-1:0] wide_t;
 
   function automatic room_t capacity_of(input logic [2:0] lanes);
+    room_t capacity;
     case (lanes)
-      3'd2: return room_t'(2 * UnitBodyBytes);
-      3'd3: return room_t'(3 * UnitBodyBytes);
-      3'd4: return room_t'(4 * UnitBodyBytes);
-      default: return room_t'(UnitBodyBytes);
+      3'd2: capacity = room_t'(2 * UnitBodyBytes);
+      3'd3: capacity = room_t'(3 * UnitBodyBytes);
+      3'd4: capacity = room_t'(4 * UnitBodyBytes);
+      default: capacity = room_t'(UnitBodyBytes);
     endcase
+    return capacity;
   endfunction
 
   function automatic pos_t align_line(input pos_t pos);

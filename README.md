@@ -49,15 +49,17 @@ memory in LSN order, with a list of the gaps it found.
 |---|---|
 | `make lint` | Verilator `-Wall`, slang and Verible format check on `rtl/rfdr.f` (waivers in `rtl/lint.vlt`) |
 | `make elab` | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
-| `make test` | every test in `dv/tests.list`, ends with `N passed, N failed` |
-| `make formal` | the SymbiYosys proofs in `dv/formal/` |
-| `make mutants` | the planted-fault table `dv/mutants.tsv` |
-| `make coverage` | line and branch coverage of the RTL over all tests |
+| `make test` | every test in `dv/tests.list`, each testbench built once with line and cover-point coverage; prints the slowest tests and ends with `N passed, N failed` |
+| `make coverage` | reads the coverage of the last `make test` and requires 90% of lines and branches per RTL file and in total, and every cover bin hit or listed |
+| `make mutants` | the planted-fault table `dv/mutants.tsv` (deliberate test bugs, applied to copies only), each row rebuilding only its own testbench |
+| `make formal` | every task of the SymbiYosys proofs in `dv/formal/` |
 | `make model` | the Murphi protocol models (needs rumur, outside CI) |
-| `make synth` | Yosys and OpenSTA on IHP SG13G2 at 96 MHz (outside CI) |
+| `make synth` | Yosys and OpenSTA on IHP SG13G2 at 96 MHz, timed before and after a global placement (outside CI) |
+| `make pnr` | the OpenROAD flow, unit by unit, from `syn/pnr/config.mk` and `syn/rfdr.sdc` (outside CI) |
+| `make gate` | the netlist of `make synth` from X in Icarus through reset, and one top-level test on it (outside CI) |
 
-`.ci/run` installs what it needs and runs lint, elab, test, mutants and
-formal. The test command is `make test`.
+`.ci/run` installs what it needs and runs lint, elab, test, coverage,
+mutants and formal. The test command is `make test`.
 
 ## Features
 
@@ -68,103 +70,119 @@ Everything below is built and exercised by `make test`.
   in-order completion ring with a phase bit that is never overrun.
 - Appends of 0 to 65,535 bytes from 16 streams, LSNs in submission order,
   reserved types rejected, payload read errors kept with an abort marker.
-- AXI4 fetch with eight bursts in flight on IDs 0-7, out-of-order return and a
-  2 KiB reorder buffer on two-port macros. AXI4 replay writes with long
-  bursts.
+- AXI4 fetch with eight bursts of up to 32 beats in flight on IDs 0-7,
+  out-of-order return into a 256-beat reorder ring on two-port macros, an ID
+  freed at its last beat. AXI4 replay writes with long bursts and one splitter
+  per client. Read beats and write responses of bursts cut short by a reset
+  are taken and dropped as stray responses.
 - Header SEC-DED (Hsiao 64,56) and CRC-32 (zlib) at 8 bytes a cycle, a 64 KiB
   staging ring on eight single-port macros.
 - Striping over one to four lanes with pad and fill, SEC-DED protected
   trailers with a body CRC, lockstep programs, erase-ahead.
 - Durable and lazy barriers, 16 in flight, group commit, completion in issue
-  order.
-- Program-fail retry into up to two spares, bad-block table, media fault.
-- Redo scan with header and trailer correction, spare probes, gap list with
-  causes, generation continuation across power cycles, durable tail.
+  order, staging admission counted in stripes so a loaded barrier waits for
+  at most two programs.
+- Program-fail retry into up to two spares, erase-fail remap of a whole
+  block, bad-block table, media fault and a new generation after it.
+- Redo scan with header and trailer correction, spare probes of every unit
+  that does not continue the log, gap list with causes, generation
+  continuation across power cycles, durable tail.
+- Builds with fewer than four lanes (`top_l2_*` run a two-lane build).
 
 ## Measured results
 
-| figure | target | measured | make target |
-|---|---|---|---|
-| payload throughput, four lanes | >= 600 MB/s | 606.0 MB/s | `make test` (`top_perf_throughput_4`) |
-| payload throughput, one lane | >= 170 MB/s | 197.7 MB/s | `make test` (`top_perf_throughput_1`) |
-| loaded barrier latency, four lanes | <= 3,932 cycles | worst 3,152 | `make test` (`top_perf_throughput_4`) |
-| loaded barrier latency, one lane | <= 3,932 cycles | worst 3,439 | `make test` (`top_perf_throughput_1`) |
-| idle barrier latency, every lane count | <= 2,062 cycles | worst 1,998 | `make test` (`top_perf_barrier_idle`) |
-| scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 772.4 MB/s | `make test` (`top_perf_scan`) |
-| setup slack at 96 MHz, slow corner, before placement | >= 0 | +1.72 ns | `make synth` |
-| cells, full size | | 179,765 | `make synth` |
+Each figure is the worst over the registered seeds of its test (five or more
+per figure), from `make test` of the final tree.
 
-Each figure is one seed and one measurement window. The idle-latency test
-also reports, without holding them to the target, records larger than the room
-left in a stripe, which need two program times (about 3,960 cycles), as the
-specification states.
+| figure | target | measured, worst | make target |
+|---|---|---|---|
+| payload throughput, four lanes | >= 600 MB/s | 635.9 MB/s (6 seeds) | `make test` (`top_perf_throughput_4*`) |
+| payload throughput, one lane | >= 170 MB/s | 194.5 MB/s (7 seeds) | `make test` (`top_perf_throughput_1*`) |
+| loaded barrier latency, four lanes | <= 3,932 cycles | 3,845 | `make test` (`top_perf_throughput_4*`) |
+| loaded barrier latency, one lane | <= 3,932 cycles | 3,751 | `make test` (`top_perf_throughput_1*`) |
+| idle barrier latency, every lane count | <= 2,062 cycles | 1,998 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
+| scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 752.1 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
+| line and branch coverage, total | >= 90% | 98.3% lines, 99.0% branches | `make coverage` |
+| setup slack at 96 MHz, slow corner, before placement | >= 0 | +1.971 ns | `make synth` |
+| setup slack at 96 MHz, slow corner, after global placement | >= 0 | not measured (the run did not finish) | `make synth` |
+| cells, flops and macros, full size | | 160,366 cells, 33,409 flops, 11 macros | `make synth` |
+
+The idle-latency test also reports three cases that need a second program
+time (see the known issues), up to 3,972 cycles.
+
+Layout (`make pnr`) runs unit by unit at full size, because the whole block
+is about four times what one run takes, and reduced sizes would shrink the
+very tables and buffers whose timing matters. The scanner is laid out as its
+four parts. Only one unit has finished, on the RTL of the start of this
+work:
+
+| unit | cells | area | macros | slow setup / hold | fast setup / hold | routing |
+|---|---|---|---|---|---|---|
+| `rfdr_fetch_dma` | 10,735 | 0.188 mm2 | 2 | +2.541 / -0.114 ns | +5.350 / +0.004 ns | all nets routed, 0 DRC |
 
 ## Known issues
 
 Open faults, unmet or unmeasured figures and features that are not complete.
-No test in `dv/tests.list` is failing at present, so `dv/known_issues.list`
-is empty.
+Failing tests, surviving planted faults and cover bins never hit are listed
+with their reasons in `dv/known_issues.list`, which CI reports without
+failing.
 
-- The full-size design is 179,765 cells (`make synth`), far above 40,000, so
-  a layout must run at reduced sizes or unit by unit; the scanner alone is
-  about 57,000 cells. Most of the area is flop-based FIFOs and tables holding
-  wide data, and the bad-block table's spare search. Timing at 96 MHz passes
-  in `make synth` with +1.72 ns of setup slack after buffering, but that
-  figure has no wire delay: a trial global placement outside the flow gave
-  -2.5 ns, with the worst paths in the sequencer's dispatch, the rings' batch
-  arithmetic, the scanner's parse-to-destripe ready and the replay DMA's
-  write address input. Those paths still need a pipeline stage before layout.
+- The barrier whose cover ends within 12 bytes of a stripe end
+  (`top_barrier_stripe_end`) takes two program times plus 36 to 49 cycles
+  against the architecture's two program times plus 30, because each stripe
+  costs about 20 cycles of turnaround (release to launch, the lane prefill,
+  status to release). The same turnaround leaves a small margin for a loaded
+  barrier whose cover is staged just after its stripe opens behind a full
+  stripe (3,954 to 3,964 cycles seen in traces, not on a registered seed).
+  Dealing the next stripe during the current one's array time would remove
+  it, which changes the lockstep rule and the dealer proof.
+- Idle barriers that need a second program time, measured by
+  `top_perf_barrier_idle` and not held to the one-program target: a record
+  that leaves no room for its commit in its stripe (up to 3,972 cycles), a
+  record larger than the room left behind a partly filled stripe (up to
+  3,358), and a record larger than a stripe (up to 3,955).
+- Found by reasoning, no test: two durable barriers within two stripes of
+  each other can take up to three program times, because stripes closed by a
+  commit are counted as bytes in the staging window; and at one lane a cover
+  of 4,041 to 4,052 payload bytes that starts a stripe leaves no room for its
+  commit, so a barrier right after it under load takes about three program
+  times.
+- The scanner unit test's scan-rate check now fails: its lane model never
+  overlaps page reads with array time, and the spare probes at the erased end
+  of the log add about 18,500 cycles, so it reads at 708.7 MB/s. The check
+  runs as its own tests (`scanner_scan_rate*`), and the other scanner unit
+  tests skip it. `top_perf_scan`, with the flash model of the
+  specification, reads at 752.1 MB/s or more.
+- Three planted faults survive without an equivalence proof: M08, M17 and
+  M26. Each is argued equivalent, but eqy with induction or PDR did not
+  close, and only two rows of the table may be waived. M30 is proved
+  equivalent by `dv/equiv/M30.eqy` within `make mutants`.
+- Four cover bins of the gap cause crossed with the closed flag are never
+  hit. Two cannot be reached by the specification's rules (a closed stale
+  epoch, an open dropped-at-media-fault entry), and two need logs that no
+  test builds.
+- Timing after a global placement of the whole design has not been measured
+  yet: `make synth` now runs that step, but it did not finish here. The
+  pre-placement slack is +1.971 ns.
+- Layout: only `rfdr_fetch_dma` has been through `make pnr` (RTL of the start
+  of this work, one attempt). It routes with no DRC violation and meets setup
+  at both corners, but misses hold at the slow corner by 0.114 ns. The other
+  14 runs have not been made.
+- Gate level: the reset check from X in Icarus passed on the netlist of
+  `make synth`. One top-level test on the netlist has not been run to the
+  end.
+- Stream byte positions cross 2^32 only in the unit testbenches. At the top
+  level it takes 4 GiB of logging, about 690 million cycles. LSNs cross 2^32
+  at the top level (`top_lsn_wrap_cut_*`).
+- With eight table entries and 16 spares per lane, the bad-block table runs
+  out before the spare pool, so `top_spare_exhausted` exhausts the table, not
+  the pool. The pool is emptied in the stripe writer and lane engine tests.
 - The framer's latency from the last payload beat to the record being staged
   is 10 to 14 cycles, not one fixed figure.
 - An abort marker is sequenced when the fetch error is known, so a durable
   barrier issued before that point does not make the marker durable. The
   specification states this. The append's READ_ERROR completion still reports
   the failure.
-- Media fault, spare exhaustion, erase fail, log full and checkpoint refusal
-  are tested only in the unit testbenches of the stripe writer and the space
-  manager, not at the top level. Read failures on a lane are never injected.
-- A mode command issued in media fault while the framer is still writing
-  records sequenced before the fault can break the stripe writer's report
-  sequence (found by reasoning, no test).
-- The scanner does not probe the spares for a stripe whose units are all
-  erased or stale unless a remap was already adopted there, so a remapped unit
-  behind an erased page, with every other unit erased too, is missed.
-- The lane engine has no testbench of its own. It is exercised through the
-  stripe writer testbench and the top level.
-- Builds with fewer than four lanes are not tested, and stream positions
-  cross 2^32 only in the unit testbenches.
-- The four-lane throughput margin is small (606.0 against 600 MB/s); the fetch
-  DMA's eight 256-byte slots bound it.
-- The replay DMA lets a multi-burst command of one client hold the splitter
-  while that client has no response room, which stalls the other client.
-- The fetch DMA assumes the host bus is reset with the block: read data for a
-  burst issued before a reset would land in a reorder slot after it.
-- `make coverage` is not part of CI, because it runs every test a second
-  time, and its figure against the 90% line and branch target has not been
-  taken on the final RTL.
-- The stripe dealer's proof holds the lane count constant within a run and
-  assumes the writer's formulas for the body length, and the sequencer and
-  tracker proofs assume a single reset at the start.
-- Six of the 30 planted faults of `dv/mutants.tsv` survive their tests and
-  are listed in `dv/known_issues.list`, so `make mutants` reports them
-  without failing. M26 is proved equivalent by eqy, M30 by identical
-  optimized netlists, and M08 and M17 by SymbiYosys induction checks rather
-  than eqy. M09 (a spurious gap offered right after reset) needs a new check
-  and M23 (a stale lane whose spare probe fails) needs a new scanner test.
-  The mutant run took 60 minutes on a loaded machine, mostly building the
-  framer testbench.
-- Line and branch coverage over all tests (`make coverage`, on the RTL of
-  14:20) is 95.5% and 98.5% in total, but `rfdr_crc32.sv` (28.6% of lines,
-  its table-building functions run only at elaboration) and
-  `rfdr_scan_ctrl.sv` (86.6% of branches) are below 90%, and 15 of the 58
-  cover bins are never hit (BAD_MODE, MEDIA_ERROR and WRITE_ERROR
-  completions, erase fail and host write error injection, dropped-unit,
-  corrupted-record and media-fault-drop gaps at the top level).
-- A failed program whose trailer survived with a bad body: the scanner probes
-  the spares on a body CRC failure, but no directed test builds that image
-  yet. A media fault followed by a mode command and a later scan is tested
-  only in the scanner's own testbench.
-- Directed top-level tests are still missing for a cover that ends within
-  24 bytes of a stripe end, and for a durable barrier that meets a full
-  staging ring with an erase pending and is released by a checkpoint write
-  (the model run and the space manager testbench cover the rule).
+- The unit testbenches repeat the port maps of their units, and the stray
+  response handling of the two DMAs is written twice. The DMA testbenches
+  share one harness.

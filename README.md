@@ -59,7 +59,9 @@ memory in LSN order, with a list of the gaps it found.
 | `make gate` | the netlist of `make synth` from X in Icarus through reset, and one top-level test on it (outside CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
-mutants and formal. The test command is `make test`.
+mutants and formal. The test command is `make test`. On a clean clone on
+8 cores it took 21.5 minutes: lint 7 s, elab 12 s, test 800 s, coverage
+11 s, mutants 360 s and formal 97 s (a `make synth` ran beside it).
 
 ## Features
 
@@ -102,10 +104,17 @@ per figure), from `make test` of the final tree.
 | loaded barrier latency, one lane | <= 3,932 cycles | 3,751 | `make test` (`top_perf_throughput_1*`) |
 | idle barrier latency, every lane count | <= 2,062 cycles | 1,998 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
 | scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 752.1 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
-| line and branch coverage, total | >= 90% | 98.3% lines, 99.0% branches | `make coverage` |
+| line and branch coverage, total | >= 90% | 98.9% lines, 99.0% branches, every file >= 92% | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +1.971 ns | `make synth` |
 | setup slack at 96 MHz, slow corner, after global placement | >= 0 | not measured (the run did not finish) | `make synth` |
-| cells, flops and macros, full size | | 160,366 cells, 33,409 flops, 11 macros | `make synth` |
+| cells, flops and macros, full size | | 160,622 cells, 33,500 flops, 11 macros | `make synth` |
+
+`make formal` proves the sequencer and the barrier tracker by k-induction at
+depth 8 with a reset allowed in any cycle (covers to depth 16 and 24), and the
+stripe dealer at one to four lanes by k-induction at depth 2 with the lane
+count changing between stripes (covers to depth 32). `make mutants` catches
+26 of the 30 planted faults with their tests and proves M30 equivalent. The
+other three are known issues.
 
 The idle-latency test also reports three cases that need a second program
 time (see the known issues), up to 3,972 cycles.

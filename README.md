@@ -106,7 +106,7 @@ per figure), from `make test` of the final tree.
 | scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 752.1 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
 | line and branch coverage, total | >= 90% | 98.9% lines, 99.0% branches, every file >= 92% | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +1.971 ns | `make synth` |
-| setup slack at 96 MHz, slow corner, after global placement | >= 0 | not measured (the run did not finish) | `make synth` |
+| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -15.830 ns, 4,620 failing endpoints | `make synth` |
 | cells, flops and macros, full size | | 160,622 cells, 33,500 flops, 11 macros | `make synth` |
 
 `make formal` proves the sequencer and the barrier tracker by k-induction at
@@ -170,9 +170,20 @@ failing.
   hit. Two cannot be reached by the specification's rules (a closed stale
   epoch, an open dropped-at-media-fault entry), and two need logs that no
   test builds.
-- Timing after a global placement of the whole design has not been measured
-  yet: `make synth` now runs that step, but it did not finish here. The
-  pre-placement slack is +1.971 ns.
+- Timing after a global placement of the whole design fails at 96 MHz
+  (`make synth`): -15.830 ns worst setup slack, 4,620 failing endpoints, and
+  31,660 slew, load and fanout violations that `repair_design` left. The two
+  worst paths have a single stage of 7.6 ns and 12.9 ns, nets left unbuffered
+  across the die: the stripe writer's book (`rec_aligned_q` to `stop_q`) and
+  the de-striper's line register into the staging address. Behind them come
+  the framer (-4.9 ns, packing position into the CRC state), the barrier
+  tracker (-4.5 ns, head pointer to the completion register), the APB read
+  path of the bad-block table (-6.3 ns to `apb_rsp_o`), the sequencer
+  (-2.5 ns, stripe room update) and the replay DMA (-2.0 ns). Before
+  placement the slack is +1.971 ns. The paths named before (sequencer
+  dispatch, the rings' batch arithmetic, the scanner's parse-to-destripe
+  ready, the replay DMA's write address) were registered or split, and none
+  of them is among the worst now.
 - Layout: only `rfdr_fetch_dma` has been through `make pnr` (RTL of the start
   of this work, one attempt). It routes with no DRC violation and meets setup
   at both corners, but misses hold at the slow corner by 0.114 ns. The other

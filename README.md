@@ -122,8 +122,8 @@ time (see the known issues), up to 3,972 cycles.
 Layout (`make pnr`) runs unit by unit at full size, because the whole block
 is about four times what one run takes, and reduced sizes would shrink the
 very tables and buffers whose timing matters. The scanner is laid out as its
-four parts. Only one unit has finished, on the RTL of the start of this
-work:
+four parts. Only one unit has finished, on an earlier revision of the fetch
+DMA (before its shared reorder ring and stray-response handling):
 
 | unit | cells | area | macros | slow setup / hold | fast setup / hold | routing |
 |---|---|---|---|---|---|---|
@@ -180,12 +180,12 @@ failing.
   tracker (-4.5 ns, head pointer to the completion register), the APB read
   path of the bad-block table (-6.3 ns to `apb_rsp_o`), the sequencer
   (-2.5 ns, stripe room update) and the replay DMA (-2.0 ns). Before
-  placement the slack is +1.971 ns. The paths named before (sequencer
-  dispatch, the rings' batch arithmetic, the scanner's parse-to-destripe
-  ready, the replay DMA's write address) were registered or split, and none
-  of them is among the worst now.
-- Layout: only `rfdr_fetch_dma` has been through `make pnr` (RTL of the start
-  of this work, one attempt). It routes with no DRC violation and meets setup
+  placement the slack is +1.971 ns. The paths that a trial placement of an
+  earlier revision showed as worst (sequencer dispatch, the rings' batch
+  arithmetic, the scanner's parse-to-destripe ready, the replay DMA's write
+  address) were registered or split, and none of them is among the worst now.
+- Layout: only `rfdr_fetch_dma` has been through `make pnr` (an earlier
+  revision, one attempt). It routes with no DRC violation and meets setup
   at both corners, but misses hold at the slow corner by 0.114 ns. The other
   14 runs have not been made.
 - Gate level: the reset check from X in Icarus passed on the netlist of

@@ -195,6 +195,17 @@ module tb_rfdr_replay_dma;
     end
   endtask
 
+  // a new command on the client's port, its beats queued now or after acceptance
+  task automatic offer_command(input int unsigned client);
+    wr_command command;
+    command = new_command(client);
+    offered[client] = command;
+    cmd[client].addr  <= command.addr;
+    cmd[client].bytes <= 17'(command.bytes);
+    cmd_valid[client] <= 1'b1;
+    if (!ph.beats_after_cmd) queue_beats(command);
+  endtask
+
   // Reset drops everything in flight in the block. The slave drops every burst whose address or
   // data the reset cut short and either drops or keeps the written bursts whose response is owed.
   task automatic reset_models();
@@ -284,13 +295,7 @@ module tb_rfdr_replay_dma;
       // commands that wait through the reset meet the first cycle after it
       if (ph.first_access && !stop_traffic) begin
         for (int client = 0; client < Clients; client++) begin
-          wr_command command;
-          command = new_command(client);
-          offered[client] = command;
-          cmd[client].addr  <= command.addr;
-          cmd[client].bytes <= 17'(command.bytes);
-          cmd_valid[client] <= 1'b1;
-          if (!ph.beats_after_cmd) queue_beats(command);
+          offer_command(client);
         end
       end
       cycles_since_reset <= 0;
@@ -523,13 +528,7 @@ module tb_rfdr_replay_dma;
           if (!stop_traffic && pct(
                   ph.cmd_pct[client]
               ) && (client == ClientCq || beat_q[client].size() < 8192)) begin
-            wr_command command;
-            command = new_command(client);
-            offered[client] = command;
-            cmd[client].addr  <= command.addr;
-            cmd[client].bytes <= 17'(command.bytes);
-            cmd_valid[client] <= 1'b1;
-            if (!ph.beats_after_cmd) queue_beats(command);
+            offer_command(client);
           end
         end
         if (!beat_valid[client] || beat_ready[client]) begin

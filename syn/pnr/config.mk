@@ -30,7 +30,9 @@ export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(RFDR_ROOT)/syn/pnr/pdn.tcl
 
 # timing repair
-export HOLD_SLACK_MARGIN = 0.2
+# the slow-corner hold time of the SRAM macros (about 0.9 ns) left -0.11 ns after routing with a
+# 0.2 ns margin, so hold is repaired with more margin before routing
+export HOLD_SLACK_MARGIN = 0.4
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
 

@@ -66,7 +66,8 @@ def main():
 
     modules = read_modules(args.area, args.top)
     units = read_units(args.units)
-    if not units:
+    # a unit synthesized on its own may have no rfdr_ instances below it
+    if not units and len(modules) > 1:
         sys.exit(f"{args.units}: no units")
 
     totals = {unit: {"cells": 0, "flops": 0, "macros": 0, "area": 0.0} for unit in units}

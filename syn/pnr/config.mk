@@ -30,9 +30,10 @@ export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(RFDR_ROOT)/syn/pnr/pdn.tcl
 
 # timing repair
-# the slow-corner hold time of the SRAM macros (about 0.9 ns) left -0.11 ns after routing with a
-# 0.2 ns margin, so hold is repaired with more margin before routing
-export HOLD_SLACK_MARGIN = 0.4
+# a global hold margin of 0.4 ns ran into the resizer's buffer limit on small units, so the extra
+# margin that the SRAM macros need is put on their clock pins alone
+export HOLD_SLACK_MARGIN = 0.25
+export PRE_CTS_TCL = $(RFDR_ROOT)/syn/pnr/hold.tcl
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100
 

@@ -26,9 +26,18 @@ if {$placed} {
   source $::env(RFDR_TRACKS)
   source $::env(RFDR_WIRE_RC)
 
-  # cells first, then the pins next to their cells, then cells again against the pins
+  # Synthesis leaves one tie cell for each constant, across the whole die, and the timer passes
+  # its slew of hundreds of ns on through every gate with a tied input. The layout flow gives
+  # every load its own tie cell in the floorplan, so this estimate does the same.
+  foreach {cell port} {sg13g2_tielo L_LO sg13g2_tiehi L_HI} {
+    set library [get_name [get_property [lindex [get_lib_cells $cell] 0] library]]
+    repair_tie_fanout -separation 0 $library/$cell/$port
+  }
+
+  # cells first, then the pins next to their cells, then cells again against the buffered pins
   global_placement -skip_io -density $::env(RFDR_DENSITY)
   place_pins -hor_layers Metal3 -ver_layers Metal2
+  buffer_ports
   global_placement -density $::env(RFDR_DENSITY)
   estimate_parasitics -placement
   report_design_area > $build/area_placed.txt
@@ -87,7 +96,33 @@ close $endpoints
 
 set setup_slack [worst_slack -max]
 set hold_slack [worst_slack -min]
-set violations [regexp -all {VIOLATED} [read [open $build/design_rules.txt]]]
+
+# Violations on nets driven by a tie cell are counted apart, because those nets are constants and
+# carry no transition that could reach a timing check.
+set violations 0
+set tie_violations 0
+set rules [open $build/design_rules.txt]
+while {[gets $rules line] >= 0} {
+  if {![string match "*VIOLATED*" $line]} {
+    continue
+  }
+  set pin [get_pins -quiet [lindex $line 0]]
+  set tied 0
+  if {$pin ne ""} {
+    foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
+                      -filter "direction == output"] {
+      if {[string match sg13g2_tie* [get_property [get_cells -of_objects $driver] ref_name]]} {
+        set tied 1
+      }
+    }
+  }
+  if {$tied} {
+    incr tie_violations
+  } else {
+    incr violations
+  }
+}
+close $rules
 set summary [open $build/timing_summary.txt w]
 if {$placed} {
   puts $summary "after global placement with estimated wire parasitics"
@@ -101,6 +136,7 @@ puts $summary [format "failing endpoints   %d" $failing]
 puts $summary [format "worst hold slack    %.3f ns (ideal clock, before hold fixing)" $hold_slack]
 puts $summary [format "worst setup slack before repair_design %.3f ns" $unrepaired_slack]
 puts $summary [format "slew, load and fanout violations left by repair_design %d" $violations]
+puts $summary [format "the same on constant nets from tie cells, not counted above %d" $tie_violations]
 close $summary
 
 set problems [string trim [read [open $build/check_setup.txt]]]

@@ -30,9 +30,9 @@ export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(RFDR_ROOT)/syn/pnr/pdn.tcl
 
 # timing repair
-# a global hold margin of 0.4 ns ran into the resizer's buffer limit on small units, so the extra
-# margin that the SRAM macros need is put on their clock pins alone
-export HOLD_SLACK_MARGIN = 0.25
+# global hold margins of 0.25 ns and more ran into the resizer's buffer limit, so the extra margin
+# that the SRAM macros need is put on their clock pins alone
+export HOLD_SLACK_MARGIN = 0.2
 export PRE_CTS_TCL = $(RFDR_ROOT)/syn/pnr/hold.tcl
 export SETUP_SLACK_MARGIN = 0.05
 export TNS_END_PERCENT = 100

@@ -384,6 +384,17 @@ not buffered before clock tree synthesis. Either point with negative setup
 slack fails the target. The worst paths are listed per unit in
 ``paths_by_unit.txt`` of each point.
 
+Before the placement, every load of a constant is given its own tie cell and
+the ports are buffered, as the layout flow does in its floorplan and
+placement steps. Synthesis leaves one tie cell for all constants of the
+block (the unused reset pins of the flops without reset, the macros' delay
+and mask pins, and constants at unit ports), and a single net of that size
+has a slew of hundreds of nanoseconds, which the timer carries through every
+gate with a tied input. The slew, load and fanout violations left by
+``repair_design`` are counted on the nets that carry timing. Violations on
+nets driven by a tie cell are counted apart, because those nets are
+constant.
+
 The clock is 10.417 ns (96 MHz). Every input and output carries a maximum
 delay of 3.125 ns and a minimum delay of 0.5 ns (inputs) or 0 ns (outputs),
 as set in ``syn/rfdr.sdc``. The only timing exception is ``rst_ni``, which is

@@ -12,6 +12,7 @@ SIGNOFF_FIELDS = {
     "cell area": float,
     "macros": int,
     "fill and decap cells": int,
+    "routed nets": int,
     "unrouted nets": int,
 }
 
@@ -39,6 +40,19 @@ def read_route_violations(path):
     return int(metrics[key])
 
 
+def read_wall_time(logs):
+    seconds = 0.0
+    for log in sorted(logs.glob("*.log")):
+        for line in log.read_text(errors="replace").splitlines():
+            match = re.match(r"Elapsed time: ([0-9:.]+)\[h:\]min:sec", line)
+            if match:
+                value = 0.0
+                for field in match.group(1).split(":"):
+                    value = value * 60 + float(field)
+                seconds += value
+    return seconds
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", required=True, help="work folder of one flow run")
@@ -52,6 +66,7 @@ def main():
     try:
         figures = read_signoff(reports / "rfdr_signoff.rpt")
         violations = read_route_violations(logs / "5_2_route.json")
+        wall = read_wall_time(logs)
     except (OSError, ValueError, json.JSONDecodeError) as error:
         print(f"FAIL {args.unit}: {error}")
         return 1
@@ -71,7 +86,8 @@ def main():
             f"macros {figures['macros']}  "
             + "  ".join(f"{corner} setup {figures[f'corner {corner} setup']:.3f} "
                         f"hold {figures[f'corner {corner} hold']:.3f}" for corner in CORNERS)
-            + f"  unrouted {figures['unrouted nets']}  drc {violations}")
+            + f"  routed {figures['routed nets']}  unrouted {figures['unrouted nets']}"
+            f"  drc {violations}  wall {wall / 3600:.2f} h")
     verdict = f"FAIL {args.unit}: {', '.join(problems)}" if problems else f"PASS {args.unit}"
     if args.summary:
         with open(args.summary, "a") as handle:

@@ -39,16 +39,23 @@ puts $report "macros $macros"
 puts $report "fill and decap cells $physical"
 
 # a signal net with more than one pin and no wire is unrouted
+set routed 0
 set unrouted 0
 foreach net [$block getNets] {
   if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
     continue
   }
   set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
-  if {$pins > 1 && [$net getWire] eq "NULL"} {
+  if {$pins < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
     incr unrouted
+  } else {
+    incr routed
   }
 }
+puts $report "routed nets $routed"
 puts $report "unrouted nets $unrouted"
 
 set core [$block getCoreArea]

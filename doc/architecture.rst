@@ -410,7 +410,25 @@ units are laid out instead. The scanner is laid out as its four parts
 ``rfdr_scan_report``), because it is over 40,000 cells on its own. Paths
 between units and the scanner's own glue logic are timed only by
 ``make synth``. Each run must end with every net routed, no router DRC
-violation, and no negative setup or hold slack at the slow and fast corners,
-with a hold margin of 0.2 ns. The macros' supply pins (``VDD!``,
-``VDDARRAY!`` and ``VSS!`` on Metal4) are joined to the core grid by Metal5
-stripes.
+violation, and no negative setup or hold slack at the slow and fast corners.
+The macros' supply pins (``VDD!``, ``VDDARRAY!`` and ``VSS!`` on Metal4) are
+joined to the core grid by Metal5 stripes.
+
+The core is sized for 30% utilization, macros included, at a placement
+density of 0.6. Hold is repaired after clock tree synthesis and again after
+global routing, with a margin of 0.2 ns at every register and 0.5 ns at the
+SRAM macros' inputs. The macros are clocked through their own balancing
+buffers, and in a fetch DMA run the routed skew between the register tree and
+a macro came out 0.3 ns worse for hold than estimated before routing, which
+left the slow-corner hold 0.114 ns short. The extra 0.3 ns is therefore set
+as a hold uncertainty on the macros' clock pins (``syn/pnr/hold.tcl``) and
+removed again before the sign-off figures are taken, so that those are at the
+SDC alone. A margin of 0.25 ns or more at every register needs more hold
+buffers than the resizer allows (a fifth of the instances) on most units.
+
+``syn/pnr/signoff.tcl`` takes the figures from the routed design with
+extracted parasitics: worst setup and hold slack at each corner, cells and
+their area (fill, decap and tap cells apart), macros, and routed and
+unrouted signal nets. ``syn/pnr/check_pnr.py`` adds the router's violation
+count and the flow's wall time, and fails the unit on any negative slack,
+unrouted net or violation.

@@ -428,7 +428,7 @@ buffers than the resizer allows (a fifth of the instances) on most units.
 
 ``syn/pnr/signoff.tcl`` takes the figures from the routed design with
 extracted parasitics: worst setup and hold slack at each corner, cells and
-their area (fill, decap and tap cells apart), macros, and routed and
+their area (fill, decap, tap and antenna cells apart), macros, and routed and
 unrouted signal nets. ``syn/pnr/check_pnr.py`` adds the router's violation
 count and the flow's wall time, and fails the unit on any negative slack,
 unrouted net or violation.

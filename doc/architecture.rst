@@ -393,7 +393,12 @@ has a slew of hundreds of nanoseconds, which the timer carries through every
 gate with a tied input. The slew, load and fanout violations left by
 ``repair_design`` are counted on the nets that carry timing. Violations on
 nets driven by a tie cell are counted apart, because those nets are
-constant.
+constant. After the placed figures are taken, ``repair_timing`` sizes and
+buffers for setup, as the layout flow does after clock tree synthesis, and
+its worst and total slack are reported for reference. What fails after it is
+logic depth or distance, and what it repairs is wire that ``repair_design``
+alone leaves to weak drivers. The target is checked on the slack after
+``repair_design``.
 
 The clock is 10.417 ns (96 MHz). Every input and output carries a maximum
 delay of 3.125 ns and a minimum delay of 0.5 ns (inputs) or 0 ns (outputs),

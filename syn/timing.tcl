@@ -123,6 +123,22 @@ while {[gets $rules line] >= 0} {
   }
 }
 close $rules
+set negative_slack [total_negative_slack -max]
+
+# Sizing and buffering for timing, as the layout flow does after clock tree synthesis, shows how
+# much of the loss is wire that the flow repairs and how much is logic depth. It is reported for
+# reference only, and the check stays on the slack after repair_design.
+if {$placed} {
+  repair_timing -setup -setup_margin 0
+  estimate_parasitics -placement
+  report_checks -path_delay max -group_path_count 20 -fields {slew cap fanout} -digits 3 \
+    > $build/timing_setup_repair_timing.txt
+  set repaired_slack [worst_slack -max]
+  set repaired_negative_slack [total_negative_slack -max]
+  set repaired_failing [llength [find_timing_paths -path_delay max -group_path_count 1000000 \
+                                   -endpoint_path_count 1 -slack_max 0]]
+}
+
 set summary [open $build/timing_summary.txt w]
 if {$placed} {
   puts $summary "after global placement with estimated wire parasitics"
@@ -131,12 +147,16 @@ if {$placed} {
 }
 puts $summary [format "clock period        %.3f ns" [get_property [get_clocks clk] period]]
 puts $summary [format "worst setup slack   %.3f ns" $setup_slack]
-puts $summary [format "total negative setup slack %.3f ns" [total_negative_slack -max]]
+puts $summary [format "total negative setup slack %.3f ns" $negative_slack]
 puts $summary [format "failing endpoints   %d" $failing]
 puts $summary [format "worst hold slack    %.3f ns (ideal clock, before hold fixing)" $hold_slack]
 puts $summary [format "worst setup slack before repair_design %.3f ns" $unrepaired_slack]
 puts $summary [format "slew, load and fanout violations left by repair_design %d" $violations]
 puts $summary [format "the same on constant nets from tie cells, not counted above %d" $tie_violations]
+if {$placed} {
+  puts $summary [format "for reference, after repair_timing: worst %.3f ns, total %.3f ns, %d failing" \
+    $repaired_slack $repaired_negative_slack $repaired_failing]
+}
 close $summary
 
 set problems [string trim [read [open $build/check_setup.txt]]]

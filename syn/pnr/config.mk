@@ -24,6 +24,11 @@ export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_HOME)/lib/$(
 export CORNERS = slow fast
 
 # floorplan
+# the two-port macro is 703 um wide, more than the side of the square core that 30% gives the
+# report unit, so that unit gets a sparser core
+ifeq ($(RFDR_UNIT),rfdr_scan_report)
+export CORE_UTILIZATION ?= 20
+endif
 export CORE_UTILIZATION ?= 30
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 20 20

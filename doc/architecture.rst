@@ -437,3 +437,18 @@ their area (fill, decap, tap and antenna cells apart), macros, and routed and
 unrouted signal nets. ``syn/pnr/check_pnr.py`` adds the router's violation
 count and the flow's wall time, and fails the unit on any negative slack,
 unrouted net or violation.
+
+The two-port 256x32 macro is 703 um wide, which is more than the side of the
+square core that 30% gives ``rfdr_scan_report``, so that unit is placed in a
+core sized for 20%.
+
+The input ports are constrained against the ideal clock, with a minimum
+input delay of 0.5 ns, while after clock tree synthesis the unit's own
+registers sit behind its clock tree. In a unit with a small core this costs
+a few hundred hold buffers on the input paths. ``rfdr_staging`` has a core of
+2.7 mm for its eight 1024x64 macros and a register clock tree of about
+1.9 ns, so its request inputs miss hold by up to 1.28 ns and need more hold
+buffers than the resizer allows. That unit stops in clock tree synthesis. A
+virtual clock for the ports, with a latency that stands for the clock tree
+of the neighbouring units, would model the ports correctly and is not in
+place.

@@ -13,6 +13,7 @@ import sys
 import tempfile
 from pathlib import Path
 
+import miter
 import run_tests
 
 COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
@@ -161,6 +162,10 @@ def check(mutant, tests, build, timeout, cache):
     proof = Path(PROOFS) / f"{mutant.id}.eqy"
     if proof.exists():
         return prove(mutant, work, proof, built)
+    if miter.relation_file(mutant).exists():
+        shutil.copytree("rtl", work / "gold" / "rtl", dirs_exist_ok=True)
+        equivalent, verdict = miter.prove(mutant, work / "gold", work, work / "miter")
+        return equivalent, f"survives{' its test' if equivalent else ''}, {verdict}, {built}"
     if mutant.waiver:
         return True, f"survives, waived: {mutant.waiver}, {built}"
     return False, f"survives, see {log}, {built}"

@@ -392,8 +392,56 @@ the RTL and run against the test named in its row by ``make mutants``.
 A mutant is killed when its test fails, including by the testbench's cycle
 watchdog. A build error or a wall-clock time-out (ten times the test's own run
 time plus a minute) is no kill. A mutant that survives its test passes only if
-an eqy proof in ``dv/equiv/`` shows the mutated copy equivalent to the
-unchanged RTL. At most two rows may carry a waiver, each with its reason.
+a proof in ``dv/equiv/`` shows the mutated copy equivalent to the unchanged
+RTL, and a proof that fails, times out or ends undecided fails the run. At most
+two rows may carry a waiver, each with its reason.
+
+Two kinds of proof are kept. An ``.eqy`` file is an eqy script that reads the
+unchanged and the mutated RTL. An ``.sv`` file holds the relation for a miter
+that ``dv/miter.py`` builds when the proof runs, from the mutated copy that
+``make mutants`` has just written, so the proof follows the RTL as it changes.
+The miter instantiates the unchanged module and a renamed mutated copy on
+shared inputs, holds reset in the first cycle and starts both copies from one
+state. Every register of the mutated copy, memory words included, is cut
+except the register that the mutated line writes. A cut register's readers
+take the unchanged copy's register, and its own next value is asserted equal
+to it. The register left uncut is tied to the rest by the relation, which is
+asserted and proved with the outputs and the cut registers by k-induction at
+depth 1 in SymbiYosys (bitwuzla). An out-of-range read of a memory word reads
+zero in both copies. No pointer of the design makes such a read, but an
+induction step may start from a state with one.
+
+.. list-table:: Survivors proved equivalent
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Proof
+     - Argument
+   * - M08
+     - ``crc_ready_q`` set instead of cleared as a record's payload ends
+     - miter, ``crc_ready_q`` related
+     - ``crc_ready_q`` is read only ORed with ``crc_wait_q``, which is set in
+       the one cycle the two copies differ
+   * - M17
+     - ``cur_end_q`` resets to all ones
+     - miter, ``cur_end_q`` related
+     - ``cur_end_q`` is loaded as a stripe leaves the idle state and is read
+       only while the stripe waits to start its program
+   * - M26
+     - the replay command defaults to all ones
+     - miter, no register related
+     - the command skid buffer loads data only with a valid command, and
+       every field of a valid command is assigned
+   * - M30
+     - port A read enable of the two-port RAM tied high
+     - eqy, depth 2
+     - port A only writes, and its read data is left open
+
+Each miter proof takes under a minute. Each was also run with its relation
+replaced by a constant true, where the induction fails, and the same machinery
+was run on the killed rows M02, M11, M18 and M20, where it fails as well
+(``python3 dv/miter.py <row>`` runs one proof alone).
 
 Rows are located by their old text. When a line has moved, the only line of
 the file that holds the old text is taken, and an old text that stands on

@@ -3,10 +3,11 @@
 
 Both copies take the same inputs and leave the first cycle in reset from one shared state. Every
 register of the mutated copy, memory words included, is cut except the one that the mutated line
-writes: its readers take the unchanged copy's register, and its own next value is asserted equal
-to that register. The register left uncut is tied to the rest by the relation in
-dv/equiv/<id>.sv. The outputs, the cut registers and the relation are asserted together, so each
-induction step checks the two copies' next-state logic over one shared state.
+writes and those that the relation in dv/equiv/<id>.sv names. A cut register's readers take the
+unchanged copy's register, and its own next value is asserted equal to that register. The
+registers left uncut are tied to the rest by the relation. The outputs, the cut registers and the
+relation are asserted together, so each induction step checks the two copies' next-state logic
+over one shared state.
 """
 
 import argparse
@@ -15,6 +16,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 PROOFS = Path(__file__).resolve().parent / "equiv"
@@ -206,9 +208,11 @@ def prove(mutant, gold_root, gate_root, folder, depth=DEPTH, timeout=TIMEOUT):
                     folder, "miter")
     if not ok:
         return False, f"yosys cannot build the miter, see {log}"
-    written = target(mutant)
-    cut_text, count, uncut = cut((folder / "miter.il").read_text(), top,
-                                 {written} if written else set())
+    # the register the mutated line writes and every register of the mutated copy that the
+    # relation names stay uncut
+    left_out = set(re.findall(r"\bgate\.([\w.]+)", relation.read_text()))
+    left_out |= {target(mutant)} - {None}
+    cut_text, count, uncut = cut((folder / "miter.il").read_text(), top, left_out)
     if not count:
         return False, f"no register of the mutated copy could be cut, see {folder / 'miter.il'}"
     (folder / "cut.il").write_text(cut_text)
@@ -225,6 +229,7 @@ def prove(mutant, gold_root, gate_root, folder, depth=DEPTH, timeout=TIMEOUT):
         "select -clear\n"
         f"prep -top {top}\n")
     log = folder / "sby.log"
+    started = time.monotonic()
     with open(log, "w") as handle:
         try:
             subprocess.run(["sby", "-f", "miter.sby"], cwd=folder, stdout=handle,
@@ -236,7 +241,8 @@ def prove(mutant, gold_root, gate_root, folder, depth=DEPTH, timeout=TIMEOUT):
     if verdict == "PASS":
         return True, (f"equivalent by a miter with {count} register parts cut and "
                       f"{' '.join(sorted(uncut)) or 'none'} related, proved by k-induction at "
-                      f"depth {depth} ({relation.relative_to(PROOFS.parent.parent)})")
+                      f"depth {depth} in {time.monotonic() - started:.0f} s "
+                      f"({relation.relative_to(PROOFS.parent.parent)})")
     return False, f"its miter proof gave {verdict}, see {log}"
 
 

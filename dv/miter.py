@@ -48,7 +48,7 @@ def yosys(script, folder, name):
 
 
 def read_command(top, files):
-    return ("read_slang -D FORMAL --ignore-assertions --ignore-timing --top " + top + " " +
+    return ("read_slang -D FORMAL --ignore-assertions --ignore-timing --allow-hierarchical-const --top " + top + " " +
             " ".join(str(path) for path in files))
 
 

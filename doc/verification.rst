@@ -403,13 +403,14 @@ that ``dv/miter.py`` builds when the proof runs, from the mutated copy that
 The miter instantiates the unchanged module and a renamed mutated copy on
 shared inputs, holds reset in the first cycle and starts both copies from one
 state. Every register of the mutated copy, memory words included, is cut
-except the register that the mutated line writes. A cut register's readers
-take the unchanged copy's register, and its own next value is asserted equal
-to it. The register left uncut is tied to the rest by the relation, which is
-asserted and proved with the outputs and the cut registers by k-induction at
-depth 1 in SymbiYosys (bitwuzla). An out-of-range read of a memory word reads
-zero in both copies. No pointer of the design makes such a read, but an
-induction step may start from a state with one.
+except the register that the mutated line writes and those that the relation
+names. A cut register's readers take the unchanged copy's register, and its
+own next value is asserted equal to it. The registers left uncut are tied to
+the rest by the relation, which is asserted and proved with the outputs and the
+cut registers by k-induction at depth 1 in SymbiYosys with bitwuzla. An
+out-of-range read of a memory word reads zero in both copies. No pointer of
+the design makes such a read, but an induction step may start from a state
+with one.
 
 .. list-table:: Survivors proved equivalent
    :header-rows: 1
@@ -438,10 +439,11 @@ induction step may start from a state with one.
      - eqy, depth 2
      - port A only writes, and its read data is left open
 
-Each miter proof takes under a minute. Each was also run with its relation
-replaced by a constant true, where the induction fails, and the same machinery
-was run on the killed rows M02, M11, M18 and M20, where it fails as well
-(``python3 dv/miter.py <row>`` runs one proof alone).
+``make mutants`` prints each proof's time, 12 to 47 seconds for the miters.
+Each miter was also run with its relation replaced by a constant true, and the
+same machinery was run on the killed rows M02, M11, M18 and M20. The induction
+fails in every one of these cases. ``python3 dv/miter.py <row>`` runs one
+miter proof alone.
 
 Rows are located by their old text. When a line has moved, the only line of
 the file that holds the old text is taken, and an old text that stands on

@@ -35,7 +35,8 @@ def module_name(path):
 
 
 def sources(root):
-    return [Path(root) / name for name in (Path(root) / "rtl/rfdr.f").read_text().split()]
+    names = (Path(root) / "rtl/rfdr.f").read_text().split()
+    return [Path(root) / name for name in names if not name.startswith(("+", "-"))]
 
 
 def yosys(script, folder, name):

@@ -195,6 +195,8 @@ def prove(mutant, gold_root, gate_root, folder, depth=DEPTH, timeout=TIMEOUT):
 
     # the mutated copy under its own module name, next to the unchanged hierarchy
     text = (Path(gate_root) / mutant.file).read_text()
+    if text == (Path(gold_root) / mutant.file).read_text():
+        return False, f"the mutated copy of {mutant.file} is the same as the unchanged one"
     (folder / "mutant.sv").write_text(re.sub(rf"^module\s+{module}\b", f"module {module}_mutant",
                                              text, count=1, flags=re.M))
     write_miter(mutant, module, ports, folder)

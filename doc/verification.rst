@@ -439,7 +439,8 @@ with one.
      - eqy, depth 2
      - port A only writes, and its read data is left open
 
-``make mutants`` prints each proof's time, 12 to 47 seconds for the miters.
+``make mutants`` prints each proof's time. The three miters took 16 to 25
+seconds each in a run at two jobs, and every row of the table passed.
 Each miter was also run with its relation replaced by a constant true, and the
 same machinery was run on the killed rows M02, M11, M18 and M20. The induction
 fails in every one of these cases. ``python3 dv/miter.py <row>`` runs one

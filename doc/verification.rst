@@ -441,9 +441,9 @@ with one.
 
 ``make mutants`` prints each proof's time. The three miters took 16 to 25
 seconds each in a run at two jobs, and every row of the table passed.
-Each miter was also run with its relation replaced by a constant true, and the
-same machinery was run on the killed rows M02, M11, M18 and M20. The induction
-fails in every one of these cases. ``python3 dv/miter.py <row>`` runs one
+The M08 and M17 miters were also run with their relations replaced by a
+constant true, and the same machinery was run on the killed rows M02, M11, M18
+and M20. The induction fails in every one of these cases. ``python3 dv/miter.py <row>`` runs one
 miter proof alone.
 
 Rows are located by their old text. When a line has moved, the only line of

@@ -168,6 +168,12 @@ completes without wait states. ``pready`` is low while the block is in reset,
 which lasts until the third rising edge of ``clk_i`` after ``rst_ni`` rises
 (the reset synchronizer), so an access started at once after the release
 sees at most three wait states.
+The block acts on a transfer in the cycle before the one that completes it,
+which is the setup phase, or the last wait state of an access started in
+reset. A write takes effect at the end of that cycle, and a read returns the
+register as it is in that cycle. ``prdata`` and ``pslverr`` are driven from
+flops in the access phase, so a hardware update in the access phase is seen
+by the next read.
 An access to an unmapped offset, and a write to NEXT_LSN or HEAD while the log
 is not quiesced, completes with ``pslverr`` and changes nothing. Writes to
 read-only registers are ignored. ``pstrb`` is ignored (whole words are
@@ -365,7 +371,8 @@ Interrupt causes
      - A scan completed.
 
 A cause sets its bit in the cycle after the event. When a hardware set and a
-software clear of the same bit meet in one cycle, the bit stays set.
+software clear of the same bit meet in one cycle (the setup phase of the
+write), the bit stays set.
 
 Register rules
 ~~~~~~~~~~~~~~
@@ -907,11 +914,13 @@ Where requests meet
    * - APB write and hardware update of one register
      - The hardware update wins.
    * - doorbell and ring fetch
-     - A doorbell write is seen by the next fetch decision. A fetch under
-       way reads only entries below the tail it was started with.
+     - A doorbell write is seen by every fetch decision from the second
+       cycle after its access phase. A fetch under way reads only entries
+       below the tail it was started with.
    * - completion ring doorbell and completion write
-     - CQ_HEAD written in the cycle a completion is decided is seen by the
-       next decision.
+     - A CQ_HEAD write is seen by every completion decision after its
+       access phase. A decision before that uses the old value, which can
+       only leave less room.
    * - mode command in media fault and records sequenced before the fault
        still being framed
      - The records are dropped with the rest of the old generation. Their

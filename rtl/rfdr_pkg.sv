@@ -410,15 +410,18 @@ package rfdr_pkg;
     fl_sts_t  sts;
   } flash_rsp_t;
 
-  // ring configuration from the register file
+  // ring configuration from the register file, the restart flags mark the first cycle of a new
+  // base or size
   typedef struct packed {
     logic        enable;
     addr_t       sq_base;
     logic [4:0]  sq_size_log2;
     logic [15:0] sq_tail;
+    logic        sq_restart;
     addr_t       cq_base;
     logic [4:0]  cq_size_log2;
     logic [15:0] cq_head;
+    logic        cq_restart;
   } ring_cfg_t;
 
   typedef struct packed {

@@ -88,13 +88,15 @@ module rfdr_regs
   localparam logic [IrqCount-1:0] LevelCauses = IrqCount'((1 << IrqLogFull) | (1 << IrqMediaFault));
 
   logic                           ready_q;
-  logic                           access;
+  logic                           start;
   logic                           write;
   logic       [WordAddrWidth-1:0] word_addr;
   logic                           mapped;
   logic                           guarded;
   logic       [             31:0] read_data;
   logic       [             31:0] wdata;
+  logic       [             31:0] rdata_q;
+  logic                           slverr_q;
 
   logic                           enable_q;
   logic       [             31:5] sq_base_q;
@@ -104,6 +106,8 @@ module rfdr_regs
   logic       [              4:0] cq_size_q;
   logic       [             15:0] cq_head_q;
   logic       [              4:0] size_wdata;
+  logic                           sq_restart_q;
+  logic                           cq_restart_q;
   mode_t                          mode_q;
   logic                           quiesced_q;
 
@@ -136,9 +140,11 @@ module rfdr_regs
   addr_t                          err_addr_q;
   logic                           err_clear;
 
-  // apb decode
-  assign access = apb_req_i.psel && apb_req_i.penable && ready_q;
-  assign write = access && apb_req_i.pwrite;
+  // A transfer is decoded in its setup phase, or in the one wait state of a transfer started in
+  // reset, because the access phase always completes in the cycle after. Writes land and reads
+  // are sampled there, so every response bit comes straight from a flop.
+  assign start = apb_req_i.psel && !(apb_req_i.penable && ready_q);
+  assign write = start && apb_req_i.pwrite;
   assign word_addr = apb_req_i.paddr[11:2];
   assign wdata = apb_req_i.pwdata;
   assign guarded = (word_addr == RegNextLsn) || (word_addr == RegHead);
@@ -214,11 +220,21 @@ module rfdr_regs
   end
 
   // apb response, the reset term holds pready low before the first clock edge applies reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rdata_q  <= '0;
+      slverr_q <= 1'b0;
+    end else begin
+      rdata_q  <= (start && !apb_req_i.pwrite) ? read_data : '0;
+      slverr_q <= start && (!mapped || (apb_req_i.pwrite && guarded && !quiesced_q));
+    end
+  end
+
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = ready_q && rst_ni;
-    apb_rsp_o.prdata  = (access && !apb_req_i.pwrite) ? read_data : '0;
-    apb_rsp_o.pslverr = access && (!mapped || (apb_req_i.pwrite && guarded && !quiesced_q));
+    apb_rsp_o.prdata  = rdata_q;
+    apb_rsp_o.pslverr = slverr_q;
   end
 
   // ready comes up one cycle after reset, so a transfer started in reset waits
@@ -273,6 +289,19 @@ module rfdr_regs
         RegIrqEnable: irq_enable_q <= wdata[IrqCount-1:0];
         default:      ;
       endcase
+    end
+  end
+
+  // a new ring base or size restarts that ring's indices
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_restart_q <= 1'b0;
+      cq_restart_q <= 1'b0;
+    end else begin
+      sq_restart_q <= write && (((word_addr == RegSqBase) && (wdata[31:5] != sq_base_q))
+          || ((word_addr == RegSqSize) && (size_wdata != sq_size_q)));
+      cq_restart_q <= write && (((word_addr == RegCqBase) && (wdata[31:4] != cq_base_q))
+          || ((word_addr == RegCqSize) && (size_wdata != cq_size_q)));
     end
   end
 
@@ -361,9 +390,11 @@ module rfdr_regs
     ring_cfg_o.sq_base      = {sq_base_q, 5'd0};
     ring_cfg_o.sq_size_log2 = sq_size_q;
     ring_cfg_o.sq_tail      = sq_tail_q;
+    ring_cfg_o.sq_restart   = sq_restart_q;
     ring_cfg_o.cq_base      = {cq_base_q, 4'd0};
     ring_cfg_o.cq_size_log2 = cq_size_q;
     ring_cfg_o.cq_head      = cq_head_q;
+    ring_cfg_o.cq_restart   = cq_restart_q;
   end
 
   assign mode_o       = mode_q;
@@ -386,6 +417,9 @@ module rfdr_regs
   default disable iff (!rst_ni);
 
   assert property (@(posedge clk_i) !rst_ni |-> !apb_rsp_o.pready);
+  assert property (start |=> apb_req_i.psel && apb_req_i.penable && apb_rsp_o.pready);
+  assert property (start |=> $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite));
+  assert property (apb_rsp_o.pslverr || apb_rsp_o.prdata != '0 |-> $past(start));
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> apb_req_i.psel);
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> $stable(apb_req_i.paddr));
   assert property (lsn_wr_o |-> $past(quiesced_o));

@@ -73,11 +73,6 @@ module rfdr_rings
     logic [3:0] count;
   } batch_t;
 
-  typedef struct packed {
-    addr_t      base;
-    logic [4:0] size_log2;
-  } ring_geom_t;
-
   // the words of a descriptor that some command reads, w4, w7 and the top of w5 and w6 are not kept
   typedef struct packed {
     logic [15:0] w6;
@@ -86,15 +81,15 @@ module rfdr_rings
     logic [63:0] w1_w0;
   } slot_t;
 
-  // ring geometry
-  ring_geom_t                         sq_geom;
-  ring_geom_t                         sq_geom_q;
-  ring_geom_t                         cq_geom;
-  ring_geom_t                         cq_geom_q;
+  // ring geometry and doorbells
   logic                               sq_reconfig;
   logic                               cq_reconfig;
   index_t                             sq_mask;
   index_t                             cq_mask;
+  index_t                             sq_mask_q;
+  index_t                             cq_mask_q;
+  index_t                             sq_tail_q;
+  index_t                             cq_head_q;
 
   // submission fetch
   index_t                             sq_head_q;
@@ -164,7 +159,7 @@ module rfdr_rings
 
   // completion writes
   index_t                             cq_tail_q;
-  index_t                             cq_tail_next;
+  index_t                             cq_tail_next_q;
   logic                               phase_q;
   logic                               room;
   logic                               cmd_valid_q;
@@ -181,28 +176,31 @@ module rfdr_rings
   logic                               beat_out_fire;
   logic                               cpl_written_q;
 
-  // geometry changes restart the ring pointers
-  assign sq_geom = '{base: ring_cfg_i.sq_base, size_log2: ring_cfg_i.sq_size_log2};
-  assign cq_geom = '{base: ring_cfg_i.cq_base, size_log2: ring_cfg_i.cq_size_log2};
-  assign sq_reconfig = sq_geom != sq_geom_q;
-  assign cq_reconfig = cq_geom != cq_geom_q;
+  // A new base or size restarts the ring pointers. The masks and doorbells are registered, and
+  // a registered mask is wrong only in a restart cycle, which overrides every use of it.
+  assign sq_reconfig = ring_cfg_i.sq_restart;
+  assign cq_reconfig = ring_cfg_i.cq_restart;
   assign sq_mask = ~(index_t'('1) << ring_cfg_i.sq_size_log2);
   assign cq_mask = ~(index_t'('1) << ring_cfg_i.cq_size_log2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sq_geom_q <= '0;
-      cq_geom_q <= '0;
+      sq_mask_q <= '0;
+      cq_mask_q <= '0;
+      sq_tail_q <= '0;
+      cq_head_q <= '0;
     end else begin
-      sq_geom_q <= sq_geom;
-      cq_geom_q <= cq_geom;
+      sq_mask_q <= sq_mask;
+      cq_mask_q <= cq_mask;
+      sq_tail_q <= ring_cfg_i.sq_tail & sq_mask;
+      cq_head_q <= ring_cfg_i.cq_head & cq_mask;
     end
   end
 
   // batch size over two cycles: the ring limits are registered, then the free slots are applied.
   // the registered size is stale for a cycle after the fetch index moves, so no batch is issued then
-  assign avail  = ((ring_cfg_i.sq_tail & sq_mask) - fetch_index_q) & sq_mask;
-  assign to_end = {1'b0, sq_mask} + 17'd1 - {1'b0, fetch_index_q};
+  assign avail  = (sq_tail_q - fetch_index_q) & sq_mask_q;
+  assign to_end = {1'b0, sq_mask_q} + 17'd1 - {1'b0, fetch_index_q};
 
   always_comb begin
     want = count_t'(BatchMax);
@@ -348,12 +346,12 @@ module rfdr_rings
         fetch_index_q <= '0;
       end else begin
         if (batch_commit) begin
-          sq_head_q <= (sq_head_q + index_t'(track_head.count)) & sq_mask;
+          sq_head_q <= (sq_head_q + index_t'(track_head.count)) & sq_mask_q;
         end
         if (sq_stopped_q) begin
           fetch_index_q <= sq_head_q;
         end else if (issue) begin
-          fetch_index_q <= (fetch_index_q + index_t'(batch_count)) & sq_mask;
+          fetch_index_q <= (fetch_index_q + index_t'(batch_count)) & sq_mask_q;
         end
       end
     end
@@ -447,8 +445,7 @@ module rfdr_rings
   );
 
   // completion ring slot, one per entry, phase flips on each lap
-  assign cq_tail_next = (cq_tail_q + index_t'(1)) & cq_mask;
-  assign room = cq_tail_next != (ring_cfg_i.cq_head & cq_mask);
+  assign room = cq_tail_next_q != cq_head_q;
   assign cmd_fire = cmd_valid_q && cq_cmd_ready_i;
   assign load = queue_valid && room && !cq_reconfig && (!cmd_valid_q || cmd_fire)
       && (32'(write_count) + 32'(cmd_valid_q) < WriteDepth);
@@ -467,16 +464,19 @@ module rfdr_rings
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cq_tail_q   <= '0;
-      phase_q     <= 1'b1;
-      cmd_valid_q <= 1'b0;
+      cq_tail_q      <= '0;
+      cq_tail_next_q <= '0;
+      phase_q        <= 1'b1;
+      cmd_valid_q    <= 1'b0;
     end else begin
       if (cq_reconfig) begin
-        cq_tail_q <= '0;
-        phase_q   <= 1'b1;
+        cq_tail_q      <= '0;
+        cq_tail_next_q <= index_t'(1) & cq_mask;
+        phase_q        <= 1'b1;
       end else if (load) begin
-        cq_tail_q <= cq_tail_next;
-        if (cq_tail_next == '0) begin
+        cq_tail_q      <= cq_tail_next_q;
+        cq_tail_next_q <= (cq_tail_next_q + index_t'(1)) & cq_mask_q;
+        if (cq_tail_next_q == '0) begin
           phase_q <= !phase_q;
         end
       end
@@ -579,6 +579,11 @@ module rfdr_rings
   assert property (cmd_fire |-> write_ready);
   assert property (load |-> room);
   assert property (cq_beat_valid_o && cq_beat_ready_i && cq_beat_o.last |=> !beat_sel_q);
+  assert property (!cq_reconfig |-> cq_tail_next_q == ((cq_tail_q + index_t'(1)) & cq_mask_q));
+  assert property (!sq_reconfig |-> sq_mask_q == sq_mask);
+  assert property (!cq_reconfig |-> cq_mask_q == cq_mask);
+  assert property (ring_cfg_i.sq_base != $past(ring_cfg_i.sq_base) |-> sq_reconfig);
+  assert property (ring_cfg_i.cq_base != $past(ring_cfg_i.cq_base) |-> cq_reconfig);
   assert property (batch_commit |->
                    sq_head_q == index_t'((track_head.addr - ring_cfg_i.sq_base) >> 5));
 

@@ -78,6 +78,9 @@ module tb_rfdr_regs;
   int unsigned                head_pulses;
   int unsigned                ckpt_pulses;
   int unsigned                bbt_pulses;
+  int unsigned                sq_restarts;
+  int unsigned                cq_restarts;
+  ring_cfg_t                  last_ring_cfg;
   lsn_t                       last_lsn_wdata;
   head_t                      last_head_wdata;
   ckpt_t                      last_ckpt_wdata;
@@ -155,6 +158,23 @@ module tb_rfdr_regs;
       last_ckpt_wdata <= ckpt_wdata;
     end
     if (rst_n && bbt_wr) bbt_pulses <= bbt_pulses + 1;
+    if (rst_n) begin
+      last_ring_cfg <= ring_cfg;
+      if (ring_cfg.sq_restart) sq_restarts <= sq_restarts + 1;
+      if (ring_cfg.cq_restart) cq_restarts <= cq_restarts + 1;
+      if ((ring_cfg.sq_base != last_ring_cfg.sq_base
+           || ring_cfg.sq_size_log2 != last_ring_cfg.sq_size_log2) != ring_cfg.sq_restart) begin
+        errors++;
+        $display("ERROR at cycle %0d: sq_restart does not mark a new base or size", cycle);
+      end
+      if ((ring_cfg.cq_base != last_ring_cfg.cq_base
+           || ring_cfg.cq_size_log2 != last_ring_cfg.cq_size_log2) != ring_cfg.cq_restart) begin
+        errors++;
+        $display("ERROR at cycle %0d: cq_restart does not mark a new base or size", cycle);
+      end
+    end else begin
+      last_ring_cfg <= '0;
+    end
   end
 
   task automatic check(input logic condition, input string message);
@@ -286,6 +306,8 @@ module tb_rfdr_regs;
     head_pulses = 0;
     ckpt_pulses = 0;
     bbt_pulses = 0;
+    sq_restarts = 0;
+    cq_restarts = 0;
     for (int lane = 0; lane < 4; lane++) begin
       for (int i = 0; i < 16; i++) bbt_model[lane][i] = bbt_entry_t'({$urandom, $urandom});
     end
@@ -365,6 +387,15 @@ module tb_rfdr_regs;
     write_ok(Ctrl, 32'h0);
     expect_read("CTRL", Ctrl, 32'h0);
 
+    // a rewrite of the same base or size restarts nothing
+    write_ok(SqBase, 32'h1234_5660);
+    write_ok(SqSize, 32'd16);
+    write_ok(CqBase, 32'h8765_432F);
+    write_ok(CqSize, 32'd15);
+    wait_cycles(2);
+    check(sq_restarts == 3 && cq_restarts == 3,
+          $sformatf("%0d and %0d ring restarts, expected 3 and 3", sq_restarts, cq_restarts));
+
     // read-only registers ignore writes without an error
     write_ok(Id, 32'h0);
     write_ok(Config, 32'h0);
@@ -393,6 +424,23 @@ module tb_rfdr_regs;
     expect_read("CKPT_BLOCK", CkptBlock, 32'h0000_0021);
     expect_read("CKPT_LSN", CkptLsn, 32'h0000_2A41);
     expect_read("CKPT_EPOCH", CkptEpoch, 32'h0000_0009);
+
+    // a read returns the value of its setup phase
+    @(negedge clk);
+    apb_req.psel   = 1'b1;
+    apb_req.pwrite = 1'b0;
+    apb_req.paddr  = CqTail;
+    @(negedge clk);
+    apb_req.penable = 1'b1;
+    ring_sts.cq_tail = 16'h0457;
+    #1;
+    check(apb_rsp.pready && !apb_rsp.pslverr, "read of CQ_TAIL waited or failed");
+    check_value("CQ_TAIL sampled in the setup phase", apb_rsp.prdata, 32'h0000_0456);
+    @(negedge clk);
+    apb_req = '0;
+    #1;
+    check(apb_rsp.prdata == '0 && !apb_rsp.pslverr, "response held after the access phase");
+    expect_read("CQ_TAIL", CqTail, 32'h0000_0457);
 
     // status bits and quiescence
     media_fault = 1'b1;
@@ -526,7 +574,7 @@ module tb_rfdr_regs;
     media_fault = 1'b0;
     write_ok(IrqStatus, 32'hFF);
 
-    // a hardware set in the cycle of a clear wins
+    // a hardware set in the cycle of a clear wins, and a write lands in its setup phase
     for (int cause = 0; cause < IrqCount; cause++) begin
       write_ok(IrqEnable, 32'd1 << cause);
       @(negedge clk);
@@ -534,12 +582,12 @@ module tb_rfdr_regs;
       apb_req.pwrite = 1'b1;
       apb_req.paddr  = IrqStatus;
       apb_req.pwdata = 32'hFF;
-      @(negedge clk);
-      apb_req.penable = 1'b1;
       drive_cause(cause, 1'b1);
       @(negedge clk);
-      apb_req = '0;
+      apb_req.penable = 1'b1;
       drive_cause(cause, 1'b0);
+      @(negedge clk);
+      apb_req = '0;
       expect_read($sformatf("IRQ_STATUS set beats clear, cause %0d", cause), IrqStatus,
                   32'd1 << cause);
       check(irq, $sformatf("irq_o low for cause %0d", cause));
@@ -578,14 +626,14 @@ module tb_rfdr_regs;
     apb_req.pwrite = 1'b1;
     apb_req.paddr  = ErrCode;
     apb_req.pwdata = 32'h0;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
     err_valid = 1'b1;
     err_code = 8'd1;
     err_addr = 32'h0000_4000;
     @(negedge clk);
-    apb_req   = '0;
+    apb_req.penable = 1'b1;
     err_valid = 1'b0;
+    @(negedge clk);
+    apb_req = '0;
     expect_read("ERR_CODE caught in the clear", ErrCode, 32'd1);
     expect_read("ERR_ADDR caught in the clear", ErrAddr, 32'h0000_4000);
 

@@ -457,9 +457,15 @@ module tb_rfdr_rings;
 
     ring_cfg.sq_base = SqBase;
     ring_cfg.sq_size_log2 = 5'(SqSizeLog2);
+    ring_cfg.sq_restart = 1'b1;
     ring_cfg.cq_base = CqBase;
     ring_cfg.cq_size_log2 = 5'(CqSizeLog2);
+    ring_cfg.cq_restart = 1'b1;
     ring_cfg.enable = 1'b1;
+    @(posedge clk);
+    #1;
+    ring_cfg.sq_restart = 1'b0;
+    ring_cfg.cq_restart = 1'b0;
 
     // traffic with slow and fast consumers in turn
     while (desc_seen < desc_total || writes_done < writes_expected || rsp_sent < writes_done) begin
@@ -482,6 +488,7 @@ module tb_rfdr_rings;
     consumer_rate = 100;
     repeat (50) @(negedge clk);
     ring_cfg.cq_base = CqBaseMoved;
+    ring_cfg.cq_restart = 1'b1;
     ring_cfg.cq_head = '0;
     cq_base = CqBaseMoved;
     lap_base = writes_done;
@@ -489,6 +496,7 @@ module tb_rfdr_rings;
     cq_head_phase = 1'b1;
     for (int i = 0; i < CqSize; i++) cq_unread[i] = 1'b0;
     @(negedge clk);
+    ring_cfg.cq_restart = 1'b0;
     if (ring_sts.cq_tail != '0) fail("CQ_TAIL not back to zero after the ring moved");
     cpl_per_source += 5;
     writes_expected += Sources * 5;

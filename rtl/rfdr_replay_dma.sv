@@ -60,6 +60,14 @@ module rfdr_replay_dma
   localparam logic [1:0] AxiBurstIncr = 2'b01;
   localparam logic [2:0] AxiSizeBeat = 3'd3;
 
+  // a command as the splitter takes it, with its size decoded ahead of the register
+  typedef struct packed {
+    logic [31:3]             addr;
+    logic [CmdBeatWidth-1:0] beats_m1;
+    logic [2:0]              tail_bytes;
+    logic                    empty;
+  } split_cmd_t;
+
   // one burst in write data order
   typedef struct packed {
     logic                 client;
@@ -77,82 +85,89 @@ module rfdr_replay_dma
   } pending_t;
 
   // client inputs
-  logic     [             Clients-1:0] cmd_valid;
-  logic     [             Clients-1:0] cmd_ready;
-  wr_cmd_t  [             Clients-1:0] cmd;
-  logic     [             Clients-1:0] beat_valid;
-  logic     [             Clients-1:0] beat_ready;
-  wr_beat_t [             Clients-1:0] beat;
-  logic     [             Clients-1:0] cmd_skid_valid;
-  logic     [             Clients-1:0] cmd_skid_ready;
-  wr_cmd_t  [             Clients-1:0] cmd_skid;
-  logic     [             Clients-1:0] beat_skid_valid;
-  logic     [             Clients-1:0] beat_skid_ready;
-  wr_beat_t [             Clients-1:0] beat_skid;
-  logic     [             Clients-1:0] cmd_empty;
-  logic     [             Clients-1:0] take;
-  logic     [             Clients-1:0] empty_done;
+  logic       [             Clients-1:0] cmd_valid;
+  logic       [             Clients-1:0] cmd_ready;
+  wr_cmd_t    [             Clients-1:0] cmd;
+  logic       [             Clients-1:0] beat_valid;
+  logic       [             Clients-1:0] beat_ready;
+  wr_beat_t   [             Clients-1:0] beat;
+  logic       [             Clients-1:0] cmd_skid_valid;
+  logic       [             Clients-1:0] cmd_skid_ready;
+  split_cmd_t [             Clients-1:0] cmd_entry;
+  split_cmd_t [             Clients-1:0] cmd_skid;
+  logic       [             Clients-1:0] beat_skid_valid;
+  logic       [             Clients-1:0] beat_skid_ready;
+  wr_beat_t   [             Clients-1:0] beat_skid;
+  logic       [             Clients-1:0] cmd_empty;
+  logic       [             Clients-1:0] take;
+  logic       [             Clients-1:0] empty_done;
 
   // burst splitter of each client
-  logic     [             Clients-1:0] split_valid_q;
-  logic     [             Clients-1:0] split_jump_q;
-  logic     [             Clients-1:0] split_final;
-  logic     [             Clients-1:0] split_free;
-  logic     [                    31:3] split_addr          [Clients];
-  logic     [           BeatWidth-1:0] split_beats_m1      [Clients];
-  logic     [                     2:0] split_tail          [Clients];
-  logic     [             Clients-1:0] issue_ok;
-  logic                                issue_client;
-  logic                                last_issue_client_q;
-  logic                                aw_issue;
-  logic     [             Clients-1:0] client_issue;
+  logic       [             Clients-1:0] split_valid_q;
+  logic       [             Clients-1:0] split_jump_q;
+  logic       [             Clients-1:0] split_final;
+  logic       [             Clients-1:0] split_free;
+  logic       [                    31:3] split_addr          [Clients];
+  logic       [           BeatWidth-1:0] split_beats_m1      [Clients];
+  logic       [                     2:0] split_tail          [Clients];
+  logic       [             Clients-1:0] issue_ok;
+  logic                                  issue_client;
+  logic                                  last_issue_client_q;
+  logic                                  aw_issue;
+  logic       [             Clients-1:0] client_issue;
 
   // write address
-  logic                                quiet;
-  logic     [     QuietCountWidth-1:0] quiet_count_q;
-  logic                                aw_push_ready;
-  axi_ax_t                             aw_push;
+  logic                                  quiet;
+  logic       [     QuietCountWidth-1:0] quiet_count_q;
+  logic                                  aw_push_ready;
+  axi_ax_t                               aw_push;
 
   // write data order
-  logic                                order_push_ready;
-  order_t                              order_push;
-  logic                                order_valid;
-  logic                                order_pop;
-  order_t                              order_head;
-  logic     [$clog2(OrderDepth+1)-1:0] order_count;
+  logic                                  order_push_ready;
+  order_t                                order_push;
+  logic                                  order_valid;
+  logic                                  order_pop;
+  order_t                                order_head;
+  logic       [$clog2(OrderDepth+1)-1:0] order_count;
 
   // write data
-  logic                                w_push_ready;
-  axi_w_t                              w_push;
-  logic     [           BeatWidth-1:0] w_beat_q;
-  logic                                w_move;
-  logic                                w_burst_last;
-  wr_beat_t                            w_source;
-  logic                                w_tail;
+  logic                                  w_push_ready;
+  axi_w_t                                w_push;
+  logic       [           BeatWidth-1:0] w_beat_q;
+  logic                                  w_move;
+  logic                                  w_burst_last;
+  wr_beat_t                              w_source;
+  logic                                  w_tail;
 
   // write responses
-  logic     [             Clients-1:0] pending_push_ready;
-  logic     [             Clients-1:0] pending_valid;
-  logic     [             Clients-1:0] pending_pop;
-  pending_t [             Clients-1:0] pending_head;
-  logic     [             Clients-1:0] jump_valid;
-  logic     [                    31:3] jump_head           [Clients];
-  logic     [                    31:3] resp_next_q         [Clients];
-  logic     [    OutstandingWidth-1:0] outstanding_q;
-  logic                                resp_valid;
-  axi_b_t                              resp;
-  logic                                resp_client;
-  logic                                resp_known;
-  logic                                resp_taken;
-  logic                                resp_error;
-  logic     [                    31:3] resp_addr;
-  logic     [             Clients-1:0] err_acc_q;
-  logic     [             Clients-1:0] rsp_valid_q;
-  logic     [             Clients-1:0] rsp_err_q;
-  logic                                write_error_q;
-  addr_t                               write_error_addr_q;
-  logic                                stray_q;
-  logic     [                     3:0] stray_id_q;
+  logic       [             Clients-1:0] pending_push_ready;
+  logic       [             Clients-1:0] pending_valid;
+  logic       [             Clients-1:0] pending_pop;
+  pending_t   [             Clients-1:0] pending_head;
+  logic       [             Clients-1:0] jump_valid;
+  logic       [                    31:3] jump_head           [Clients];
+  logic       [                    31:3] resp_next_q         [Clients];
+  logic       [    OutstandingWidth-1:0] outstanding_q;
+  logic                                  resp_valid;
+  axi_b_t                                resp;
+  logic                                  resp_client;
+  logic                                  resp_known;
+  logic                                  resp_taken;
+  logic                                  resp_error;
+  logic                                  addr_valid_q;
+  logic                                  addr_client_q;
+  logic                                  addr_jump_q;
+  logic       [           BeatWidth-1:0] addr_beats_m1_q;
+  logic       [                    31:3] addr_jump_head_q;
+  logic                                  addr_error_q;
+  logic       [                    31:3] resp_addr;
+  logic       [             Clients-1:0] err_acc_q;
+  logic       [             Clients-1:0] rsp_valid_q;
+  logic       [             Clients-1:0] rsp_err_q;
+  logic                                  write_error_q;
+  addr_t                                 write_error_addr_q;
+  logic                                  stray_q;
+  logic       [                     3:0] stray_id_q;
 
   function automatic logic [7:0] tail_strobe(input logic [2:0] tail_bytes);
     return (tail_bytes == 3'd0) ? 8'hFF : (8'h01 << tail_bytes) - 8'h01;
@@ -205,29 +220,36 @@ module rfdr_replay_dma
   for (genvar client = 0; client < Clients; client++) begin : g_client
     localparam int unsigned Depth = (client == ClientCq) ? CqOutstanding : ScanOutstanding;
 
-    logic [                   31:3] addr_q;
-    logic [       CmdBeatWidth-1:0] beats_m1_q;
-    logic [                    2:0] tail_q;
-    logic [          BeatWidth-1:0] to_boundary_m1;
-    logic [       CmdBeatWidth-1:0] rest_m1;
-    logic [                   31:3] expect_q;
-    logic                           expect_valid_q;
-    logic                           cmd_jump;
-    logic [       CmdBeatWidth-1:0] cmd_beats_m1;
-    logic                           jump_push;
-    logic                           jump_pop;
-    logic                           jump_push_ready;
-    logic [$clog2(JumpDepth+1)-1:0] jump_count;
-    logic [    $clog2(Depth+1)-1:0] count;
+    logic [               31:3] addr_q;
+    logic [   CmdBeatWidth-1:0] beats_m1_q;
+    logic [                2:0] tail_q;
+    logic                       final_q;
+    logic [      BeatWidth-1:0] to_boundary_m1;
+    logic [      BeatWidth-1:0] cmd_to_boundary_m1;
+    logic [   CmdBeatWidth-1:0] rest_m1;
+    logic [               31:3] expect_q;
+    logic                       expect_valid_q;
+    logic                       cmd_jump;
+    logic                       jump_push;
+    logic                       jump_pop;
+    logic                       jump_push_ready;
+    logic [$clog2(Depth+1)-1:0] count;
+
+    assign cmd_entry[client] = '{
+            addr: cmd[client].addr[31:3],
+            beats_m1: CmdBeatWidth'((cmd[client].bytes - 17'd1) >> 3),
+            tail_bytes: cmd[client].bytes[2:0],
+            empty: cmd[client].bytes == '0
+        };
 
     rfdr_skid #(
-        .data_t(wr_cmd_t)
+        .data_t(split_cmd_t)
     ) u_cmd_skid (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .valid_i(cmd_valid[client]),
         .ready_o(cmd_ready[client]),
-        .data_i (cmd[client]),
+        .data_i (cmd_entry[client]),
         .valid_o(cmd_skid_valid[client]),
         .ready_i(cmd_skid_ready[client]),
         .data_o (cmd_skid[client])
@@ -247,20 +269,20 @@ module rfdr_replay_dma
     );
 
     // an empty command is answered once the client has no burst waiting for a response
-    assign cmd_empty[client] = cmd_skid[client].bytes == '0;
+    assign cmd_empty[client] = cmd_skid[client].empty;
     assign split_free[client] = !split_valid_q[client] ||
         (client_issue[client] && split_final[client]);
-    assign cmd_beats_m1 = CmdBeatWidth'((cmd_skid[client].bytes - 17'd1) >> 3);
-    assign cmd_jump = !expect_valid_q || cmd_skid[client].addr[31:3] != expect_q;
+    assign cmd_jump = !expect_valid_q || cmd_skid[client].addr != expect_q;
     assign take[client] = cmd_skid_valid[client] && (cmd_empty[client] ?
         (!split_valid_q[client] && !client_issue[client] && !pending_valid[client]) :
-        (split_free[client] && (!cmd_jump || int'(jump_count) < int'(JumpDepth))));
+        (split_free[client] && jump_push_ready));
     assign cmd_skid_ready[client] = take[client];
     assign empty_done[client] = take[client] && cmd_empty[client];
 
     // splitter, cutting at every 256-byte host boundary
     assign to_boundary_m1 = ~addr_q[7:3];
-    assign split_final[client] = beats_m1_q <= CmdBeatWidth'(to_boundary_m1);
+    assign cmd_to_boundary_m1 = ~cmd_skid[client].addr[7:3];
+    assign split_final[client] = final_q;
     assign split_addr[client] = addr_q;
     assign split_beats_m1[client] = split_final[client] ? beats_m1_q[BeatWidth-1:0] :
         to_boundary_m1;
@@ -279,7 +301,7 @@ module rfdr_replay_dma
         split_valid_q[client] <= 1'b1;
         split_jump_q[client] <= cmd_jump;
         expect_valid_q <= 1'b1;
-        expect_q <= cmd_skid[client].addr[31:3] + 29'(cmd_beats_m1) + 29'd1;
+        expect_q <= cmd_skid[client].addr + 29'(cmd_skid[client].beats_m1) + 29'd1;
       end else if (client_issue[client]) begin
         split_jump_q[client] <= 1'b0;
         if (split_final[client]) begin
@@ -290,12 +312,14 @@ module rfdr_replay_dma
 
     always_ff @(posedge clk_i) begin
       if (take[client] && !cmd_empty[client]) begin
-        addr_q     <= cmd_skid[client].addr[31:3];
-        beats_m1_q <= cmd_beats_m1;
-        tail_q     <= cmd_skid[client].bytes[2:0];
+        addr_q     <= cmd_skid[client].addr;
+        beats_m1_q <= cmd_skid[client].beats_m1;
+        tail_q     <= cmd_skid[client].tail_bytes;
+        final_q    <= cmd_skid[client].beats_m1 <= CmdBeatWidth'(cmd_to_boundary_m1);
       end else if (client_issue[client]) begin
         addr_q     <= {addr_q[31:8] + 24'd1, 5'd0};
         beats_m1_q <= rest_m1;
+        final_q    <= rest_m1 < CmdBeatWidth'(BurstBeats);
       end
     end
 
@@ -303,6 +327,8 @@ module rfdr_replay_dma
     assign jump_push = take[client] && !cmd_empty[client] && cmd_jump;
     assign jump_pop  = pending_pop[client] && pending_head[client].jump;
 
+    // the room in the jump queue is read from its ready, so its count is left open
+    /* verilator lint_off PINCONNECTEMPTY */
     rfdr_fifo #(
         .data_t(logic [31:3]),
         .Depth (JumpDepth)
@@ -312,12 +338,13 @@ module rfdr_replay_dma
         .flush_i(1'b0),
         .valid_i(jump_push),
         .ready_o(jump_push_ready),
-        .data_i (cmd_skid[client].addr[31:3]),
+        .data_i (cmd_skid[client].addr),
         .valid_o(jump_valid[client]),
         .ready_i(jump_pop),
         .data_o (jump_head[client]),
-        .count_o(jump_count)
+        .count_o()
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     // bursts waiting for their response, in issue order as the id keeps them
     rfdr_fifo #(
@@ -338,12 +365,14 @@ module rfdr_replay_dma
 
     // address after the last burst answered
     always_ff @(posedge clk_i) begin
-      if (pending_pop[client]) begin
-        resp_next_q[client] <= resp_addr + 29'(pending_head[client].beats_m1) + 29'd1;
+      if (addr_valid_q && (addr_client_q == 1'(client))) begin
+        resp_next_q[client] <= resp_addr + 29'(addr_beats_m1_q) + 29'd1;
       end
     end
 
     // client checks
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        split_valid_q[client] |-> final_q == (beats_m1_q <= CmdBeatWidth'(to_boundary_m1)));
     assert property (@(posedge clk_i) disable iff (!rst_ni) jump_push |-> jump_push_ready);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pending_valid[client] && pending_head[client].jump |-> jump_valid[client]);
@@ -455,8 +484,29 @@ module rfdr_replay_dma
       pending_valid[resp_client];
   assign resp_taken = resp_valid && resp_known;
   assign resp_error = resp.resp[1];
-  assign resp_addr = pending_head[resp_client].jump ? jump_head[resp_client] :
-      resp_next_q[resp_client];
+
+  // The burst address of a response is worked out in the cycle after it is taken, to keep the
+  // pending queue read out of the address adder. Only write errors wait for it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      addr_valid_q <= 1'b0;
+      addr_error_q <= 1'b0;
+    end else begin
+      addr_valid_q <= resp_taken;
+      addr_error_q <= resp_taken && resp_error;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (resp_taken) begin
+      addr_client_q    <= resp_client;
+      addr_jump_q      <= pending_head[resp_client].jump;
+      addr_beats_m1_q  <= pending_head[resp_client].beats_m1;
+      addr_jump_head_q <= jump_head[resp_client];
+    end
+  end
+
+  assign resp_addr = addr_jump_q ? addr_jump_head_q : resp_next_q[addr_client_q];
 
   always_comb begin
     pending_pop = '0;
@@ -484,7 +534,7 @@ module rfdr_replay_dma
     end else begin
       rsp_valid_q   <= empty_done;
       rsp_err_q     <= '0;
-      write_error_q <= resp_taken && resp_error;
+      write_error_q <= addr_error_q;
       stray_q       <= resp_valid && !resp_known;
       if (resp_valid && !resp_known) begin
         stray_id_q <= resp.id;
@@ -502,7 +552,7 @@ module rfdr_replay_dma
   end
 
   always_ff @(posedge clk_i) begin
-    if (resp_taken && resp_error) begin
+    if (addr_error_q) begin
       write_error_addr_q <= {resp_addr, 3'b000};
     end
   end
@@ -518,7 +568,7 @@ module rfdr_replay_dma
 
   assign idle_o = !(|cmd_skid_valid) && !(|beat_skid_valid) && !(|split_valid_q) &&
       !aw_valid_o && !order_valid && !w_valid_o && (outstanding_q == '0) && !resp_valid &&
-      !(|rsp_valid_q);
+      !(|rsp_valid_q) && !addr_valid_q && !write_error_q;
 
   // assertions
   default clocking @(posedge clk_i);

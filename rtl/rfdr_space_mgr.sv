@@ -52,6 +52,7 @@ module rfdr_space_mgr
   localparam int unsigned Lanes = Cfg.Lanes;
   localparam int unsigned Entries = Cfg.BbtEntries;
   localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
+  localparam int unsigned LaneWidth = (Lanes > 1) ? $clog2(Lanes) : 1;
   localparam int unsigned Spares = Cfg.SpareBlocks;
   localparam int unsigned SpareWidth = (Spares > 1) ? $clog2(Spares) : 1;
   localparam int unsigned LogBlocks = Cfg.BlocksPerLane - Cfg.SpareBlocks;
@@ -122,6 +123,8 @@ module rfdr_space_mgr
   logic                                      step_start;
   logic                                      step_done;
   logic                                      refused;
+  logic                                      refused_q;
+  logic                                      refused_stale_q;
   logic                                      lanes_idle;
   lane_state_e [  Lanes-1:0]                 lane_state_q;
   logic        [  Lanes-1:0]                 lane_active;
@@ -144,6 +147,14 @@ module rfdr_space_mgr
 
   // bad-block table
   bbt_entry_t                                table_q               [Lanes][Entries];
+  logic                                      bbt_wr_q;
+  logic        [        1:0]                 bbt_lane_q;
+  logic        [        3:0]                 bbt_index_q;
+  bbt_entry_t                                bbt_wdata_q;
+  bbt_entry_t                                bbt_rdata_q;
+  logic        [  Lanes-1:0][   Entries-1:0] lookup_match;
+  logic        [  Lanes-1:0][   Entries-1:0] lookup_pick;
+  logic        [  Lanes-1:0][   Entries-1:0] entry_valid;
   block_t      [  Lanes-1:0]                 map_block;
   block_t      [  Lanes-1:0]                 lookup_block;
   page_t       [  Lanes-1:0]                 lookup_page;
@@ -183,6 +194,22 @@ module rfdr_space_mgr
   logic        [  Lanes-1:0]                 spare_rsp_valid_q;
   spare_rsp_t  [  Lanes-1:0]                 spare_rsp_q;
   logic                                      bad_block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bbt_wr_q <= 1'b0;
+    end else begin
+      bbt_wr_q <= bbt_wr_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bbt_wr_i) begin
+      bbt_lane_q  <= bbt_lane_i;
+      bbt_index_q <= bbt_index_i;
+      bbt_wdata_q <= bbt_wdata_i;
+    end
+  end
 
   // spare pool slot that an entry holds, none for an invalid entry or a block outside the pool
   function automatic logic [Spares-1:0] spare_slot(input logic valid, input block_t spare);
@@ -240,8 +267,9 @@ module rfdr_space_mgr
       && !(erase_in_head_segment && ckpt_in_head_segment && ckpt_behind_head);
 
   assign lanes_idle = lane_state_q == {Lanes{LaneIdle}};
-  assign step_start = (mode_state_q == ModeIdle) && gen_active_q && (todo_q != '0) && !refused
-      && !step_active_q && lookups_ready;
+  // the refusal is registered, so an erase waits a cycle after anything that can change it
+  assign step_start = (mode_state_q == ModeIdle) && gen_active_q && (todo_q != '0) && !refused_q
+      && !refused_stale_q && !step_active_q && lookups_ready;
   assign step_done = step_active_q && lanes_idle;
   assign erase_next = next_block(erase_ptr_q);
 
@@ -357,19 +385,21 @@ module rfdr_space_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_state_q  <= ModeIdle;
-      cand_q        <= '0;
-      head_q        <= '0;
-      gen_active_q  <= 1'b0;
-      gen_first_q   <= 1'b0;
-      erase_ptr_q   <= '0;
-      todo_q        <= '0;
-      ready_q       <= '0;
-      loc_valid_q   <= 1'b0;
-      step_active_q <= 1'b0;
-      log_full_q    <= 1'b0;
-      idle_q        <= 1'b0;
-      erase_fault_q <= 1'b0;
+      mode_state_q    <= ModeIdle;
+      cand_q          <= '0;
+      head_q          <= '0;
+      gen_active_q    <= 1'b0;
+      gen_first_q     <= 1'b0;
+      erase_ptr_q     <= '0;
+      todo_q          <= '0;
+      ready_q         <= '0;
+      loc_valid_q     <= 1'b0;
+      step_active_q   <= 1'b0;
+      log_full_q      <= 1'b0;
+      refused_q       <= 1'b0;
+      refused_stale_q <= 1'b1;
+      idle_q          <= 1'b0;
+      erase_fault_q   <= 1'b0;
     end else begin
       mode_state_q <= mode_state_d;
       cand_q       <= cand_d;
@@ -391,6 +421,9 @@ module rfdr_space_mgr
         step_active_q <= 1'b0;
       end
       log_full_q <= (gen_active_q && (ready_q == '0) && (todo_q != '0) && refused) || mode_blocked;
+      refused_q <= refused;
+      refused_stale_q <= step_done || (mode_state_q == ModeArm) || head_wr_i || ckpt_wr_i
+          || leave_block || mode_set_i;
       idle_q <= !step_active_q && lanes_idle && ((todo_q == '0) || refused)
           && ((mode_state_q == ModeIdle) || mode_blocked);
     end
@@ -434,27 +467,32 @@ module rfdr_space_mgr
   // table lookups, the highest matching index is the latest remap. a lane engine leaves a cycle
   // between its map requests, and the erase pointer is looked up in that cycle as a page past
   // every first page, with the result kept until the table or the pointer changes
+  // the entries are compared side by side and the highest match is picked, as a one-hot select
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      lookup_block[lane]   = map_req_valid_i[lane] ? map_req_i[lane].block : erase_ptr_q;
-      lookup_page[lane]    = map_req_valid_i[lane] ? map_req_i[lane].page : '1;
-      map_block[lane]      = lookup_block[lane];
-      lookup_hit[lane]     = 1'b0;
+      lookup_block[lane] = map_req_valid_i[lane] ? map_req_i[lane].block : erase_ptr_q;
+      lookup_page[lane]  = map_req_valid_i[lane] ? map_req_i[lane].page : '1;
+      table_full[lane]   = table_q[lane][Entries-1].valid;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        entry_valid[lane][i] = table_q[lane][i].valid;
+        lookup_match[lane][i] = table_q[lane][i].valid
+            && (table_q[lane][i].logical == lookup_block[lane])
+            && (lookup_page[lane] >= table_q[lane][i].first_page);
+      end
+      for (int unsigned i = 0; i < Entries; i++) begin
+        lookup_pick[lane][i] = lookup_match[lane][i] && ((lookup_match[lane] >> (i + 1)) == '0);
+      end
+      lookup_hit[lane]     = |lookup_match[lane];
+      map_block[lane]      = lookup_hit[lane] ? '0 : lookup_block[lane];
       lookup_index[lane]   = '0;
       lookup_partial[lane] = 1'b0;
       append_index[lane]   = '0;
-      table_full[lane]     = table_q[lane][Entries-1].valid;
       for (int unsigned i = 0; i < Entries; i++) begin
-        if (table_q[lane][i].valid) begin
-          if ((table_q[lane][i].logical == lookup_block[lane])
-              && (lookup_page[lane] >= table_q[lane][i].first_page)) begin
-            map_block[lane]      = table_q[lane][i].spare;
-            lookup_hit[lane]     = 1'b1;
-            lookup_index[lane]   = EntryWidth'(i);
-            lookup_partial[lane] = table_q[lane][i].first_page != '0;
-          end
-          append_index[lane] = EntryWidth'(i + 1);
-        end
+        map_block[lane] |= table_q[lane][i].spare & {$bits(block_t) {lookup_pick[lane][i]}};
+        lookup_index[lane] |= EntryWidth'(i) & {EntryWidth{lookup_pick[lane][i]}};
+        lookup_partial[lane] |= lookup_pick[lane][i] && (table_q[lane][i].first_page != '0);
+        append_index[lane] |= EntryWidth'(i + 1)
+            & {EntryWidth{entry_valid[lane][i] && ((entry_valid[lane] >> (i + 1)) == '0)}};
       end
     end
   end
@@ -470,14 +508,14 @@ module rfdr_space_mgr
       written_valid[i] = 1'b0;
       written_spare[i] = '0;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (bbt_lane_i == 2'(lane)) begin
+        if (bbt_lane_q == 2'(lane)) begin
           written_valid[i] = table_q[lane][i].valid;
           written_spare[i] = table_q[lane][i].spare;
         end
       end
-      if (bbt_index_i == 4'(i)) begin
-        written_valid[i] = bbt_wdata_i.valid;
-        written_spare[i] = bbt_wdata_i.spare;
+      if (bbt_index_q == 4'(i)) begin
+        written_valid[i] = bbt_wdata_q.valid;
+        written_spare[i] = bbt_wdata_q.spare;
       end
       spare_used_written |= spare_slot(written_valid[i], written_spare[i]);
     end
@@ -524,12 +562,12 @@ module rfdr_space_mgr
       lane_active[lane] = 3'(lane) < lanes_q;
       convert[lane] = step_start && lane_active[lane] && erase_hit_q[lane] && erase_partial_q[lane];
       // a firmware write loses to an allocation or conversion of the same entry
-      table_write[lane] = bbt_wr_i && (bbt_lane_i == 2'(lane)) && (32'(bbt_index_i) < Entries)
-          && !(alloc[lane] && alloc_ok[lane] && (32'(append_index[lane]) == 32'(bbt_index_i)))
-          && !(convert[lane] && (32'(erase_hit_index_q[lane]) == 32'(bbt_index_i)));
+      table_write[lane] = bbt_wr_q && (bbt_lane_q == 2'(lane)) && (32'(bbt_index_q) < Entries)
+          && !(alloc[lane] && alloc_ok[lane] && (32'(append_index[lane]) == 32'(bbt_index_q)))
+          && !(convert[lane] && (32'(erase_hit_index_q[lane]) == 32'(bbt_index_q)));
       lookup_fresh[lane] = (!map_req_valid_i[lane] || erase_fresh_q[lane]) && !erase_ptr_moves
           && !(alloc[lane] && alloc_ok[lane]) && !convert[lane]
-          && !(bbt_wr_i && (bbt_lane_i == 2'(lane)));
+          && !(bbt_wr_q && (bbt_lane_q == 2'(lane)));
     end
   end
 
@@ -539,7 +577,8 @@ module rfdr_space_mgr
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
 
-    // table entries: allocation, then whole-block conversion, then firmware
+    // table entries: allocation, then whole-block conversion, then firmware, whose write is
+    // registered here
     for (genvar i = 0; i < Entries; i++) begin : g_entry
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -553,8 +592,8 @@ module rfdr_space_mgr
           };
         end else if (convert[lane] && (erase_hit_index_q[lane] == EntryWidth'(i))) begin
           table_q[lane][i].first_page <= '0;
-        end else if (bbt_wr_i && (bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i))) begin
-          table_q[lane][i] <= bbt_wdata_i;
+        end else if (bbt_wr_q && (bbt_lane_q == 2'(lane)) && (bbt_index_q == 4'(i))) begin
+          table_q[lane][i] <= bbt_wdata_q;
         end
       end
     end
@@ -668,14 +707,25 @@ module rfdr_space_mgr
     end
   end
 
-  always_comb begin
-    bbt_rdata_o = '0;
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      for (int unsigned i = 0; i < Entries; i++) begin
-        if ((bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i))) bbt_rdata_o = table_q[lane][i];
-      end
+  // The read port is registered and shows a firmware write from the cycle after its pulse, while
+  // the write is still on its way into the table. An allocation that beats the write to the same
+  // entry shows a cycle later than it lands.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bbt_rdata_q <= '0;
+    end else if (bbt_wr_i && (32'(bbt_lane_i) < Lanes) && (32'(bbt_index_i) < Entries)) begin
+      bbt_rdata_q <= bbt_wdata_i;
+    end else if (bbt_wr_q && (bbt_lane_q == bbt_lane_i) && (bbt_index_q == bbt_index_i)
+                 && (32'(bbt_lane_i) < Lanes) && (32'(bbt_index_i) < Entries)) begin
+      bbt_rdata_q <= bbt_wdata_q;
+    end else if ((32'(bbt_lane_i) < Lanes) && (32'(bbt_index_i) < Entries)) begin
+      bbt_rdata_q <= table_q[LaneWidth'(bbt_lane_i)][EntryWidth'(bbt_index_i)];
+    end else begin
+      bbt_rdata_q <= '0;
     end
   end
+
+  assign bbt_rdata_o = bbt_rdata_q;
 
   assign loc_valid_o = loc_valid_q;
   assign loc_o = '{

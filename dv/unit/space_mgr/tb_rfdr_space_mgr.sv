@@ -462,14 +462,15 @@ module tb_rfdr_space_mgr;
     return 1'b0;
   endfunction
 
-  // every entry of every lane reads back as the reference table holds it
+  // every entry of every lane reads back as the reference table holds it, a cycle after it is
+  // selected
   task automatic check_table();
     for (int lane = 0; lane < MaxLanes; lane++) begin
       for (int i = 0; i < Entries; i++) begin
         @(negedge clk);
         bbt_lane  = 2'(lane);
         bbt_index = 4'(i);
-        #1;
+        @(negedge clk);
         if (bbt_rdata != ref_table[lane][i]) begin
           fail($sformatf(
                "lane %0d entry %0d reads %p, expected %p", lane, i, bbt_rdata, ref_table[lane][i]));
@@ -743,10 +744,8 @@ module tb_rfdr_space_mgr;
 
     // firmware table entry, map lookups and the spare list
     write_bbt(1, 0, '{valid: 1'b1, logical: 16'd7, first_page: 8'd2, spare: 16'd20});
-    @(negedge clk);
     bbt_lane  = 2'd1;
     bbt_index = 4'd0;
-    #1;
     if (bbt_rdata != ref_table[1][0]) fail("table entry does not read back");
     check_map(1, 7, 1);
     check_map(1, 7, 2);

@@ -103,15 +103,19 @@ module rfdr_fetch_dma
   logic         [             Ids-1:0] id_busy_q;
   logic         [         IdWidth-1:0] free_id;
   logic                                id_available;
-  logic         [    RobAddrWidth-1:0] id_base_q         [Ids];
-  logic         [       BeatWidth-1:0] id_recv_q         [Ids];
-  logic         [       BeatWidth-1:0] id_beats_m1_q     [Ids];
+  logic         [    RobAddrWidth-1:0] id_base_q          [Ids];
+  logic         [       BeatWidth-1:0] id_recv_q          [Ids];
+  logic         [       BeatWidth-1:0] id_beats_m1_q      [Ids];
   logic         [             Ids-1:0] id_rec_last_q;
 
   // reorder ring
   logic         [      RobAddrWidth:0] alloc_ptr_q;
   logic         [      RobAddrWidth:0] drain_ptr_q;
   logic         [      RobAddrWidth:0] rob_used;
+  logic         [      RobAddrWidth:0] rob_free_q;
+  logic         [      RobAddrWidth:0] rob_spend;
+  logic         [      RobAddrWidth:0] rob_free_kept;
+  logic         [      RobAddrWidth:0] rob_free_drained;
   logic         [        RobBeats-1:0] beat_valid_q;
   logic         [        RobBeats-1:0] beat_err_q;
   logic         [        RobBeats-1:0] beat_last_q;
@@ -133,6 +137,8 @@ module rfdr_fetch_dma
 
   // drain
   logic                                drain_read;
+  logic                                drain_clear_q;
+  logic         [    RobAddrWidth-1:0] drain_clear_addr_q;
   logic         [    RobAddrWidth-1:0] drain_addr;
   logic         [                 1:0] pipe_valid_q;
   logic         [                 1:0] pipe_err_q;
@@ -264,8 +270,20 @@ module rfdr_fetch_dma
 
   assign cand_admitted = cand_valid_q && cand_admitted_q;
   assign rob_used = alloc_ptr_q - drain_ptr_q;
-  assign cand_fits = rob_used + (RobAddrWidth + 1)'(cand_q.beats_m1) <
-      (RobAddrWidth + 1)'(RobBeats);
+  assign cand_fits = (RobAddrWidth + 1)'(cand_q.beats_m1) < rob_free_q;
+
+  // free beats of the reorder ring, kept as a register so the grant waits on no subtraction
+  assign rob_spend = grant_pay ? (RobAddrWidth + 1)'(cand_q.beats_m1) + 1'b1 : '0;
+  assign rob_free_kept = rob_free_q - rob_spend;
+  assign rob_free_drained = rob_free_q + 1'b1 - rob_spend;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rob_free_q <= (RobAddrWidth + 1)'(RobBeats);
+    end else begin
+      rob_free_q <= drain_read ? rob_free_drained : rob_free_kept;
+    end
+  end
 
   // lowest free id
   always_comb begin
@@ -415,18 +433,26 @@ module rfdr_fetch_dma
     end
   end
 
-  // beat flags, valid from write to drain
+  // Beat flags, valid from write to drain. A drained flag is cleared a cycle late, to keep the
+  // 256 clear enables off the drain decision. Its beat cannot be written again that soon, because
+  // the space is granted only after the drain and the burst takes more than a cycle to return.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_valid_q <= '0;
-      drain_ptr_q  <= '0;
+      beat_valid_q       <= '0;
+      drain_ptr_q        <= '0;
+      drain_clear_q      <= 1'b0;
+      drain_clear_addr_q <= '0;
     end else begin
       if (rob_write) begin
         beat_valid_q[rob_write_addr] <= 1'b1;
       end
+      if (drain_clear_q) begin
+        beat_valid_q[drain_clear_addr_q] <= 1'b0;
+      end
+      drain_clear_q <= drain_read;
       if (drain_read) begin
-        beat_valid_q[drain_addr] <= 1'b0;
-        drain_ptr_q              <= drain_ptr_q + 1'b1;
+        drain_clear_addr_q <= drain_addr;
+        drain_ptr_q        <= drain_ptr_q + 1'b1;
       end
     end
   end
@@ -562,6 +588,8 @@ module rfdr_fetch_dma
 
   // reorder ring
   assert property (rob_used <= (RobAddrWidth + 1)'(RobBeats));
+  assert property (rob_free_q == (RobAddrWidth + 1)'(RobBeats) - rob_used);
+  assert property (rob_write && drain_clear_q |-> rob_write_addr != drain_clear_addr_q);
   assert property (rob_write |-> !beat_valid_q[rob_write_addr]);
   assert property (rob_write |-> (rob_write_addr - drain_addr) < rob_used[RobAddrWidth-1:0] ||
                    rob_used == (RobAddrWidth + 1)'(RobBeats));

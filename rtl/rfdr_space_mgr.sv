@@ -52,7 +52,6 @@ module rfdr_space_mgr
   localparam int unsigned Lanes = Cfg.Lanes;
   localparam int unsigned Entries = Cfg.BbtEntries;
   localparam int unsigned EntryWidth = (Entries > 1) ? $clog2(Entries) : 1;
-  localparam int unsigned LaneWidth = (Lanes > 1) ? $clog2(Lanes) : 1;
   localparam int unsigned Spares = Cfg.SpareBlocks;
   localparam int unsigned SpareWidth = (Spares > 1) ? $clog2(Spares) : 1;
   localparam int unsigned LogBlocks = Cfg.BlocksPerLane - Cfg.SpareBlocks;
@@ -81,7 +80,6 @@ module rfdr_space_mgr
   } lane_state_e;
 
   // run-time geometry
-  logic        [        2:0]                 lanes_q;
   logic        [        3:0]                 seg_log2_q;
   logic        [        3:0]                 seg_log2_new;
   epoch_t                                    epoch_new_q;
@@ -127,7 +125,8 @@ module rfdr_space_mgr
   logic                                      refused_stale_q;
   logic                                      lanes_idle;
   lane_state_e [  Lanes-1:0]                 lane_state_q;
-  logic        [  Lanes-1:0]                 lane_active;
+  logic        [  Lanes-1:0]                 lane_active_q;
+  logic        [  Lanes-1:0]                 lane_active_d;
   logic        [  Lanes-1:0]                 erase_valid_q;
   block_t      [  Lanes-1:0]                 erase_block_q;
   logic                                      log_full_q;
@@ -152,16 +151,24 @@ module rfdr_space_mgr
   logic        [        3:0]                 bbt_index_q;
   bbt_entry_t                                bbt_wdata_q;
   bbt_entry_t                                bbt_rdata_q;
-  logic        [  Lanes-1:0][   Entries-1:0] lookup_match;
-  logic        [  Lanes-1:0][   Entries-1:0] lookup_pick;
+  bbt_entry_t                                bbt_read;
+  logic                                      bbt_selected;
+  logic        [  Lanes-1:0][   Entries-1:0] alloc_entry;
+  logic        [  Lanes-1:0][   Entries-1:0] map_match;
+  logic        [  Lanes-1:0][   Entries-1:0] map_pick;
+  logic        [  Lanes-1:0][   Entries-1:0] erase_match;
+  logic        [  Lanes-1:0][   Entries-1:0] erase_pick;
   logic        [  Lanes-1:0][   Entries-1:0] entry_valid;
   block_t      [  Lanes-1:0]                 map_block;
-  block_t      [  Lanes-1:0]                 lookup_block;
-  page_t       [  Lanes-1:0]                 lookup_page;
-  logic        [  Lanes-1:0]                 lookup_hit;
-  logic        [  Lanes-1:0][EntryWidth-1:0] lookup_index;
-  logic        [  Lanes-1:0]                 lookup_partial;
-  logic        [  Lanes-1:0]                 lookup_fresh;
+  block_t      [  Lanes-1:0]                 erase_block;
+  logic        [  Lanes-1:0]                 erase_hit;
+  logic        [  Lanes-1:0][EntryWidth-1:0] erase_index;
+  logic        [  Lanes-1:0]                 erase_partial;
+  logic        [  Lanes-1:0]                 erase_change;
+  logic        [  Lanes-1:0]                 erase_change_q;
+  logic        [  Lanes-1:0][   Entries-1:0] erase_match_q;
+  logic        [  Lanes-1:0]                 map_pending_q;
+  map_req_t    [  Lanes-1:0]                 map_req_q;
   logic        [  Lanes-1:0]                 erase_fresh_q;
   logic        [  Lanes-1:0]                 erase_partial_q;
   logic                                      erase_ptr_moves;
@@ -244,14 +251,21 @@ module rfdr_space_mgr
     end
   end
 
+  // the active lanes are kept decoded, because they gate every table entry
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lane_active_d[lane] = 3'(lane) < mode_new_i.lanes;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lanes_q     <= 3'd1;
-      seg_log2_q  <= '0;
+      lane_active_q <= Lanes'(1);
+      seg_log2_q <= '0;
       epoch_new_q <= '0;
     end else if (mode_set_i) begin
-      lanes_q     <= mode_new_i.lanes;
-      seg_log2_q  <= seg_log2_new;
+      lane_active_q <= lane_active_d;
+      seg_log2_q <= seg_log2_new;
       epoch_new_q <= mode_new_i.epoch;
     end
   end
@@ -464,41 +478,44 @@ module rfdr_space_mgr
     end
   end
 
-  // table lookups, the highest matching index is the latest remap. a lane engine leaves a cycle
-  // between its map requests, and the erase pointer is looked up in that cycle as a page past
-  // every first page, with the result kept until the table or the pointer changes
-  // the entries are compared side by side and the highest match is picked, as a one-hot select
+  // Table lookups, the highest matching index being the latest remap. Map requests and the
+  // erase pointer have a compare each, and all entries are compared side by side. A map request
+  // is registered first and answered in the cycle after that, which the lane engines wait for.
+  // The erase pointer is taken as a page past every first page. Its compare and its pick are a
+  // cycle apart, so the result is fresh once the table and the pointer have held for two cycles.
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      lookup_block[lane] = map_req_valid_i[lane] ? map_req_i[lane].block : erase_ptr_q;
-      lookup_page[lane]  = map_req_valid_i[lane] ? map_req_i[lane].page : '1;
-      table_full[lane]   = table_q[lane][Entries-1].valid;
+      table_full[lane] = table_q[lane][Entries-1].valid;
       for (int unsigned i = 0; i < Entries; i++) begin
         entry_valid[lane][i] = table_q[lane][i].valid;
-        lookup_match[lane][i] = table_q[lane][i].valid
-            && (table_q[lane][i].logical == lookup_block[lane])
-            && (lookup_page[lane] >= table_q[lane][i].first_page);
+        map_match[lane][i] = table_q[lane][i].valid
+            && (table_q[lane][i].logical == map_req_q[lane].block)
+            && (map_req_q[lane].page >= table_q[lane][i].first_page);
+        erase_match[lane][i] = table_q[lane][i].valid && (table_q[lane][i].logical == erase_ptr_q);
       end
       for (int unsigned i = 0; i < Entries; i++) begin
-        lookup_pick[lane][i] = lookup_match[lane][i] && ((lookup_match[lane] >> (i + 1)) == '0);
+        map_pick[lane][i]   = map_match[lane][i] && ((map_match[lane] >> (i + 1)) == '0);
+        erase_pick[lane][i] = erase_match_q[lane][i] && ((erase_match_q[lane] >> (i + 1)) == '0);
       end
-      lookup_hit[lane]     = |lookup_match[lane];
-      map_block[lane]      = lookup_hit[lane] ? '0 : lookup_block[lane];
-      lookup_index[lane]   = '0;
-      lookup_partial[lane] = 1'b0;
-      append_index[lane]   = '0;
+      map_block[lane]     = (map_match[lane] != '0) ? '0 : map_req_q[lane].block;
+      erase_block[lane]   = (erase_match_q[lane] != '0) ? '0 : erase_ptr_q;
+      erase_hit[lane]     = erase_match_q[lane] != '0;
+      erase_index[lane]   = '0;
+      erase_partial[lane] = 1'b0;
+      append_index[lane]  = '0;
       for (int unsigned i = 0; i < Entries; i++) begin
-        map_block[lane] |= table_q[lane][i].spare & {$bits(block_t) {lookup_pick[lane][i]}};
-        lookup_index[lane] |= EntryWidth'(i) & {EntryWidth{lookup_pick[lane][i]}};
-        lookup_partial[lane] |= lookup_pick[lane][i] && (table_q[lane][i].first_page != '0);
+        map_block[lane] |= table_q[lane][i].spare & {$bits(block_t) {map_pick[lane][i]}};
+        erase_block[lane] |= table_q[lane][i].spare & {$bits(block_t) {erase_pick[lane][i]}};
+        erase_index[lane] |= EntryWidth'(i) & {EntryWidth{erase_pick[lane][i]}};
+        erase_partial[lane] |= erase_pick[lane][i] && (table_q[lane][i].first_page != '0);
         append_index[lane] |= EntryWidth'(i + 1)
             & {EntryWidth{entry_valid[lane][i] && ((entry_valid[lane] >> (i + 1)) == '0)}};
       end
     end
   end
 
-  assign erase_ptr_moves = erase_ptr_d != erase_ptr_q;
-  assign lookups_ready   = &(erase_fresh_q | ~lane_active);
+  assign erase_ptr_moves = (step_done && (todo_q != '0)) || (mode_state_q == ModeArm) || head_write;
+  assign lookups_ready = &(erase_fresh_q | ~lane_active_q);
 
   // the spares in use are kept per lane, set on an allocation and rebuilt for the lane that
   // firmware writes from its entries with the written one replaced
@@ -558,16 +575,17 @@ module rfdr_space_mgr
       alloc_ok[lane]      = !table_full[lane]
           && (alloc_done_q[lane] ? spare_next_valid_q[lane][1] : spare_next_valid_q[lane][0]);
       alloc_logical[lane] = spare_req_valid_i[lane] ? spare_req_i[lane].block : erase_ptr_q;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        alloc_entry[lane][i] = alloc_ok[lane] && (append_index[lane] == EntryWidth'(i));
+      end
       alloc_page[lane] = spare_req_valid_i[lane] ? spare_req_i[lane].page : '0;
-      lane_active[lane] = 3'(lane) < lanes_q;
-      convert[lane] = step_start && lane_active[lane] && erase_hit_q[lane] && erase_partial_q[lane];
+      convert[lane] = step_start && lane_active_q[lane] && erase_hit_q[lane] && erase_partial_q[lane];
       // a firmware write loses to an allocation or conversion of the same entry
       table_write[lane] = bbt_wr_q && (bbt_lane_q == 2'(lane)) && (32'(bbt_index_q) < Entries)
           && !(alloc[lane] && alloc_ok[lane] && (32'(append_index[lane]) == 32'(bbt_index_q)))
           && !(convert[lane] && (32'(erase_hit_index_q[lane]) == 32'(bbt_index_q)));
-      lookup_fresh[lane] = (!map_req_valid_i[lane] || erase_fresh_q[lane]) && !erase_ptr_moves
-          && !(alloc[lane] && alloc_ok[lane]) && !convert[lane]
-          && !(bbt_wr_q && (bbt_lane_q == 2'(lane)));
+      erase_change[lane] = erase_ptr_moves || (alloc[lane] && alloc_ok[lane]) || convert[lane]
+          || (bbt_wr_q && (bbt_lane_q == 2'(lane)));
     end
   end
 
@@ -583,7 +601,7 @@ module rfdr_space_mgr
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           table_q[lane][i] <= '0;
-        end else if (alloc[lane] && alloc_ok[lane] && (append_index[lane] == EntryWidth'(i))) begin
+        end else if (alloc[lane] && alloc_entry[lane][i]) begin
           table_q[lane][i] <= '{
               valid: 1'b1,
               logical: alloc_logical[lane],
@@ -607,7 +625,7 @@ module rfdr_space_mgr
       end else begin
         unique case (lane_state_q[lane])
           LaneIdle: begin
-            if (step_start && lane_active[lane]) begin
+            if (step_start && lane_active_q[lane]) begin
               lane_state_q[lane]  <= LaneRequest;
               erase_valid_q[lane] <= 1'b1;
               erase_block_q[lane] <= erase_phys_q[lane];
@@ -642,24 +660,26 @@ module rfdr_space_mgr
     // map and spare responses, the spare list and the erase lookup
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        map_pending_q[lane]      <= 1'b0;
         map_rsp_valid_q[lane]    <= 1'b0;
         spare_rsp_valid_q[lane]  <= 1'b0;
         spare_next_valid_q[lane] <= '0;
         alloc_done_q[lane]       <= 1'b0;
         spare_used_q[lane]       <= '0;
         erase_fresh_q[lane]      <= 1'b0;
+        erase_change_q[lane]     <= 1'b1;
         erase_hit_q[lane]        <= 1'b0;
         erase_hit_index_q[lane]  <= '0;
         erase_partial_q[lane]    <= 1'b0;
       end else begin
-        erase_fresh_q[lane] <= lookup_fresh[lane];
-        if (!map_req_valid_i[lane]) begin
-          erase_hit_q[lane]       <= lookup_hit[lane];
-          erase_hit_index_q[lane] <= lookup_index[lane];
-          erase_partial_q[lane]   <= lookup_partial[lane];
-        end
+        erase_change_q[lane]     <= erase_change[lane];
+        erase_fresh_q[lane]      <= !erase_change[lane] && !erase_change_q[lane];
+        erase_hit_q[lane]        <= erase_hit[lane];
+        erase_hit_index_q[lane]  <= erase_index[lane];
+        erase_partial_q[lane]    <= erase_partial[lane];
         spare_used_q[lane]       <= spare_used_d[lane];
-        map_rsp_valid_q[lane]    <= map_req_valid_i[lane];
+        map_pending_q[lane]      <= map_req_valid_i[lane];
+        map_rsp_valid_q[lane]    <= map_pending_q[lane];
         spare_rsp_valid_q[lane]  <= spare_req_valid_i[lane];
         spare_next_valid_q[lane] <= spare_next_valid_d[lane];
         alloc_done_q[lane]       <= alloc[lane] && alloc_ok[lane];
@@ -667,9 +687,13 @@ module rfdr_space_mgr
     end
 
     always_ff @(posedge clk_i) begin
-      map_rsp_block_q[lane] <= map_block[lane];
-      if (!map_req_valid_i[lane]) begin
-        erase_phys_q[lane] <= map_block[lane];
+      erase_match_q[lane] <= erase_match[lane];
+      erase_phys_q[lane]  <= erase_block[lane];
+      if (map_req_valid_i[lane]) begin
+        map_req_q[lane] <= map_req_i[lane];
+      end
+      if (map_pending_q[lane]) begin
+        map_rsp_block_q[lane] <= map_block[lane];
       end
       spare_next_q[lane] <= spare_next_d[lane];
       spare_rsp_q[lane]  <= '{ok: alloc_ok[lane], spare: alloc_ok[lane] ? alloc_spare[lane] : '0};
@@ -710,18 +734,28 @@ module rfdr_space_mgr
   // The read port is registered and shows a firmware write from the cycle after its pulse, while
   // the write is still on its way into the table. An allocation that beats the write to the same
   // entry shows a cycle later than it lands.
+  assign bbt_selected = (32'(bbt_lane_i) < Lanes) && (32'(bbt_index_i) < Entries);
+
+  always_comb begin
+    bbt_read = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        bbt_read |= table_q[lane][i] &
+            {$bits(bbt_entry_t) {(bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i))}};
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bbt_rdata_q <= '0;
-    end else if (bbt_wr_i && (32'(bbt_lane_i) < Lanes) && (32'(bbt_index_i) < Entries)) begin
+    end else if (bbt_wr_i && bbt_selected) begin
       bbt_rdata_q <= bbt_wdata_i;
-    end else if (bbt_wr_q && (bbt_lane_q == bbt_lane_i) && (bbt_index_q == bbt_index_i)
-                 && (32'(bbt_lane_i) < Lanes) && (32'(bbt_index_i) < Entries)) begin
+    end else if (bbt_wr_q && bbt_selected && (bbt_lane_q == bbt_lane_i)
+                 && (bbt_index_q == bbt_index_i)) begin
       bbt_rdata_q <= bbt_wdata_q;
-    end else if ((32'(bbt_lane_i) < Lanes) && (32'(bbt_index_i) < Entries)) begin
-      bbt_rdata_q <= table_q[LaneWidth'(bbt_lane_i)][EntryWidth'(bbt_index_i)];
     end else begin
-      bbt_rdata_q <= '0;
+      bbt_rdata_q <= bbt_read;
     end
   end
 
@@ -771,6 +805,7 @@ module rfdr_space_mgr
       loc_o
   ));
   assert property (todo_q <= SegmentsAhead);
+  assert property (erase_ptr_d != erase_ptr_q |-> erase_ptr_moves);
   assert property (ready_q <= block_t'(LogBlocks));
   assert property (loc_valid_o |-> gen_active_q && ready_q != '0);
   assert property (step_start |-> lanes_idle);
@@ -782,7 +817,7 @@ module rfdr_space_mgr
     ));
     assert property (erase_done_valid_i[lane] |-> lane_state_q[lane] == LaneWait);
     assert property (erase_valid_o[lane] == (lane_state_q[lane] == LaneRequest));
-    assert property (map_req_valid_i[lane] |=> map_rsp_valid_o[lane]);
+    assert property (map_req_valid_i[lane] |=> ##1 map_rsp_valid_o[lane]);
     assert property (map_req_valid_i[lane] |=> !map_req_valid_i[lane]);
     assert property (spare_req_valid_i[lane] |=> spare_rsp_valid_o[lane]);
     assert property (spare_used_q[lane] == spare_used_of(table_q[lane]));

@@ -496,6 +496,8 @@ module tb_rfdr_space_mgr;
     map_req[lane] = '{block: 16'(block), page: 8'(page)};
     @(negedge clk);
     map_req_valid[lane] = 1'b0;
+    if (map_rsp_valid[lane]) fail("map response in the cycle after the request");
+    @(negedge clk);
     if (!map_rsp_valid[lane] || int'(map_rsp_block[lane]) != ref_map(lane, block, page)) begin
       fail($sformatf(
            "lane %0d maps %0d/%0d to %0d, expected %0d",

@@ -69,7 +69,7 @@ module rfdr_fetch_dma
   logic                                split_valid_q;
   logic         [                31:3] split_addr_q;
   logic         [       RestWidth-1:0] split_rest_m1_q;
-  pos_t                                split_delta_q;
+  pos_t                                split_pos_q;
   logic         [                 8:0] split_to_page_m1;
   logic         [       BeatWidth-1:0] split_cap_m1;
   logic                                split_final;
@@ -178,6 +178,11 @@ module rfdr_fetch_dma
 
   assign quiet = quiet_count_q != QuietCountWidth'(BusQuietCycles);
 
+  // a is before b in the wrapping position space, with the borrow chain cut in two halves
+  function automatic logic pos_before(input pos_t a, input pos_t b);
+    return (a[15:0] < b[15:0]) ? 1'((a[31:16] + ~b[31:16]) >> 15) : 1'((a[31:16] - b[31:16]) >> 15);
+  endfunction
+
   // command input, whose ready comes from flops alone so that ar_ready never reaches the sequencer
   assign pay_cmd_ready_o = running_q && !prep_valid_q;
 
@@ -200,7 +205,8 @@ module rfdr_fetch_dma
   // beats after the first, from the byte offset and the length
   assign prep_rest_m1 = RestWidth'(({14'd0, prep_q.addr[2:0]} + 17'(prep_q.len) - 17'd1) >> 3);
 
-  // burst splitter, cutting only where 32 beats or a 4 KiB page end binds
+  // burst splitter, cutting only where 32 beats or a 4 KiB page end binds. The position of each
+  // burst's first byte is stepped beside its address.
   assign split_to_page_m1 = ~split_addr_q[11:3];
   assign split_cap_m1 = (split_to_page_m1 < 9'(LongestBurst)) ? split_to_page_m1[BeatWidth-1:0] :
       LongestBurst;
@@ -209,7 +215,7 @@ module rfdr_fetch_dma
   always_comb begin
     split_burst.addr      = {split_addr_q, 3'b000};
     split_burst.beats_m1  = split_final ? split_rest_m1_q[BeatWidth-1:0] : split_cap_m1;
-    split_burst.first_pos = {split_addr_q, 3'b000} + split_delta_q;
+    split_burst.first_pos = split_pos_q;
     split_burst.rec_last  = split_final;
   end
 
@@ -230,9 +236,10 @@ module rfdr_fetch_dma
     if (prep_advance) begin
       split_addr_q    <= prep_q.addr[31:3];
       split_rest_m1_q <= prep_rest_m1;
-      split_delta_q   <= prep_q.pos - prep_q.addr;
+      split_pos_q     <= prep_q.pos - pos_t'(prep_q.addr[2:0]);
     end else if (split_advance) begin
       split_addr_q    <= split_addr_q + 29'(split_cap_m1) + 29'd1;
+      split_pos_q     <= split_pos_q + {29'(split_cap_m1) + 29'd1, 3'b000};
       split_rest_m1_q <= split_rest_m1_q - RestWidth'(split_cap_m1) - RestWidth'(1);
     end
   end
@@ -262,9 +269,9 @@ module rfdr_fetch_dma
     if (!rst_ni) begin
       cand_admitted_q <= 1'b0;
     end else if (split_advance) begin
-      cand_admitted_q <= $signed(split_burst.first_pos - admit_pos_i) < 0;
+      cand_admitted_q <= pos_before(split_burst.first_pos, admit_pos_i);
     end else if (cand_valid_q) begin
-      cand_admitted_q <= cand_admitted_q || ($signed(cand_q.first_pos - admit_pos_i) < 0);
+      cand_admitted_q <= cand_admitted_q || pos_before(cand_q.first_pos, admit_pos_i);
     end
   end
 
@@ -551,7 +558,8 @@ module rfdr_fetch_dma
   end
 
   assign idle_o = !prep_valid_q && !split_valid_q && !cand_valid_q && !desc_req_valid_q &&
-      !ar_valid_o && (id_busy_q == '0) && (rob_used == '0) && (desc_pending_q == '0) &&
+      !ar_valid_o && (id_busy_q == '0) && (rob_free_q == (RobAddrWidth + 1)'(RobBeats)) &&
+      (desc_pending_q == '0) &&
       !resp_valid && (pipe_valid_q == '0) && (pay_count == '0) && (desc_count == '0);
 
   // assertions

@@ -68,7 +68,8 @@ below.
    * - ``irq_o``
      - out
      - logic
-     - Level interrupt, the OR of the enabled interrupt status bits.
+     - Level interrupt, the OR of the enabled interrupt status bits as
+       they were in the cycle before.
 
 AXI use
 ~~~~~~~

@@ -131,7 +131,6 @@ module rfdr_regs
   logic       [     IrqCount-1:0] irq_status_q;
   logic       [     IrqCount-1:0] irq_status_d;
   logic       [     IrqCount-1:0] irq_enable_q;
-  logic       [     IrqCount-1:0] irq_enable_d;
   logic       [     IrqCount-1:0] irq_level_q;
   logic       [     IrqCount-1:0] irq_set;
   logic       [     IrqCount-1:0] irq_clear;
@@ -353,7 +352,6 @@ module rfdr_regs
   assign irq_clear = (write && (word_addr == RegIrqStatus)) ? wdata[IrqCount-1:0] : '0;
   assign irq_set = (irq_event_i & ~LevelCauses) | (irq_event_i & ~irq_level_q & LevelCauses);
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_set;
-  assign irq_enable_d = (write && (word_addr == RegIrqEnable)) ? wdata[IrqCount-1:0] : irq_enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,7 +361,7 @@ module rfdr_regs
     end else begin
       irq_status_q <= irq_status_d;
       irq_level_q  <= irq_event_i & LevelCauses;
-      irq_q        <= |(irq_status_d & irq_enable_d);
+      irq_q        <= |(irq_status_q & irq_enable_q);
     end
   end
 
@@ -429,6 +427,7 @@ module rfdr_regs
   assert property (bbt_wr_o |=> !bbt_wr_o);
   assert property ((irq_status_q & ~$past(irq_status_q) & ~$past(irq_event_i)) == '0);
   assert property (($past(irq_set) & ~irq_status_q) == '0);
+  assert property (irq_o == $past(|(irq_status_q & irq_enable_q)));
   assert property (err_code_q != '0 && !err_clear |=> $stable(err_code_q) && $stable(err_addr_q));
 
 endmodule

@@ -35,40 +35,40 @@ module tb_rfdr_regs;
   localparam logic [11:0] ErrCode = 12'h078;
   localparam logic [11:0] ErrAddr = 12'h07C;
 
-  logic                       clk;
-  logic                       rst_n;
-  apb_req_t                   apb_req;
-  apb_rsp_t                   apb_rsp;
-  ring_cfg_t                  ring_cfg;
-  ring_sts_t                  ring_sts;
-  mode_t                      mode;
-  logic                       mode_set;
-  mode_t                      mode_new;
-  lsn_t                       next_lsn;
-  logic                       lsn_wr;
-  lsn_t                       lsn_wdata;
-  head_t                      head;
-  logic                       head_wr;
-  head_t                      head_wdata;
-  ckpt_t                      ckpt;
-  logic                       ckpt_wr;
-  ckpt_t                      ckpt_wdata;
-  logic                       bbt_wr;
-  logic        [         1:0] bbt_lane;
-  logic        [         3:0] bbt_index;
-  bbt_entry_t                 bbt_wdata;
-  bbt_entry_t                 bbt_rdata;
-  logic        [         8:0] unit_idle;
-  logic                       media_fault;
-  logic                       log_full;
-  logic                       scanning;
-  logic                       quiesced;
-  logic        [IrqCount-1:0] irq_event;
+  logic                       clk_i;
+  logic                       rst_ni;
+  apb_req_t                   apb_req_i;
+  apb_rsp_t                   apb_rsp_o;
+  ring_cfg_t                  ring_cfg_o;
+  ring_sts_t                  ring_sts_i;
+  mode_t                      mode_o;
+  logic                       mode_set_i;
+  mode_t                      mode_new_i;
+  lsn_t                       next_lsn_i;
+  logic                       lsn_wr_o;
+  lsn_t                       lsn_wdata_o;
+  head_t                      head_i;
+  logic                       head_wr_o;
+  head_t                      head_wdata_o;
+  ckpt_t                      ckpt_i;
+  logic                       ckpt_wr_o;
+  ckpt_t                      ckpt_wdata_o;
+  logic                       bbt_wr_o;
+  logic        [         1:0] bbt_lane_o;
+  logic        [         3:0] bbt_index_o;
+  bbt_entry_t                 bbt_wdata_o;
+  bbt_entry_t                 bbt_rdata_i;
+  logic        [         8:0] unit_idle_i;
+  logic                       media_fault_i;
+  logic                       log_full_i;
+  logic                       scanning_i;
+  logic                       quiesced_o;
+  logic        [IrqCount-1:0] irq_event_i;
   logic        [IrqCount-1:0] irq_pulse;
-  logic                       err_valid;
-  logic        [         7:0] err_code;
-  addr_t                      err_addr;
-  logic                       irq;
+  logic                       err_valid_i;
+  logic        [         7:0] err_code_i;
+  addr_t                      err_addr_i;
+  logic                       irq_o;
 
   bbt_entry_t                 bbt_model       [4][16];
   int                         errors;
@@ -86,89 +86,55 @@ module tb_rfdr_regs;
   ckpt_t                      last_ckpt_wdata;
 
   initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
   end
 
   rfdr_regs #(
       .Cfg(Cfg)
-  ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .apb_req_i    (apb_req),
-      .apb_rsp_o    (apb_rsp),
-      .ring_cfg_o   (ring_cfg),
-      .ring_sts_i   (ring_sts),
-      .mode_o       (mode),
-      .mode_set_i   (mode_set),
-      .mode_new_i   (mode_new),
-      .next_lsn_i   (next_lsn),
-      .lsn_wr_o     (lsn_wr),
-      .lsn_wdata_o  (lsn_wdata),
-      .head_i       (head),
-      .head_wr_o    (head_wr),
-      .head_wdata_o (head_wdata),
-      .ckpt_i       (ckpt),
-      .ckpt_wr_o    (ckpt_wr),
-      .ckpt_wdata_o (ckpt_wdata),
-      .bbt_wr_o     (bbt_wr),
-      .bbt_lane_o   (bbt_lane),
-      .bbt_index_o  (bbt_index),
-      .bbt_wdata_o  (bbt_wdata),
-      .bbt_rdata_i  (bbt_rdata),
-      .unit_idle_i  (unit_idle),
-      .media_fault_i(media_fault),
-      .log_full_i   (log_full),
-      .scanning_i   (scanning),
-      .quiesced_o   (quiesced),
-      .irq_event_i  (irq_event),
-      .err_valid_i  (err_valid),
-      .err_code_i   (err_code),
-      .err_addr_i   (err_addr),
-      .irq_o        (irq)
-  );
+  ) u_dut (.*);
 
   // level causes come from the status inputs, as in the top level
   always_comb begin
-    irq_event                = irq_pulse;
-    irq_event[IrqLogFull]    = log_full;
-    irq_event[IrqMediaFault] = media_fault;
+    irq_event_i                = irq_pulse;
+    irq_event_i[IrqLogFull]    = log_full_i;
+    irq_event_i[IrqMediaFault] = media_fault_i;
   end
 
   // bad-block table stand-in, written by the pulses and read at the selected entry
-  assign bbt_rdata = bbt_model[bbt_lane][bbt_index];
+  assign bbt_rdata_i = bbt_model[bbt_lane_o][bbt_index_o];
 
-  always @(posedge clk) begin
+  always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $display("TEST FAILED: watchdog at cycle %0d", cycle);
       $fatal(1);
     end
-    if (rst_n && bbt_wr) bbt_model[bbt_lane][bbt_index] <= bbt_wdata;
-    if (rst_n && lsn_wr) begin
+    if (rst_ni && bbt_wr_o) bbt_model[bbt_lane_o][bbt_index_o] <= bbt_wdata_o;
+    if (rst_ni && lsn_wr_o) begin
       lsn_pulses <= lsn_pulses + 1;
-      last_lsn_wdata <= lsn_wdata;
+      last_lsn_wdata <= lsn_wdata_o;
     end
-    if (rst_n && head_wr) begin
+    if (rst_ni && head_wr_o) begin
       head_pulses <= head_pulses + 1;
-      last_head_wdata <= head_wdata;
+      last_head_wdata <= head_wdata_o;
     end
-    if (rst_n && ckpt_wr) begin
+    if (rst_ni && ckpt_wr_o) begin
       ckpt_pulses <= ckpt_pulses + 1;
-      last_ckpt_wdata <= ckpt_wdata;
+      last_ckpt_wdata <= ckpt_wdata_o;
     end
-    if (rst_n && bbt_wr) bbt_pulses <= bbt_pulses + 1;
-    if (rst_n) begin
-      last_ring_cfg <= ring_cfg;
-      if (ring_cfg.sq_restart) sq_restarts <= sq_restarts + 1;
-      if (ring_cfg.cq_restart) cq_restarts <= cq_restarts + 1;
-      if ((ring_cfg.sq_base != last_ring_cfg.sq_base
-           || ring_cfg.sq_size_log2 != last_ring_cfg.sq_size_log2) != ring_cfg.sq_restart) begin
+    if (rst_ni && bbt_wr_o) bbt_pulses <= bbt_pulses + 1;
+    if (rst_ni) begin
+      last_ring_cfg <= ring_cfg_o;
+      if (ring_cfg_o.sq_restart) sq_restarts <= sq_restarts + 1;
+      if (ring_cfg_o.cq_restart) cq_restarts <= cq_restarts + 1;
+      if ((ring_cfg_o.sq_base != last_ring_cfg.sq_base
+           || ring_cfg_o.sq_size_log2 != last_ring_cfg.sq_size_log2) != ring_cfg_o.sq_restart) begin
         errors++;
         $display("ERROR at cycle %0d: sq_restart does not mark a new base or size", cycle);
       end
-      if ((ring_cfg.cq_base != last_ring_cfg.cq_base
-           || ring_cfg.cq_size_log2 != last_ring_cfg.cq_size_log2) != ring_cfg.cq_restart) begin
+      if ((ring_cfg_o.cq_base != last_ring_cfg.cq_base
+           || ring_cfg_o.cq_size_log2 != last_ring_cfg.cq_size_log2) != ring_cfg_o.cq_restart) begin
         errors++;
         $display("ERROR at cycle %0d: cq_restart does not mark a new base or size", cycle);
       end
@@ -194,28 +160,28 @@ module tb_rfdr_regs;
   // one apb transfer: setup, then access until pready
   task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] wdata,
                      output logic [31:0] rdata, output logic slverr);
-    @(negedge clk);
-    apb_req.psel    = 1'b1;
-    apb_req.penable = 1'b0;
-    apb_req.pwrite  = write;
-    apb_req.paddr   = addr;
-    apb_req.pwdata  = wdata;
-    apb_req.pstrb   = 4'hF;
-    apb_req.pprot   = 3'd0;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
+    @(negedge clk_i);
+    apb_req_i.psel    = 1'b1;
+    apb_req_i.penable = 1'b0;
+    apb_req_i.pwrite  = write;
+    apb_req_i.paddr   = addr;
+    apb_req_i.pwdata  = wdata;
+    apb_req_i.pstrb   = 4'hF;
+    apb_req_i.pprot   = 3'd0;
+    @(negedge clk_i);
+    apb_req_i.penable = 1'b1;
     #1;
-    while (!apb_rsp.pready) begin
-      @(negedge clk);
+    while (!apb_rsp_o.pready) begin
+      @(negedge clk_i);
       #1;
     end
-    rdata  = apb_rsp.prdata;
-    slverr = apb_rsp.pslverr;
-    @(posedge clk);
+    rdata  = apb_rsp_o.prdata;
+    slverr = apb_rsp_o.pslverr;
+    @(posedge clk_i);
     #1;
-    apb_req.psel    = 1'b0;
-    apb_req.penable = 1'b0;
-    apb_req.pwdata  = $urandom;
+    apb_req_i.psel    = 1'b0;
+    apb_req_i.penable = 1'b0;
+    apb_req_i.pwdata  = $urandom;
   endtask
 
   task automatic write_ok(input logic [11:0] addr, input logic [31:0] wdata);
@@ -242,7 +208,7 @@ module tb_rfdr_regs;
   endtask
 
   task automatic wait_cycles(input int unsigned count);
-    repeat (count) @(negedge clk);
+    repeat (count) @(negedge clk_i);
   endtask
 
   function automatic logic [31:0] head_word(input head_t value);
@@ -257,19 +223,19 @@ module tb_rfdr_regs;
     expect_read("SQ_BASE", SqBase, '0);
     expect_read("SQ_SIZE", SqSize, '0);
     expect_read("SQ_TAIL", SqTail, '0);
-    expect_read("SQ_HEAD", SqHead, {16'd0, ring_sts.sq_head});
+    expect_read("SQ_HEAD", SqHead, {16'd0, ring_sts_i.sq_head});
     expect_read("CQ_BASE", CqBase, '0);
     expect_read("CQ_SIZE", CqSize, '0);
     expect_read("CQ_HEAD", CqHead, '0);
-    expect_read("CQ_TAIL", CqTail, {16'd0, ring_sts.cq_tail});
+    expect_read("CQ_TAIL", CqTail, {16'd0, ring_sts_i.cq_tail});
     expect_read("MODE", Mode, ModeResetValue);
     expect_read("GROUP_COMMIT", GroupCommit, '0);
-    expect_read("EPOCH", Epoch, {16'd0, head.epoch});
-    expect_read("NEXT_LSN", NextLsn, next_lsn);
-    expect_read("HEAD", Head, head_word(head));
-    expect_read("CKPT_BLOCK", CkptBlock, {16'd0, ckpt.block});
-    expect_read("CKPT_LSN", CkptLsn, ckpt.lsn);
-    expect_read("CKPT_EPOCH", CkptEpoch, {16'd0, ckpt.epoch});
+    expect_read("EPOCH", Epoch, {16'd0, head_i.epoch});
+    expect_read("NEXT_LSN", NextLsn, next_lsn_i);
+    expect_read("HEAD", Head, head_word(head_i));
+    expect_read("CKPT_BLOCK", CkptBlock, {16'd0, ckpt_i.block});
+    expect_read("CKPT_LSN", CkptLsn, ckpt_i.lsn);
+    expect_read("CKPT_EPOCH", CkptEpoch, {16'd0, ckpt_i.epoch});
     expect_read("BBT_INDEX", BbtIndex, '0);
     expect_read("BBT_LOGICAL", BbtLogical, {
                 bbt_model[0][0].valid, 7'd0, bbt_model[0][0].first_page, bbt_model[0][0].logical});
@@ -278,23 +244,22 @@ module tb_rfdr_regs;
     expect_read("IRQ_ENABLE", IrqEnable, '0);
     expect_read("ERR_CODE", ErrCode, '0);
     expect_read("ERR_ADDR", ErrAddr, '0);
-    check(!irq, "irq_o high after reset");
-    check(ring_cfg == '0, "ring configuration not zero after reset");
+    check(!irq_o, "irq_o high after reset");
+    check(ring_cfg_o == '0, "ring configuration not zero after reset");
   endtask
 
   task automatic pulse_event(input int unsigned cause);
-    @(negedge clk);
+    @(negedge clk_i);
     irq_pulse[cause] = 1'b1;
-    @(negedge clk);
+    @(negedge clk_i);
     irq_pulse[cause] = 1'b0;
   endtask
 
   task automatic drive_cause(input int unsigned cause, input logic value);
-    if (cause == IrqLogFull) log_full = value;
-    else if (cause == IrqMediaFault) media_fault = value;
+    if (cause == IrqLogFull) log_full_i = value;
+    else if (cause == IrqMediaFault) media_fault_i = value;
     else irq_pulse[cause] = value;
   endtask
-
 
   initial begin
     int unsigned first_lsn_pulses;
@@ -312,57 +277,57 @@ module tb_rfdr_regs;
       for (int i = 0; i < 16; i++) bbt_model[lane][i] = bbt_entry_t'({$urandom, $urandom});
     end
 
-    apb_req     = '0;
-    ring_sts    = '{sq_head: 16'($urandom), cq_tail: 16'($urandom), sq_stopped: 1'b0};
-    mode_set    = 1'b0;
-    mode_new    = '0;
-    next_lsn    = $urandom;
-    head        = '{block: 16'($urandom), page: 8'($urandom), epoch: 16'($urandom)};
-    ckpt        = '{block: 16'($urandom), lsn: $urandom, epoch: 16'($urandom)};
-    unit_idle   = '0;
-    media_fault = 1'b0;
-    log_full    = 1'b0;
-    scanning    = 1'b0;
+    apb_req_i     = '0;
+    ring_sts_i    = '{sq_head: 16'($urandom), cq_tail: 16'($urandom), sq_stopped: 1'b0};
+    mode_set_i    = 1'b0;
+    mode_new_i    = '0;
+    next_lsn_i    = $urandom;
+    head_i        = '{block: 16'($urandom), page: 8'($urandom), epoch: 16'($urandom)};
+    ckpt_i        = '{block: 16'($urandom), lsn: $urandom, epoch: 16'($urandom)};
+    unit_idle_i   = '0;
+    media_fault_i = 1'b0;
+    log_full_i    = 1'b0;
+    scanning_i    = 1'b0;
     irq_pulse   = '0;
-    err_valid   = 1'b0;
-    err_code    = 8'd1;
-    err_addr    = '0;
+    err_valid_i   = 1'b0;
+    err_code_i    = 8'd1;
+    err_addr_i    = '0;
 
     // pready stays low in reset, even with a transfer waiting
-    rst_n       = 1'b0;
+    rst_ni       = 1'b0;
     wait_cycles(2);
-    apb_req.psel   = 1'b1;
-    apb_req.pwrite = 1'b0;
-    apb_req.paddr  = Id;
+    apb_req_i.psel   = 1'b1;
+    apb_req_i.pwrite = 1'b0;
+    apb_req_i.paddr  = Id;
     wait_cycles(1);
-    apb_req.penable = 1'b1;
+    apb_req_i.penable = 1'b1;
     for (int i = 0; i < 4; i++) begin
       #1;
-      check(!apb_rsp.pready, "PREADY high in reset");
-      check(!irq && !lsn_wr && !head_wr && !ckpt_wr && !bbt_wr, "output pulse in reset");
+      check(!apb_rsp_o.pready, "PREADY high in reset");
+      check(!irq_o && !lsn_wr_o && !head_wr_o && !ckpt_wr_o && !bbt_wr_o, "output pulse in reset");
       wait_cycles(1);
     end
 
     // the transfer started in reset completes once reset is released
-    @(posedge clk);
+    @(posedge clk_i);
     #1;
-    rst_n = 1'b1;
+    rst_ni = 1'b1;
     #1;
-    check(!apb_rsp.pready, "PREADY high in the cycle reset is released");
-    @(posedge clk);
+    check(!apb_rsp_o.pready, "PREADY high in the cycle reset is released");
+    @(posedge clk_i);
     #1;
-    check(apb_rsp.pready, "PREADY low after reset");
-    check(apb_rsp.prdata == 32'h5246_4452 && !apb_rsp.pslverr, "pending ID read wrong");
-    @(posedge clk);
+    check(apb_rsp_o.pready, "PREADY low after reset");
+    check(apb_rsp_o.prdata == 32'h5246_4452 && !apb_rsp_o.pslverr, "pending ID read wrong");
+    @(posedge clk_i);
     #1;
-    apb_req = '0;
+    apb_req_i = '0;
 
     check_reset_values();
 
     // software registers: base low bits read zero, sizes saturate at 15
     write_ok(Ctrl, 32'hFFFF_FFFF);
     expect_read("CTRL", Ctrl, 32'h1);
-    check(ring_cfg.enable, "ring enable not set");
+    check(ring_cfg_o.enable, "ring enable not set");
     write_ok(SqBase, 32'h1234_567F);
     expect_read("SQ_BASE", SqBase, 32'h1234_5660);
     write_ok(SqSize, 32'hFFFF_FFEC);
@@ -380,9 +345,9 @@ module tb_rfdr_regs;
     write_ok(CqHead, 32'hFFFF_0042);
     expect_read("CQ_HEAD", CqHead, 32'h0000_0042);
     check(
-        ring_cfg.sq_base == 32'h1234_5660 && ring_cfg.sq_size_log2 == 5'd15
-          && ring_cfg.sq_tail == 16'h1234 && ring_cfg.cq_base == 32'h8765_4320
-          && ring_cfg.cq_size_log2 == 5'd15 && ring_cfg.cq_head == 16'h0042,
+        ring_cfg_o.sq_base == 32'h1234_5660 && ring_cfg_o.sq_size_log2 == 5'd15
+          && ring_cfg_o.sq_tail == 16'h1234 && ring_cfg_o.cq_base == 32'h8765_4320
+          && ring_cfg_o.cq_size_log2 == 5'd15 && ring_cfg_o.cq_head == 16'h0042,
         "ring configuration does not follow the registers");
     write_ok(Ctrl, 32'h0);
     expect_read("CTRL", Ctrl, 32'h0);
@@ -412,10 +377,10 @@ module tb_rfdr_regs;
     expect_read("GROUP_COMMIT", GroupCommit, '0);
 
     // values from other units
-    ring_sts = '{sq_head: 16'h0123, cq_tail: 16'h0456, sq_stopped: 1'b1};
-    next_lsn = 32'hDEAD_BEEF;
-    head     = '{block: 16'h00AB, page: 8'h3F, epoch: 16'h0777};
-    ckpt     = '{block: 16'h0021, lsn: 32'h0000_2A41, epoch: 16'h0009};
+    ring_sts_i = '{sq_head: 16'h0123, cq_tail: 16'h0456, sq_stopped: 1'b1};
+    next_lsn_i = 32'hDEAD_BEEF;
+    head_i     = '{block: 16'h00AB, page: 8'h3F, epoch: 16'h0777};
+    ckpt_i     = '{block: 16'h0021, lsn: 32'h0000_2A41, epoch: 16'h0009};
     expect_read("SQ_HEAD", SqHead, 32'h0000_0123);
     expect_read("CQ_TAIL", CqTail, 32'h0000_0456);
     expect_read("NEXT_LSN", NextLsn, 32'hDEAD_BEEF);
@@ -426,41 +391,41 @@ module tb_rfdr_regs;
     expect_read("CKPT_EPOCH", CkptEpoch, 32'h0000_0009);
 
     // a read returns the value of its setup phase
-    @(negedge clk);
-    apb_req.psel   = 1'b1;
-    apb_req.pwrite = 1'b0;
-    apb_req.paddr  = CqTail;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
-    ring_sts.cq_tail = 16'h0457;
+    @(negedge clk_i);
+    apb_req_i.psel   = 1'b1;
+    apb_req_i.pwrite = 1'b0;
+    apb_req_i.paddr  = CqTail;
+    @(negedge clk_i);
+    apb_req_i.penable = 1'b1;
+    ring_sts_i.cq_tail = 16'h0457;
     #1;
-    check(apb_rsp.pready && !apb_rsp.pslverr, "read of CQ_TAIL waited or failed");
-    check_value("CQ_TAIL sampled in the setup phase", apb_rsp.prdata, 32'h0000_0456);
-    @(negedge clk);
-    apb_req = '0;
+    check(apb_rsp_o.pready && !apb_rsp_o.pslverr, "read of CQ_TAIL waited or failed");
+    check_value("CQ_TAIL sampled in the setup phase", apb_rsp_o.prdata, 32'h0000_0456);
+    @(negedge clk_i);
+    apb_req_i = '0;
     #1;
-    check(apb_rsp.prdata == '0 && !apb_rsp.pslverr, "response held after the access phase");
+    check(apb_rsp_o.prdata == '0 && !apb_rsp_o.pslverr, "response held after the access phase");
     expect_read("CQ_TAIL", CqTail, 32'h0000_0457);
 
     // status bits and quiescence
-    media_fault = 1'b1;
-    log_full    = 1'b1;
-    scanning    = 1'b1;
+    media_fault_i = 1'b1;
+    log_full_i    = 1'b1;
+    scanning_i    = 1'b1;
     wait_cycles(2);
-    check(quiesced, "media fault does not quiesce");
+    check(quiesced_o, "media fault does not quiesce");
     expect_read("STATUS", Status, 32'h1F);
-    media_fault = 1'b0;
-    log_full    = 1'b0;
-    scanning    = 1'b0;
-    ring_sts.sq_stopped = 1'b0;
-    unit_idle   = 9'h1FF;
+    media_fault_i = 1'b0;
+    log_full_i    = 1'b0;
+    scanning_i    = 1'b0;
+    ring_sts_i.sq_stopped = 1'b0;
+    unit_idle_i   = 9'h1FF;
     wait_cycles(2);
-    check(quiesced, "all units idle does not quiesce");
+    check(quiesced_o, "all units idle does not quiesce");
     expect_read("STATUS", Status, 32'h01);
     for (int bit_index = 0; bit_index < 9; bit_index++) begin
-      unit_idle = 9'h1FF & ~(9'd1 << bit_index);
+      unit_idle_i = 9'h1FF & ~(9'd1 << bit_index);
       wait_cycles(2);
-      check(!quiesced, $sformatf("quiesced with unit %0d busy", bit_index));
+      check(!quiesced_o, $sformatf("quiesced with unit %0d busy", bit_index));
     end
     expect_read("STATUS", Status, 32'h00);
 
@@ -473,7 +438,7 @@ module tb_rfdr_regs;
     expect_read("NEXT_LSN after refused write", NextLsn, 32'hDEAD_BEEF);
 
     // guarded writes while quiesced
-    unit_idle = 9'h1FF;
+    unit_idle_i = 9'h1FF;
     wait_cycles(2);
     write_ok(NextLsn, 32'h0000_2A42);
     wait_cycles(2);
@@ -485,13 +450,13 @@ module tb_rfdr_regs;
         head_pulses == 1 && last_head_wdata.block == 16'h0034
           && last_head_wdata.page == 8'h12 && last_head_wdata.epoch == 16'h0777,
         "HEAD write pulse wrong");
-    media_fault = 1'b1;
-    unit_idle   = '0;
+    media_fault_i = 1'b1;
+    unit_idle_i   = '0;
     wait_cycles(2);
     write_ok(NextLsn, 32'h0000_0001);
     wait_cycles(2);
     check(lsn_pulses == first_lsn_pulses + 2, "NEXT_LSN write in media fault refused");
-    media_fault = 1'b0;
+    media_fault_i = 1'b0;
     wait_cycles(2);
 
     // checkpoint shadows and commit
@@ -509,7 +474,7 @@ module tb_rfdr_regs;
     // bad-block entries through the index, shadow and spare registers
     write_ok(BbtIndex, 32'hFFFF_FE05);
     expect_read("BBT_INDEX", BbtIndex, 32'h0000_0205);
-    check(bbt_lane == 2'd2 && bbt_index == 4'd5, "BBT selection wrong");
+    check(bbt_lane_o == 2'd2 && bbt_index_o == 4'd5, "BBT selection wrong");
     expect_read("BBT_LOGICAL", BbtLogical, {
                 bbt_model[2][5].valid, 7'd0, bbt_model[2][5].first_page, bbt_model[2][5].logical});
     write_ok(BbtLogical, 32'h8017_0099);
@@ -527,15 +492,15 @@ module tb_rfdr_regs;
     expect_read("BBT_SPARE", BbtSpare, 32'h0000_00F4);
 
     // mode register loads on mode_set
-    @(negedge clk);
-    mode_set = 1'b1;
-    mode_new = '{lanes: 3'd3, segment_kib: 16'd512, group_commit: 32'd2048, epoch: 16'd9};
-    @(negedge clk);
-    mode_set = 1'b0;
-    mode_new = '{lanes: 3'd2, segment_kib: 16'd1024, group_commit: 32'd7, epoch: 16'd1};
+    @(negedge clk_i);
+    mode_set_i = 1'b1;
+    mode_new_i = '{lanes: 3'd3, segment_kib: 16'd512, group_commit: 32'd2048, epoch: 16'd9};
+    @(negedge clk_i);
+    mode_set_i = 1'b0;
+    mode_new_i = '{lanes: 3'd2, segment_kib: 16'd1024, group_commit: 32'd7, epoch: 16'd1};
     expect_read("MODE", Mode, 32'h0200_0003);
     expect_read("GROUP_COMMIT", GroupCommit, 32'd2048);
-    check(mode.lanes == 3'd3 && mode.epoch == 16'd9, "mode output wrong");
+    check(mode_o.lanes == 3'd3 && mode_o.epoch == 16'd9, "mode output wrong");
 
     // interrupts: event causes, w1c, enable
     expect_read("IRQ_STATUS after the status inputs rose", IrqStatus, 32'h18);
@@ -543,69 +508,69 @@ module tb_rfdr_regs;
     pulse_event(IrqCompletion);
     pulse_event(IrqBadBlock);
     expect_read("IRQ_STATUS", IrqStatus, 32'h21);
-    check(!irq, "irq_o with nothing enabled");
+    check(!irq_o, "irq_o with nothing enabled");
     write_ok(IrqEnable, 32'hFFFF_FF20);
     expect_read("IRQ_ENABLE", IrqEnable, 32'h20);
     wait_cycles(1);
-    check(irq, "irq_o low with an enabled cause");
+    check(irq_o, "irq_o low with an enabled cause");
     write_ok(IrqStatus, 32'h0000_0001);
     expect_read("IRQ_STATUS", IrqStatus, 32'h20);
-    check(irq, "irq_o dropped on clearing another cause");
+    check(irq_o, "irq_o dropped on clearing another cause");
     write_ok(IrqStatus, 32'hFFFF_FFFF);
     expect_read("IRQ_STATUS", IrqStatus, 32'h00);
     wait_cycles(1);
-    check(!irq, "irq_o stays high after clearing");
+    check(!irq_o, "irq_o stays high after clearing");
 
     // level causes latch on the rising edge only
-    @(negedge clk);
-    log_full = 1'b1;
+    @(negedge clk_i);
+    log_full_i = 1'b1;
     wait_cycles(3);
     expect_read("IRQ_STATUS after log full", IrqStatus, 32'h08);
     write_ok(IrqStatus, 32'h08);
     wait_cycles(3);
     expect_read("IRQ_STATUS with log full held", IrqStatus, 32'h00);
-    log_full = 1'b0;
+    log_full_i = 1'b0;
     wait_cycles(2);
-    log_full = 1'b1;
-    media_fault = 1'b1;
+    log_full_i = 1'b1;
+    media_fault_i = 1'b1;
     wait_cycles(1);
     expect_read("IRQ_STATUS after a second edge", IrqStatus, 32'h18);
-    log_full = 1'b0;
-    media_fault = 1'b0;
+    log_full_i = 1'b0;
+    media_fault_i = 1'b0;
     write_ok(IrqStatus, 32'hFF);
 
     // a hardware set in the cycle of a clear wins, and a write lands in its setup phase
     for (int cause = 0; cause < IrqCount; cause++) begin
       write_ok(IrqEnable, 32'd1 << cause);
-      @(negedge clk);
-      apb_req.psel   = 1'b1;
-      apb_req.pwrite = 1'b1;
-      apb_req.paddr  = IrqStatus;
-      apb_req.pwdata = 32'hFF;
+      @(negedge clk_i);
+      apb_req_i.psel   = 1'b1;
+      apb_req_i.pwrite = 1'b1;
+      apb_req_i.paddr  = IrqStatus;
+      apb_req_i.pwdata = 32'hFF;
       drive_cause(cause, 1'b1);
-      @(negedge clk);
-      apb_req.penable = 1'b1;
+      @(negedge clk_i);
+      apb_req_i.penable = 1'b1;
       drive_cause(cause, 1'b0);
-      @(negedge clk);
-      apb_req = '0;
+      @(negedge clk_i);
+      apb_req_i = '0;
       expect_read($sformatf("IRQ_STATUS set beats clear, cause %0d", cause), IrqStatus,
                   32'd1 << cause);
-      check(irq, $sformatf("irq_o low for cause %0d", cause));
+      check(irq_o, $sformatf("irq_o low for cause %0d", cause));
       write_ok(IrqStatus, 32'hFF);
       expect_read("IRQ_STATUS cleared", IrqStatus, 32'h0);
     end
     write_ok(IrqEnable, 32'h0);
 
     // first error since cleared
-    @(negedge clk);
-    err_valid = 1'b1;
-    err_code  = 8'd1;
-    err_addr  = 32'h0000_1000;
-    @(negedge clk);
-    err_code = 8'd2;
-    err_addr = 32'h0000_2000;
-    @(negedge clk);
-    err_valid = 1'b0;
+    @(negedge clk_i);
+    err_valid_i = 1'b1;
+    err_code_i  = 8'd1;
+    err_addr_i  = 32'h0000_1000;
+    @(negedge clk_i);
+    err_code_i = 8'd2;
+    err_addr_i = 32'h0000_2000;
+    @(negedge clk_i);
+    err_valid_i = 1'b0;
     expect_read("ERR_CODE", ErrCode, 32'd1);
     expect_read("ERR_ADDR", ErrAddr, 32'h0000_1000);
     write_ok(ErrCode, 32'h0);
@@ -615,25 +580,25 @@ module tb_rfdr_regs;
     expect_read("ERR_CODE after a write of ones", ErrCode, 32'd0);
 
     // an error in the cycle of the clear is kept
-    @(negedge clk);
-    err_valid = 1'b1;
-    err_code  = 8'd2;
-    err_addr  = 32'h0000_3000;
-    @(negedge clk);
-    err_valid = 1'b0;
-    @(negedge clk);
-    apb_req.psel   = 1'b1;
-    apb_req.pwrite = 1'b1;
-    apb_req.paddr  = ErrCode;
-    apb_req.pwdata = 32'h0;
-    err_valid = 1'b1;
-    err_code = 8'd1;
-    err_addr = 32'h0000_4000;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
-    err_valid = 1'b0;
-    @(negedge clk);
-    apb_req = '0;
+    @(negedge clk_i);
+    err_valid_i = 1'b1;
+    err_code_i  = 8'd2;
+    err_addr_i  = 32'h0000_3000;
+    @(negedge clk_i);
+    err_valid_i = 1'b0;
+    @(negedge clk_i);
+    apb_req_i.psel   = 1'b1;
+    apb_req_i.pwrite = 1'b1;
+    apb_req_i.paddr  = ErrCode;
+    apb_req_i.pwdata = 32'h0;
+    err_valid_i = 1'b1;
+    err_code_i = 8'd1;
+    err_addr_i = 32'h0000_4000;
+    @(negedge clk_i);
+    apb_req_i.penable = 1'b1;
+    err_valid_i = 1'b0;
+    @(negedge clk_i);
+    apb_req_i = '0;
     expect_read("ERR_CODE caught in the clear", ErrCode, 32'd1);
     expect_read("ERR_ADDR caught in the clear", ErrAddr, 32'h0000_4000);
 
@@ -653,57 +618,57 @@ module tb_rfdr_regs;
     write_ok(Ctrl, 32'h1);
     write_ok(IrqEnable, 32'hFF);
     pulse_event(IrqScanDone);
-    @(negedge clk);
-    apb_req.psel   = 1'b1;
-    apb_req.pwrite = 1'b1;
-    apb_req.paddr  = SqTail;
-    apb_req.pwdata = 32'h0000_0055;
-    @(negedge clk);
-    apb_req.penable = 1'b1;
+    @(negedge clk_i);
+    apb_req_i.psel   = 1'b1;
+    apb_req_i.pwrite = 1'b1;
+    apb_req_i.paddr  = SqTail;
+    apb_req_i.pwdata = 32'h0000_0055;
+    @(negedge clk_i);
+    apb_req_i.penable = 1'b1;
     #2;
-    rst_n = 1'b0;
+    rst_ni = 1'b0;
     #1;
-    check(!apb_rsp.pready, "PREADY high after reset assertion");
-    check(!irq, "irq_o high in reset");
-    apb_req = '0;
+    check(!apb_rsp_o.pready, "PREADY high after reset assertion");
+    check(!irq_o, "irq_o high in reset");
+    apb_req_i = '0;
     wait_cycles(3);
-    @(posedge clk);
+    @(posedge clk_i);
     #1;
-    rst_n = 1'b1;
-    apb_req.psel    = 1'b1;
-    apb_req.pwrite  = 1'b0;
-    apb_req.paddr   = SqTail;
-    @(posedge clk);
+    rst_ni = 1'b1;
+    apb_req_i.psel    = 1'b1;
+    apb_req_i.pwrite  = 1'b0;
+    apb_req_i.paddr   = SqTail;
+    @(posedge clk_i);
     #1;
-    apb_req.penable = 1'b1;
+    apb_req_i.penable = 1'b1;
     #1;
-    check(apb_rsp.pready, "PREADY low in the first access after reset");
-    check(apb_rsp.prdata == 32'h0 && !apb_rsp.pslverr,
+    check(apb_rsp_o.pready, "PREADY low in the first access after reset");
+    check(apb_rsp_o.prdata == 32'h0 && !apb_rsp_o.pslverr,
           "SQ_TAIL not reset or mid-reset write landed");
-    @(posedge clk);
+    @(posedge clk_i);
     #1;
-    apb_req = '0;
+    apb_req_i = '0;
     check_reset_values();
 
     // a write in the first cycle after reset
-    @(negedge clk);
-    rst_n = 1'b0;
+    @(negedge clk_i);
+    rst_ni = 1'b0;
     wait_cycles(2);
-    @(posedge clk);
+    @(posedge clk_i);
     #1;
-    rst_n = 1'b1;
-    apb_req.psel    = 1'b1;
-    apb_req.pwrite  = 1'b1;
-    apb_req.paddr   = CqHead;
-    apb_req.pwdata  = 32'h0000_0777;
-    @(posedge clk);
+    rst_ni = 1'b1;
+    apb_req_i.psel    = 1'b1;
+    apb_req_i.pwrite  = 1'b1;
+    apb_req_i.paddr   = CqHead;
+    apb_req_i.pwdata  = 32'h0000_0777;
+    @(posedge clk_i);
     #1;
-    apb_req.penable = 1'b1;
+    apb_req_i.penable = 1'b1;
     #1;
-    check(apb_rsp.pready && !apb_rsp.pslverr, "write in the first cycle after reset stalled");
-    @(posedge clk);
+    check(apb_rsp_o.pready && !apb_rsp_o.pslverr, "write in the first cycle after reset stalled");
+    @(posedge clk_i);
     #1;
-    apb_req = '0;
+    apb_req_i = '0;
     expect_read("CQ_HEAD written right after reset", CqHead, 32'h0000_0777);
 
     $display("%0d checks, %0d errors", checks, errors);

@@ -11,33 +11,33 @@ module tb_rfdr_rings;
   localparam addr_t CqBase = 32'h5000_0200;
   localparam addr_t CqBaseMoved = 32'h5000_8000;
 
-  logic                       clk;
-  logic                       rst_n;
-  ring_cfg_t                  ring_cfg;
-  ring_sts_t                  ring_sts;
-  logic                       desc_rd_valid;
-  logic                       desc_rd_ready;
-  desc_rd_req_t               desc_rd;
-  logic                       desc_beat_valid;
-  logic                       desc_beat_ready;
-  rd_beat_t                   desc_beat;
-  logic                       desc_valid;
-  logic                       desc_ready;
-  desc_t                      desc;
+  logic                       clk_i;
+  logic                       rst_ni;
+  ring_cfg_t                  ring_cfg_i;
+  ring_sts_t                  ring_sts_o;
+  logic                       desc_rd_valid_o;
+  logic                       desc_rd_ready_i;
+  desc_rd_req_t               desc_rd_o;
+  logic                       desc_beat_valid_i;
+  logic                       desc_beat_ready_o;
+  rd_beat_t                   desc_beat_i;
+  logic                       desc_valid_o;
+  logic                       desc_ready_i;
+  desc_t                      desc_o;
   logic         [Sources-1:0] cpl_valid;
   logic         [Sources-1:0] cpl_ready;
   cpl_req_t     [Sources-1:0] cpl;
-  logic                       cq_cmd_valid;
-  logic                       cq_cmd_ready;
-  wr_cmd_t                    cq_cmd;
-  logic                       cq_beat_valid;
-  logic                       cq_beat_ready;
-  wr_beat_t                   cq_beat;
-  logic                       cq_rsp_valid;
-  wr_rsp_t                    cq_rsp;
-  logic                       cpl_written;
-  logic                       desc_error;
-  addr_t                      desc_error_addr;
+  logic                       cq_cmd_valid_o;
+  logic                       cq_cmd_ready_i;
+  wr_cmd_t                    cq_cmd_o;
+  logic                       cq_beat_valid_o;
+  logic                       cq_beat_ready_i;
+  wr_beat_t                   cq_beat_o;
+  logic                       cq_rsp_valid_i;
+  wr_rsp_t                    cq_rsp_i;
+  logic                       cpl_written_o;
+  logic                       desc_error_o;
+  addr_t                      desc_error_addr_o;
 
   // test state
   int                         errors;
@@ -46,8 +46,8 @@ module tb_rfdr_rings;
   int unsigned                cpl_per_source;
   int unsigned                desc_posted;
   int unsigned                desc_seen;
-  desc_t                      posted          [     $];
-  desc_t                      sq_mem          [SqSize];
+  desc_t                      posted            [     $];
+  desc_t                      sq_mem            [SqSize];
   int unsigned                sq_tail;
   int unsigned                error_injected;
   int unsigned                error_reported;
@@ -90,24 +90,11 @@ module tb_rfdr_rings;
   int unsigned        lap_base;
 
   initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
   end
 
   rfdr_rings u_dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_n),
-      .ring_cfg_i         (ring_cfg),
-      .ring_sts_o         (ring_sts),
-      .desc_rd_valid_o    (desc_rd_valid),
-      .desc_rd_ready_i    (desc_rd_ready),
-      .desc_rd_o          (desc_rd),
-      .desc_beat_valid_i  (desc_beat_valid),
-      .desc_beat_ready_o  (desc_beat_ready),
-      .desc_beat_i        (desc_beat),
-      .desc_valid_o       (desc_valid),
-      .desc_ready_i       (desc_ready),
-      .desc_o             (desc),
       .seq_cpl_valid_i    (cpl_valid[0]),
       .seq_cpl_ready_o    (cpl_ready[0]),
       .seq_cpl_i          (cpl[0]),
@@ -120,17 +107,7 @@ module tb_rfdr_rings;
       .scan_cpl_valid_i   (cpl_valid[3]),
       .scan_cpl_ready_o   (cpl_ready[3]),
       .scan_cpl_i         (cpl[3]),
-      .cq_cmd_valid_o     (cq_cmd_valid),
-      .cq_cmd_ready_i     (cq_cmd_ready),
-      .cq_cmd_o           (cq_cmd),
-      .cq_beat_valid_o    (cq_beat_valid),
-      .cq_beat_ready_i    (cq_beat_ready),
-      .cq_beat_o          (cq_beat),
-      .cq_rsp_valid_i     (cq_rsp_valid),
-      .cq_rsp_i           (cq_rsp),
-      .cpl_written_o      (cpl_written),
-      .desc_error_o       (desc_error),
-      .desc_error_addr_o  (desc_error_addr)
+      .*
   );
 
   function automatic logic chance(input int unsigned percent);
@@ -161,38 +138,38 @@ module tb_rfdr_rings;
   endtask
 
   // host software: posts descriptors, restarts the ring after a read error
-  always @(posedge clk) begin
+  always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $display("TEST FAILED: watchdog at cycle %0d (%0d of %0d descriptors, %0d of %0d writes)",
                cycle, desc_seen, desc_total, writes_done, writes_expected);
       $fatal(1);
     end
-    if (rst_n) begin
+    if (rst_ni) begin
       if (desc_posted < desc_total && chance(
               40
-          ) && ((sq_tail + 1) % SqSize) != int'(ring_sts.sq_head)) begin
+          ) && ((sq_tail + 1) % SqSize) != int'(ring_sts_o.sq_head)) begin
         sq_mem[sq_tail] = posted[desc_posted];
         desc_posted++;
         sq_tail = (sq_tail + 1) % SqSize;
-        ring_cfg.sq_tail <= 16'(sq_tail);
+        ring_cfg_i.sq_tail <= 16'(sq_tail);
       end
-      if (desc_error) begin
+      if (desc_error_o) begin
         error_reported++;
         if (!error_pending) fail("descriptor error without an injected fault");
-        if (desc_error_addr != error_addr) begin
+        if (desc_error_addr_o != error_addr) begin
           fail($sformatf(
-               "descriptor error address 0x%08x, expected 0x%08x", desc_error_addr, error_addr));
+               "descriptor error address 0x%08x, expected 0x%08x", desc_error_addr_o, error_addr));
         end
         restart_at = cycle + $urandom_range(40, 5);
       end
       if (restart_at != 0 && cycle == restart_at) begin
-        if (!ring_sts.sq_stopped) fail("submission ring not stopped after a read error");
-        ring_cfg.enable <= 1'b0;
+        if (!ring_sts_o.sq_stopped) fail("submission ring not stopped after a read error");
+        ring_cfg_i.enable <= 1'b0;
       end
       if (restart_at != 0 && cycle == restart_at + 3) begin
-        if (!ring_sts.sq_stopped) fail("stop cleared by writing enable 0");
-        ring_cfg.enable <= 1'b1;
+        if (!ring_sts_o.sq_stopped) fail("stop cleared by writing enable 0");
+        ring_cfg_i.enable <= 1'b1;
         restart_at = 0;
         error_pending = 1'b0;
       end
@@ -200,86 +177,87 @@ module tb_rfdr_rings;
   end
 
   // fetch dma stand-in: in-order batches after a random latency, with read errors
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      desc_rd_ready   <= 1'b0;
-      desc_beat_valid <= 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      desc_rd_ready_i   <= 1'b0;
+      desc_beat_valid_i <= 1'b0;
       beat_index = 0;
     end else begin
-      if (desc_rd_valid && desc_rd_ready) begin
+      if (desc_rd_valid_o && desc_rd_ready_i) begin
         fetch_t request;
         int unsigned index;
-        request.addr = desc_rd.addr;
-        request.count = int'(desc_rd.count);
+        request.addr = desc_rd_o.addr;
+        request.count = int'(desc_rd_o.count);
         request.due = cycle + $urandom_range(40, 3);
         request.error_beat = -1;
-        index = (desc_rd.addr - SqBase) / DescBytes;
-        if (desc_rd.addr < SqBase || index + request.count > SqSize || desc_rd.count == 0
-            || desc_rd.count > 8 || (desc_rd.addr - SqBase) % DescBytes != 0) begin
-          fail($sformatf("bad descriptor read addr 0x%08x count %0d", desc_rd.addr, desc_rd.count));
+        index = (desc_rd_o.addr - SqBase) / DescBytes;
+        if (desc_rd_o.addr < SqBase || index + request.count > SqSize || desc_rd_o.count == 0
+            || desc_rd_o.count > 8 || (desc_rd_o.addr - SqBase) % DescBytes != 0) begin
+          fail($sformatf(
+               "bad descriptor read addr 0x%08x count %0d", desc_rd_o.addr, desc_rd_o.count));
         end
-        for (int i = 0; i < int'(desc_rd.count); i++) request.data[i] = sq_mem[(index+i)%SqSize];
+        for (int i = 0; i < int'(desc_rd_o.count); i++) request.data[i] = sq_mem[(index+i)%SqSize];
         if (!error_pending && error_injected < 6 && chance(6)) begin
-          request.error_beat = $urandom_range(desc_rd.count * 4 - 1, 0);
+          request.error_beat = $urandom_range(desc_rd_o.count * 4 - 1, 0);
           error_pending = 1'b1;
-          error_addr = desc_rd.addr;
+          error_addr = desc_rd_o.addr;
           error_injected++;
         end
         fetches.push_back(request);
       end
-      desc_rd_ready <= chance(fetch_rate);
+      desc_rd_ready_i <= chance(fetch_rate);
 
-      if (desc_beat_valid && desc_beat_ready) begin
+      if (desc_beat_valid_i && desc_beat_ready_o) begin
         beat_index++;
         if (beat_index == fetches[0].count * 4) begin
           void'(fetches.pop_front());
           beat_index = 0;
         end
       end
-      if (!(desc_beat_valid && !desc_beat_ready)) begin
+      if (!(desc_beat_valid_i && !desc_beat_ready_o)) begin
         if (fetches.size() != 0 && cycle >= fetches[0].due && chance(beat_rate)) begin
           logic [255:0] bits;
           bits = fetches[0].data[beat_index/4];
-          desc_beat_valid <= 1'b1;
+          desc_beat_valid_i <= 1'b1;
           // a beat with a read error carries zeros, as the fetch dma returns it
-          desc_beat.err <= (int'(beat_index) == fetches[0].error_beat);
-          desc_beat.data <= (int'(beat_index) == fetches[0].error_beat) ? '0 :
+          desc_beat_i.err <= (int'(beat_index) == fetches[0].error_beat);
+          desc_beat_i.data <= (int'(beat_index) == fetches[0].error_beat) ? '0 :
               bits[64*(beat_index%4)+:64];
-          desc_beat.last <= (beat_index == fetches[0].count * 4 - 1);
+          desc_beat_i.last <= (beat_index == fetches[0].count * 4 - 1);
         end else begin
-          desc_beat_valid <= 1'b0;
-          desc_beat       <= rd_beat_t'({$urandom, $urandom, $urandom});
+          desc_beat_valid_i <= 1'b0;
+          desc_beat_i       <= rd_beat_t'({$urandom, $urandom, $urandom});
         end
       end
     end
   end
 
   // sequencer stand-in: descriptors must come in ring order, each exactly once
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      desc_ready <= 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      desc_ready_i <= 1'b0;
     end else begin
-      if (desc_valid && desc_ready) begin
+      if (desc_valid_o && desc_ready_i) begin
         if (desc_seen >= desc_total) begin
           fail("more descriptors than posted");
-        end else if (desc !== kept_fields(posted[desc_seen])) begin
+        end else if (desc_o !== kept_fields(posted[desc_seen])) begin
           fail($sformatf(
                "descriptor %0d wrong: tag %0d, expected tag %0d",
                desc_seen,
-               desc.tag,
+               desc_o.tag,
                posted[desc_seen].tag
                ));
         end
         desc_seen++;
       end
-      desc_ready <= chance(accept_rate);
+      desc_ready_i <= chance(accept_rate);
     end
   end
 
   // completion sources hold valid and payload until ready
   for (genvar source = 0; source < Sources; source++) begin : g_source
-    always @(posedge clk) begin
-      if (!rst_n) begin
+    always @(posedge clk_i) begin
+      if (!rst_ni) begin
         cpl_valid[source] <= 1'b0;
       end else begin
         if (cpl_valid[source] && cpl_ready[source]) begin
@@ -302,8 +280,8 @@ module tb_rfdr_rings;
   end
 
   // round robin: no source is served twice while another waits
-  always @(posedge clk) begin
-    if (rst_n) begin
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
       for (int waiting = 0; waiting < Sources; waiting++) begin
         for (int other = 0; other < Sources; other++) begin
           if (!cpl_valid[waiting] || cpl_ready[waiting]) begin
@@ -320,30 +298,30 @@ module tb_rfdr_rings;
   end
 
   // replay dma stand-in: command, two beats, then a response after a delay
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cq_cmd_ready  <= 1'b0;
-      cq_beat_ready <= 1'b0;
-      cq_rsp_valid  <= 1'b0;
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cq_cmd_ready_i  <= 1'b0;
+      cq_beat_ready_i <= 1'b0;
+      cq_rsp_valid_i  <= 1'b0;
       cq_second = 1'b0;
     end else begin
-      if (cq_cmd_valid && cq_cmd_ready) begin
-        if (cq_cmd.bytes != 17'd16) fail("completion write is not 16 bytes");
-        cq_cmd_addrs.push_back(cq_cmd.addr);
+      if (cq_cmd_valid_o && cq_cmd_ready_i) begin
+        if (cq_cmd_o.bytes != 17'd16) fail("completion write is not 16 bytes");
+        cq_cmd_addrs.push_back(cq_cmd_o.addr);
       end
-      if (cq_beat_valid && cq_beat_ready) begin
+      if (cq_beat_valid_o && cq_beat_ready_i) begin
         if (cq_cmd_addrs.size() == 0) fail("completion beat before its command");
         if (!cq_second) begin
-          if (cq_beat.last) fail("last on the first completion beat");
-          cq_first_beat = cq_beat.data;
+          if (cq_beat_o.last) fail("last on the first completion beat");
+          cq_first_beat = cq_beat_o.data;
           cq_second = 1'b1;
         end else begin
           cpl_t entry;
           cpl_t expected;
           int unsigned slot;
           addr_t addr;
-          if (!cq_beat.last) fail("no last on the second completion beat");
-          entry = cpl_t'({cq_beat.data, cq_first_beat});
+          if (!cq_beat_o.last) fail("no last on the second completion beat");
+          entry = cpl_t'({cq_beat_o.data, cq_first_beat});
           addr  = cq_cmd_addrs.pop_front();
           slot  = (writes_done - lap_base) % CqSize;
           if (addr != cq_base + slot * CplBytes) begin
@@ -379,27 +357,27 @@ module tb_rfdr_rings;
           rsp_due.push_back(cycle + $urandom_range(30, 2));
         end
       end
-      cq_cmd_ready  <= chance(60);
-      cq_beat_ready <= chance(70);
-      cq_rsp_valid  <= 1'b0;
+      cq_cmd_ready_i  <= chance(60);
+      cq_beat_ready_i <= chance(70);
+      cq_rsp_valid_i  <= 1'b0;
       if (rsp_due.size() != 0 && cycle >= rsp_due[0]) begin
         void'(rsp_due.pop_front());
-        cq_rsp_valid <= 1'b1;
-        cq_rsp.err   <= chance(10);
+        cq_rsp_valid_i <= 1'b1;
+        cq_rsp_i.err   <= chance(10);
         rsp_sent++;
       end
-      if (cpl_written) written_pulses++;
+      if (cpl_written_o) written_pulses++;
     end
   end
 
   // completion consumer: reads an entry once its phase says it is new
-  always @(posedge clk) begin
-    if (rst_n && chance(consumer_rate)) begin
+  always @(posedge clk_i) begin
+    if (rst_ni && chance(consumer_rate)) begin
       if (cq_unread[cq_head] && cq_mem[cq_head].phase == cq_head_phase) begin
         cq_unread[cq_head] = 1'b0;
         cq_head = (cq_head + 1) % CqSize;
         if (cq_head == 0) cq_head_phase = !cq_head_phase;
-        ring_cfg.cq_head <= 16'(cq_head);
+        ring_cfg_i.cq_head <= 16'(cq_head);
         consumed++;
       end
     end
@@ -437,46 +415,46 @@ module tb_rfdr_rings;
     for (int i = 0; i < int'(desc_total); i++) posted.push_back(random_desc(i));
     writes_expected = Sources * cpl_per_source;
 
-    ring_cfg = '0;
-    cq_rsp = '0;
-    desc_beat = '0;
+    ring_cfg_i = '0;
+    cq_rsp_i = '0;
+    desc_beat_i = '0;
     for (int i = 0; i < Sources; i++) cpl[i] = '0;
 
     // nothing is accepted in reset
-    rst_n = 1'b0;
+    rst_ni = 1'b0;
     cpl_valid = '1;
-    repeat (3) @(negedge clk);
-    if (desc_beat_ready || desc_rd_valid || desc_valid || cpl_ready != '0 || cq_cmd_valid
-        || cq_beat_valid || cpl_written || desc_error) begin
+    repeat (3) @(negedge clk_i);
+    if (desc_beat_ready_o || desc_rd_valid_o || desc_valid_o || cpl_ready != '0 || cq_cmd_valid_o
+        || cq_beat_valid_o || cpl_written_o || desc_error_o) begin
       fail("valid or ready output high in reset");
     end
     cpl_valid = '0;
-    @(posedge clk);
+    @(posedge clk_i);
     #1;
-    rst_n = 1'b1;
+    rst_ni = 1'b1;
 
-    ring_cfg.sq_base = SqBase;
-    ring_cfg.sq_size_log2 = 5'(SqSizeLog2);
-    ring_cfg.sq_restart = 1'b1;
-    ring_cfg.cq_base = CqBase;
-    ring_cfg.cq_size_log2 = 5'(CqSizeLog2);
-    ring_cfg.cq_restart = 1'b1;
-    ring_cfg.enable = 1'b1;
-    @(posedge clk);
+    ring_cfg_i.sq_base = SqBase;
+    ring_cfg_i.sq_size_log2 = 5'(SqSizeLog2);
+    ring_cfg_i.sq_restart = 1'b1;
+    ring_cfg_i.cq_base = CqBase;
+    ring_cfg_i.cq_size_log2 = 5'(CqSizeLog2);
+    ring_cfg_i.cq_restart = 1'b1;
+    ring_cfg_i.enable = 1'b1;
+    @(posedge clk_i);
     #1;
-    ring_cfg.sq_restart = 1'b0;
-    ring_cfg.cq_restart = 1'b0;
+    ring_cfg_i.sq_restart = 1'b0;
+    ring_cfg_i.cq_restart = 1'b0;
 
     // traffic with slow and fast consumers in turn
     while (desc_seen < desc_total || writes_done < writes_expected || rsp_sent < writes_done) begin
-      repeat (500) @(negedge clk);
+      repeat (500) @(negedge clk_i);
       consumer_rate = chance(50) ? 5 : 90;
       accept_rate   = chance(50) ? 10 : 100;
     end
-    repeat (50) @(negedge clk);
+    repeat (50) @(negedge clk_i);
 
-    if (ring_sts.sq_head != 16'(sq_tail)) fail("SQ_HEAD does not reach the tail");
-    if (ring_sts.cq_tail != 16'(writes_done % CqSize)) fail("CQ_TAIL wrong at the end");
+    if (ring_sts_o.sq_head != 16'(sq_tail)) fail("SQ_HEAD does not reach the tail");
+    if (ring_sts_o.cq_tail != 16'(writes_done % CqSize)) fail("CQ_TAIL wrong at the end");
     if (error_reported != error_injected) begin
       fail($sformatf("%0d read errors injected, %0d reported", error_injected, error_reported));
     end
@@ -486,22 +464,22 @@ module tb_rfdr_rings;
 
     // moving the completion ring starts a new first lap at slot 0
     consumer_rate = 100;
-    repeat (50) @(negedge clk);
-    ring_cfg.cq_base = CqBaseMoved;
-    ring_cfg.cq_restart = 1'b1;
-    ring_cfg.cq_head = '0;
+    repeat (50) @(negedge clk_i);
+    ring_cfg_i.cq_base = CqBaseMoved;
+    ring_cfg_i.cq_restart = 1'b1;
+    ring_cfg_i.cq_head = '0;
     cq_base = CqBaseMoved;
     lap_base = writes_done;
     cq_head = 0;
     cq_head_phase = 1'b1;
     for (int i = 0; i < CqSize; i++) cq_unread[i] = 1'b0;
-    @(negedge clk);
-    ring_cfg.cq_restart = 1'b0;
-    if (ring_sts.cq_tail != '0) fail("CQ_TAIL not back to zero after the ring moved");
+    @(negedge clk_i);
+    ring_cfg_i.cq_restart = 1'b0;
+    if (ring_sts_o.cq_tail != '0) fail("CQ_TAIL not back to zero after the ring moved");
     cpl_per_source += 5;
     writes_expected += Sources * 5;
-    while (writes_done < writes_expected || rsp_sent < writes_done) @(negedge clk);
-    repeat (50) @(negedge clk);
+    while (writes_done < writes_expected || rsp_sent < writes_done) @(negedge clk_i);
+    repeat (50) @(negedge clk_i);
 
     $display("%0d descriptors, %0d completions, %0d read errors, %0d consumed", desc_seen,
              writes_done, error_injected, consumed);

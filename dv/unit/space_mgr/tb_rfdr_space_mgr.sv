@@ -21,55 +21,55 @@ module tb_rfdr_space_mgr;
   localparam int Entries = 4;
   localparam int WatchdogCycles = 400000;
 
-  logic                            clk;
-  logic                            rst_n;
-  mode_t                           mode;
-  logic                            mode_set;
-  mode_t                           mode_new;
-  logic                            loc_valid;
-  stripe_loc_t                     loc;
-  logic                            loc_take;
-  logic        [MaxLanes-1:0]      erase_valid;
-  logic        [MaxLanes-1:0]      erase_ready;
-  block_t      [MaxLanes-1:0]      erase_block;
-  logic        [MaxLanes-1:0]      erase_done_valid;
-  erase_done_t [MaxLanes-1:0]      erase_done;
-  logic        [MaxLanes-1:0]      map_req_valid;
-  map_req_t    [MaxLanes-1:0]      map_req;
-  logic        [MaxLanes-1:0]      map_rsp_valid;
-  block_t      [MaxLanes-1:0]      map_rsp_block;
-  logic        [MaxLanes-1:0]      spare_req_valid;
-  map_req_t    [MaxLanes-1:0]      spare_req;
-  logic        [MaxLanes-1:0]      spare_rsp_valid;
-  spare_rsp_t  [MaxLanes-1:0]      spare_rsp;
-  block_t      [MaxLanes-1:0][1:0] spare_next;
-  logic        [MaxLanes-1:0][1:0] spare_next_valid;
-  head_t                           head;
-  logic                            head_wr;
-  head_t                           head_wdata;
-  ckpt_t                           ckpt;
-  logic                            ckpt_wr;
-  ckpt_t                           ckpt_wdata;
-  logic                            ckpt_refused;
-  logic                            bbt_wr;
-  logic        [         1:0]      bbt_lane;
-  logic        [         3:0]      bbt_index;
-  bbt_entry_t                      bbt_wdata;
-  bbt_entry_t                      bbt_rdata;
-  logic                            bad_block;
-  logic                            log_full;
-  logic                            erase_fault;
-  logic                            idle;
+  logic                            clk_i;
+  logic                            rst_ni;
+  mode_t                           mode_i;
+  logic                            mode_set_i;
+  mode_t                           mode_new_i;
+  logic                            loc_valid_o;
+  stripe_loc_t                     loc_o;
+  logic                            loc_take_i;
+  logic        [MaxLanes-1:0]      erase_valid_o;
+  logic        [MaxLanes-1:0]      erase_ready_i;
+  block_t      [MaxLanes-1:0]      erase_block_o;
+  logic        [MaxLanes-1:0]      erase_done_valid_i;
+  erase_done_t [MaxLanes-1:0]      erase_done_i;
+  logic        [MaxLanes-1:0]      map_req_valid_i;
+  map_req_t    [MaxLanes-1:0]      map_req_i;
+  logic        [MaxLanes-1:0]      map_rsp_valid_o;
+  block_t      [MaxLanes-1:0]      map_rsp_block_o;
+  logic        [MaxLanes-1:0]      spare_req_valid_i;
+  map_req_t    [MaxLanes-1:0]      spare_req_i;
+  logic        [MaxLanes-1:0]      spare_rsp_valid_o;
+  spare_rsp_t  [MaxLanes-1:0]      spare_rsp_o;
+  block_t      [MaxLanes-1:0][1:0] spare_next_o;
+  logic        [MaxLanes-1:0][1:0] spare_next_valid_o;
+  head_t                           head_o;
+  logic                            head_wr_i;
+  head_t                           head_wdata_i;
+  ckpt_t                           ckpt_o;
+  logic                            ckpt_wr_i;
+  ckpt_t                           ckpt_wdata_i;
+  logic                            ckpt_refused_o;
+  logic                            bbt_wr_i;
+  logic        [         1:0]      bbt_lane_i;
+  logic        [         3:0]      bbt_index_i;
+  bbt_entry_t                      bbt_wdata_i;
+  bbt_entry_t                      bbt_rdata_o;
+  logic                            bad_block_o;
+  logic                            log_full_o;
+  logic                            erase_fault_o;
+  logic                            idle_o;
 
   // reference state
-  bbt_entry_t                      ref_table         [MaxLanes] [         Entries];
-  logic                            erased            [MaxLanes] [       LogBlocks];
-  logic                            erase_fail_once   [MaxLanes] [LogBlocks+Spares];
-  int                              lane_step_block   [MaxLanes];
-  logic                            lane_failed       [MaxLanes];
-  int                              lane_erase_due    [MaxLanes];
-  logic                            lane_erase_busy   [MaxLanes];
-  block_t                          lane_erase_phys   [MaxLanes];
+  bbt_entry_t                      ref_table          [MaxLanes] [         Entries];
+  logic                            erased             [MaxLanes] [       LogBlocks];
+  logic                            erase_fail_once    [MaxLanes] [LogBlocks+Spares];
+  int                              lane_step_block    [MaxLanes];
+  logic                            lane_failed        [MaxLanes];
+  int                              lane_erase_due     [MaxLanes];
+  logic                            lane_erase_busy    [MaxLanes];
+  block_t                          lane_erase_phys    [MaxLanes];
   int                              active_lanes;
   int                              step_block;
   int                              step_lanes;
@@ -92,53 +92,11 @@ module tb_rfdr_space_mgr;
   int                              take_rate;
 
   initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
   end
 
-  rfdr_space_mgr #(
-      .Cfg(Cfg)
-  ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .mode_i            (mode),
-      .mode_set_i        (mode_set),
-      .mode_new_i        (mode_new),
-      .loc_valid_o       (loc_valid),
-      .loc_o             (loc),
-      .loc_take_i        (loc_take),
-      .erase_valid_o     (erase_valid),
-      .erase_ready_i     (erase_ready),
-      .erase_block_o     (erase_block),
-      .erase_done_valid_i(erase_done_valid),
-      .erase_done_i      (erase_done),
-      .map_req_valid_i   (map_req_valid),
-      .map_req_i         (map_req),
-      .map_rsp_valid_o   (map_rsp_valid),
-      .map_rsp_block_o   (map_rsp_block),
-      .spare_req_valid_i (spare_req_valid),
-      .spare_req_i       (spare_req),
-      .spare_rsp_valid_o (spare_rsp_valid),
-      .spare_rsp_o       (spare_rsp),
-      .spare_next_o      (spare_next),
-      .spare_next_valid_o(spare_next_valid),
-      .head_o            (head),
-      .head_wr_i         (head_wr),
-      .head_wdata_i      (head_wdata),
-      .ckpt_o            (ckpt),
-      .ckpt_wr_i         (ckpt_wr),
-      .ckpt_wdata_i      (ckpt_wdata),
-      .ckpt_refused_o    (ckpt_refused),
-      .bbt_wr_i          (bbt_wr),
-      .bbt_lane_i        (bbt_lane),
-      .bbt_index_i       (bbt_index),
-      .bbt_wdata_i       (bbt_wdata),
-      .bbt_rdata_o       (bbt_rdata),
-      .bad_block_o       (bad_block),
-      .log_full_o        (log_full),
-      .erase_fault_o     (erase_fault),
-      .idle_o            (idle)
-  );
+  rfdr_space_mgr #(.Cfg(Cfg)) u_dut (.*);
 
   function automatic logic chance(input int percent);
     return ($urandom_range(99, 0) < percent);
@@ -159,8 +117,8 @@ module tb_rfdr_space_mgr;
   endfunction
 
   function automatic int live_span();
-    if (ckpt.block == head.block && !live_empty) return LogBlocks;
-    return distance(ckpt.block, head.block);
+    if (ckpt_o.block == head_o.block && !live_empty) return LogBlocks;
+    return distance(ckpt_o.block, head_o.block);
   endfunction
 
   // reference table: the latest matching entry wins
@@ -218,42 +176,42 @@ module tb_rfdr_space_mgr;
   endfunction
 
   // lane engines and stripe writer stand-ins, with the reference checks on each transfer
-  always @(posedge clk) begin
+  always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $display("TEST FAILED: watchdog at cycle %0d", cycle);
       $fatal(1);
     end
-    if (!rst_n) begin
-      erase_ready      <= '0;
-      erase_done_valid <= '0;
-      loc_take         <= 1'b0;
+    if (!rst_ni) begin
+      erase_ready_i      <= '0;
+      erase_done_valid_i <= '0;
+      loc_take_i         <= 1'b0;
     end else begin
-      if (bad_block) bad_block_pulses++;
-      if (ckpt_refused) refused_pulses++;
-      if (erase_fault && !fault_expected) fail("erase fault with a spare and an entry left");
+      if (bad_block_o) bad_block_pulses++;
+      if (ckpt_refused_o) refused_pulses++;
+      if (erase_fault_o && !fault_expected) fail("erase fault with a spare and an entry left");
 
       // erases: step order, live range, checkpoint segment, physical block
       for (int lane = 0; lane < MaxLanes; lane++) begin
-        erase_done_valid[lane] <= 1'b0;
-        if (erase_valid[lane] && erase_ready[lane]) begin
+        erase_done_valid_i[lane] <= 1'b0;
+        if (erase_valid_o[lane] && erase_ready_i[lane]) begin
           int logical;
           int expect_phys;
           if (lane >= active_lanes) fail($sformatf("erase on inactive lane %0d", lane));
           if (lane_failed[lane]) begin
             logical = lane_step_block[lane];
             expect_phys = ref_free_spare(lane);
-            if (int'(erase_block[lane]) != expect_phys) begin
+            if (int'(erase_block_o[lane]) != expect_phys) begin
               fail($sformatf(
                    "lane %0d replaces block %0d by %0d, expected spare %0d",
                    lane,
                    logical,
-                   erase_block[lane],
+                   erase_block_o[lane],
                    expect_phys
                    ));
             end
             ref_table[lane][ref_append_index(lane)] = '{valid: 1'b1, logical: 16'(logical),
-                                                        first_page: '0, spare: erase_block[lane]};
+                                                        first_page: '0, spare: erase_block_o[lane]};
             lane_failed[lane] = 1'b0;
           end else begin
             int entry;
@@ -261,9 +219,9 @@ module tb_rfdr_space_mgr;
             // accepts, so a step is counted by its accepts
             if (step_accepted == 0) begin
               if (step_lanes != 0) fail("erase step started before the last one ended");
-              step_block = (erase_block[lane] < LogBlocks) ? int'(erase_block[lane]) : -1;
+              step_block = (erase_block_o[lane] < LogBlocks) ? int'(erase_block_o[lane]) : -1;
               for (int i = 0; i < Entries; i++) begin
-                if (ref_table[lane][i].valid && ref_table[lane][i].spare == erase_block[lane]) begin
+                if (ref_table[lane][i].valid && ref_table[lane][i].spare == erase_block_o[lane]) begin
                   step_block = ref_table[lane][i].logical;
                 end
               end
@@ -274,29 +232,29 @@ module tb_rfdr_space_mgr;
               steps++;
               // live data runs from the checkpoint to the head, all of the ring when the
               // checkpoint on the head block is from an earlier lap
-              if (step_block == int'(head.block)) begin
-                if (head.page != 0 || erased[0][step_block]) begin
+              if (step_block == int'(head_o.block)) begin
+                if (head_o.page != 0 || erased[0][step_block]) begin
                   fail($sformatf("erase of the programmed head block %0d", step_block));
-                end else if (step_block == int'(ckpt.block) && !live_empty) begin
+                end else if (step_block == int'(ckpt_o.block) && !live_empty) begin
                   fail($sformatf("erase of checkpoint block %0d a lap behind the head", step_block
                        ));
                 end
-              end else if (distance(ckpt.block, step_block) < live_span()) begin
+              end else if (distance(ckpt_o.block, step_block) < live_span()) begin
                 fail($sformatf(
                      "erase of block %0d between checkpoint %0d and head %0d",
                      step_block,
-                     ckpt.block,
-                     head.block
+                     ckpt_o.block,
+                     head_o.block
                      ));
               end
               if (segment_of(
                       step_block
                   ) == segment_of(
-                      ckpt.block
+                      ckpt_o.block
                   ) && segment_of(
                       step_block
                   ) != segment_of(
-                      head.block
+                      head_o.block
                   )) begin
                 fail($sformatf("erase of block %0d in the checkpoint's segment", step_block));
               end
@@ -307,11 +265,11 @@ module tb_rfdr_space_mgr;
             step_accepted = (step_accepted + 1) % active_lanes;
             entry = ref_entry(lane, logical);
             expect_phys = (entry >= 0) ? int'(ref_table[lane][entry].spare) : logical;
-            if (int'(erase_block[lane]) != expect_phys) begin
+            if (int'(erase_block_o[lane]) != expect_phys) begin
               fail($sformatf(
                    "lane %0d erases %0d for block %0d, expected %0d",
                    lane,
-                   erase_block[lane],
+                   erase_block_o[lane],
                    logical,
                    expect_phys
                    ));
@@ -319,15 +277,15 @@ module tb_rfdr_space_mgr;
             if (entry >= 0) ref_table[lane][entry].first_page = '0;
           end
           lane_erase_busy[lane] = 1'b1;
-          lane_erase_phys[lane] = erase_block[lane];
+          lane_erase_phys[lane] = erase_block_o[lane];
           lane_erase_due[lane]  = cycle + $urandom_range(30, 4);
         end
         if (lane_erase_busy[lane] && cycle >= lane_erase_due[lane]) begin
           logic fail_now;
           fail_now = erase_fail_once[lane][lane_erase_phys[lane]];
           erase_fail_once[lane][lane_erase_phys[lane]] = 1'b0;
-          erase_done_valid[lane] <= 1'b1;
-          erase_done[lane].fail  <= fail_now;
+          erase_done_valid_i[lane] <= 1'b1;
+          erase_done_i[lane].fail  <= fail_now;
           lane_erase_busy[lane] = 1'b0;
           if (fail_now) begin
             erase_fails++;
@@ -337,34 +295,34 @@ module tb_rfdr_space_mgr;
             step_lanes--;
           end
         end
-        erase_ready[lane] <= chance(50) && !lane_erase_busy[lane];
+        erase_ready_i[lane] <= chance(50) && !lane_erase_busy[lane];
       end
 
       // stripe locations: expected head, erased first on every active lane
-      if (loc_take) begin
+      if (loc_take_i) begin
         takes++;
-        if (loc.block != expect_head.block || loc.page != expect_head.page
-            || loc.epoch != expect_head.epoch || loc.gen_start != expect_gen_start
-            || loc.seg_log2 != 4'($clog2(
+        if (loc_o.block != expect_head.block || loc_o.page != expect_head.page
+            || loc_o.epoch != expect_head.epoch || loc_o.gen_start != expect_gen_start
+            || loc_o.seg_log2 != 4'($clog2(
                 seg_blocks
             ))) begin
           fail($sformatf(
                "location %0d/%0d epoch %0d gen %0d, expected %0d/%0d epoch %0d gen %0d",
-               loc.block,
-               loc.page,
-               loc.epoch,
-               loc.gen_start,
+               loc_o.block,
+               loc_o.page,
+               loc_o.epoch,
+               loc_o.gen_start,
                expect_head.block,
                expect_head.page,
                expect_head.epoch,
                expect_gen_start
                ));
         end
-        if (loc.page == 0) begin
+        if (loc_o.page == 0) begin
           for (int lane = 0; lane < active_lanes; lane++) begin
-            if (!erased[lane][loc.block]) begin
-              fail($sformatf("block %0d programmed on lane %0d ahead of its erase", loc.block, lane
-                   ));
+            if (!erased[lane][loc_o.block]) begin
+              fail($sformatf(
+                   "block %0d programmed on lane %0d ahead of its erase", loc_o.block, lane));
             end
           end
         end
@@ -383,12 +341,12 @@ module tb_rfdr_space_mgr;
           expect_head.page++;
         end
       end
-      loc_take <= !loc_take && loc_valid && take_enable && chance(take_rate);
+      loc_take_i <= !loc_take_i && loc_valid_o && take_enable && chance(take_rate);
     end
   end
 
   task automatic cycles(input int count);
-    repeat (count) @(negedge clk);
+    repeat (count) @(negedge clk_i);
   endtask
 
   // optionally with a program fail's spare request on alloc_lane in the same cycle
@@ -399,30 +357,31 @@ module tb_rfdr_space_mgr;
     int index;
     ckpt_t old;
     head_t head_then;
-    old = ckpt;
+    old = ckpt_o;
     pulses_before = refused_pulses;
-    @(negedge clk);
-    ckpt_wr = 1'b1;
-    ckpt_wdata = '{block: 16'(block), lsn: $urandom, epoch: 16'($urandom)};
-    head_then = head;
+    @(negedge clk_i);
+    ckpt_wr_i = 1'b1;
+    ckpt_wdata_i = '{block: 16'(block), lsn: $urandom, epoch: 16'($urandom)};
+    head_then = head_o;
     if (expect_accept && erase_in_flight()) ckpt_during_erase++;
     if (alloc_lane >= 0) begin
       spare = ref_free_spare(alloc_lane);
       index = ref_append_index(alloc_lane);
-      spare_req_valid[alloc_lane] = 1'b1;
-      spare_req[alloc_lane] = '{block: 16'(alloc_block), page: 8'(alloc_page)};
+      spare_req_valid_i[alloc_lane] = 1'b1;
+      spare_req_i[alloc_lane] = '{block: 16'(alloc_block), page: 8'(alloc_page)};
     end
-    @(negedge clk);
-    ckpt_wr = 1'b0;
+    @(negedge clk_i);
+    ckpt_wr_i = 1'b0;
     if (alloc_lane >= 0) begin
-      spare_req_valid[alloc_lane] = 1'b0;
+      spare_req_valid_i[alloc_lane] = 1'b0;
       if (spare < 0 || index < 0) begin
         fail("spare request planted with no spare left");
       end else begin
-        if (!spare_rsp_valid[alloc_lane] || !spare_rsp[alloc_lane].ok
-            || int'(spare_rsp[alloc_lane].spare) != spare) begin
+        if (!spare_rsp_valid_o[alloc_lane] || !spare_rsp_o[alloc_lane].ok
+            || int'(spare_rsp_o[alloc_lane].spare) != spare) begin
           fail($sformatf(
-               "lane %0d spare %0d, expected %0d", alloc_lane, spare_rsp[alloc_lane].spare, spare));
+               "lane %0d spare %0d, expected %0d", alloc_lane, spare_rsp_o[alloc_lane].spare, spare
+               ));
         end
         ref_table[alloc_lane][index] = '{
             valid: 1'b1,
@@ -432,23 +391,23 @@ module tb_rfdr_space_mgr;
         };
       end
     end
-    if (expect_accept) live_empty = (block == int'(head_then.block)) && head == head_then;
+    if (expect_accept) live_empty = (block == int'(head_then.block)) && head_o == head_then;
     cycles(2);
     if (expect_accept) begin
-      if (ckpt != ckpt_wdata || refused_pulses != pulses_before) begin
+      if (ckpt_o != ckpt_wdata_i || refused_pulses != pulses_before) begin
         fail($sformatf(
              "checkpoint to block %0d refused (head %0d, checkpoint %0d)",
              block,
-             head.block,
+             head_o.block,
              old.block
              ));
       end
     end else begin
-      if (ckpt != old || refused_pulses != pulses_before + 1) begin
+      if (ckpt_o != old || refused_pulses != pulses_before + 1) begin
         fail($sformatf(
              "checkpoint to block %0d accepted (head %0d, checkpoint %0d)",
              block,
-             head.block,
+             head_o.block,
              old.block
              ));
       end
@@ -457,7 +416,7 @@ module tb_rfdr_space_mgr;
 
   function automatic logic erase_in_flight();
     for (int lane = 0; lane < MaxLanes; lane++) begin
-      if (lane_erase_busy[lane] || erase_valid[lane]) return 1'b1;
+      if (lane_erase_busy[lane] || erase_valid_o[lane]) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -467,44 +426,45 @@ module tb_rfdr_space_mgr;
   task automatic check_table();
     for (int lane = 0; lane < MaxLanes; lane++) begin
       for (int i = 0; i < Entries; i++) begin
-        @(negedge clk);
-        bbt_lane  = 2'(lane);
-        bbt_index = 4'(i);
-        @(negedge clk);
-        if (bbt_rdata != ref_table[lane][i]) begin
+        @(negedge clk_i);
+        bbt_lane_i  = 2'(lane);
+        bbt_index_i = 4'(i);
+        @(negedge clk_i);
+        if (bbt_rdata_o != ref_table[lane][i]) begin
           fail($sformatf(
-               "lane %0d entry %0d reads %p, expected %p", lane, i, bbt_rdata, ref_table[lane][i]));
+               "lane %0d entry %0d reads %p, expected %p", lane, i, bbt_rdata_o, ref_table[lane][i]
+               ));
         end
       end
     end
   endtask
 
   task automatic write_bbt(input int lane, input int index, input bbt_entry_t entry);
-    @(negedge clk);
-    bbt_wr = 1'b1;
-    bbt_lane = 2'(lane);
-    bbt_index = 4'(index);
-    bbt_wdata = entry;
-    @(negedge clk);
-    bbt_wr = 1'b0;
+    @(negedge clk_i);
+    bbt_wr_i = 1'b1;
+    bbt_lane_i = 2'(lane);
+    bbt_index_i = 4'(index);
+    bbt_wdata_i = entry;
+    @(negedge clk_i);
+    bbt_wr_i = 1'b0;
     ref_table[lane][index] = entry;
   endtask
 
   task automatic check_map(input int lane, input int block, input int page);
-    @(negedge clk);
-    map_req_valid[lane] = 1'b1;
-    map_req[lane] = '{block: 16'(block), page: 8'(page)};
-    @(negedge clk);
-    map_req_valid[lane] = 1'b0;
-    if (map_rsp_valid[lane]) fail("map response in the cycle after the request");
-    @(negedge clk);
-    if (!map_rsp_valid[lane] || int'(map_rsp_block[lane]) != ref_map(lane, block, page)) begin
+    @(negedge clk_i);
+    map_req_valid_i[lane] = 1'b1;
+    map_req_i[lane] = '{block: 16'(block), page: 8'(page)};
+    @(negedge clk_i);
+    map_req_valid_i[lane] = 1'b0;
+    if (map_rsp_valid_o[lane]) fail("map response in the cycle after the request");
+    @(negedge clk_i);
+    if (!map_rsp_valid_o[lane] || int'(map_rsp_block_o[lane]) != ref_map(lane, block, page)) begin
       fail($sformatf(
            "lane %0d maps %0d/%0d to %0d, expected %0d",
            lane,
            block,
            page,
-           map_rsp_block[lane],
+           map_rsp_block_o[lane],
            ref_map(
                lane, block, page
            )
@@ -517,15 +477,15 @@ module tb_rfdr_space_mgr;
     int second;
     first  = ref_spare(lane, 0);
     second = ref_spare(lane, 1);
-    if (spare_next_valid[lane][0] != (first >= 0) || (first >= 0 && int'(spare_next[lane][0]) != first)
-        || spare_next_valid[lane][1] != (second >= 0)
-        || (second >= 0 && int'(spare_next[lane][1]) != second)) begin
+    if (spare_next_valid_o[lane][0] != (first >= 0) || (first >= 0 && int'(spare_next_o[lane][0]) != first)
+        || spare_next_valid_o[lane][1] != (second >= 0)
+        || (second >= 0 && int'(spare_next_o[lane][1]) != second)) begin
       fail($sformatf(
            "lane %0d next spares %0d/%0d valid %b, expected %0d/%0d",
            lane,
-           spare_next[lane][0],
-           spare_next[lane][1],
-           spare_next_valid[lane],
+           spare_next_o[lane][0],
+           spare_next_o[lane][1],
+           spare_next_valid_o[lane],
            first,
            second
            ));
@@ -541,21 +501,21 @@ module tb_rfdr_space_mgr;
     expected = ref_free_spare(lane);
     index = ref_append_index(lane);
     pulses_before = bad_block_pulses;
-    @(negedge clk);
-    spare_req_valid[lane] = 1'b1;
-    spare_req[lane] = '{block: 16'(block), page: 8'(page)};
-    @(negedge clk);
-    spare_req_valid[lane] = 1'b0;
-    if (!spare_rsp_valid[lane]) fail("no spare response");
+    @(negedge clk_i);
+    spare_req_valid_i[lane] = 1'b1;
+    spare_req_i[lane] = '{block: 16'(block), page: 8'(page)};
+    @(negedge clk_i);
+    spare_req_valid_i[lane] = 1'b0;
+    if (!spare_rsp_valid_o[lane]) fail("no spare response");
     if (expected < 0 || index < 0) begin
-      if (spare_rsp[lane].ok) fail($sformatf("lane %0d got a spare with none left", lane));
+      if (spare_rsp_o[lane].ok) fail($sformatf("lane %0d got a spare with none left", lane));
     end else begin
-      if (!spare_rsp[lane].ok || int'(spare_rsp[lane].spare) != expected) begin
+      if (!spare_rsp_o[lane].ok || int'(spare_rsp_o[lane].spare) != expected) begin
         fail($sformatf(
              "lane %0d spare %0d ok %b, expected %0d",
              lane,
-             spare_rsp[lane].spare,
-             spare_rsp[lane].ok,
+             spare_rsp_o[lane].spare,
+             spare_rsp_o[lane].ok,
              expected
              ));
       end
@@ -581,20 +541,22 @@ module tb_rfdr_space_mgr;
       ref_table[lane][ref_append_index(lane)] = '{valid: 1'b1, logical: 16'(block),
                                                   first_page: 8'(k + 1), spare: 16'(expected[k])};
     end
-    @(negedge clk);
-    spare_req_valid[lane] = 1'b1;
-    spare_req[lane] = '{block: 16'(block), page: 8'd1};
-    @(negedge clk);
-    spare_req[lane] = '{block: 16'(block), page: 8'd2};
-    if (!spare_rsp_valid[lane] || !spare_rsp[lane].ok || int'(spare_rsp[lane].spare) != expected[0]) begin
+    @(negedge clk_i);
+    spare_req_valid_i[lane] = 1'b1;
+    spare_req_i[lane] = '{block: 16'(block), page: 8'd1};
+    @(negedge clk_i);
+    spare_req_i[lane] = '{block: 16'(block), page: 8'd2};
+    if (!spare_rsp_valid_o[lane] || !spare_rsp_o[lane].ok || int'(spare_rsp_o[lane].spare) != expected[0]) begin
       fail($sformatf(
-           "first of two allocations gave %0d, expected %0d", spare_rsp[lane].spare, expected[0]));
+           "first of two allocations gave %0d, expected %0d", spare_rsp_o[lane].spare, expected[0]
+           ));
     end
-    @(negedge clk);
-    spare_req_valid[lane] = 1'b0;
-    if (!spare_rsp_valid[lane] || !spare_rsp[lane].ok || int'(spare_rsp[lane].spare) != expected[1]) begin
+    @(negedge clk_i);
+    spare_req_valid_i[lane] = 1'b0;
+    if (!spare_rsp_valid_o[lane] || !spare_rsp_o[lane].ok || int'(spare_rsp_o[lane].spare) != expected[1]) begin
       fail($sformatf(
-           "second of two allocations gave %0d, expected %0d", spare_rsp[lane].spare, expected[1]));
+           "second of two allocations gave %0d, expected %0d", spare_rsp_o[lane].spare, expected[1]
+           ));
     end
     cycles(3);
     check_map(lane, block, 0);
@@ -614,20 +576,20 @@ module tb_rfdr_space_mgr;
 
   task automatic mode_command(input int lanes, input int epoch, input int expect_block,
                               input int segment_blocks = SegBlocks);
-    @(negedge clk);
-    mode_set = 1'b1;
-    mode_new = '{
+    @(negedge clk_i);
+    mode_set_i = 1'b1;
+    mode_new_i = '{
         lanes: 3'(lanes),
         segment_kib: 16'(segment_blocks * Pages * 4),
         group_commit: '0,
         epoch: 16'(epoch)
     };
-    @(negedge clk);
-    mode_set = 1'b0;
-    mode = mode_new;
+    @(negedge clk_i);
+    mode_set_i = 1'b0;
+    mode_i = mode_new_i;
     seg_blocks = segment_blocks;
     active_lanes = lanes;
-    live_empty = int'(ckpt.block) == expect_block;
+    live_empty = int'(ckpt_o.block) == expect_block;
     expect_head = '{block: 16'(expect_block), page: '0, epoch: 16'(epoch)};
     expect_gen_start = 1'b1;
     expect_step = expect_block;
@@ -639,25 +601,25 @@ module tb_rfdr_space_mgr;
   endtask
 
   task automatic head_write(input int block, input int page);
-    @(negedge clk);
-    head_wr = 1'b1;
-    head_wdata = '{block: 16'(block), page: 8'(page), epoch: head.epoch};
-    @(negedge clk);
-    head_wr = 1'b0;
-    live_empty = block == int'(ckpt.block);
+    @(negedge clk_i);
+    head_wr_i = 1'b1;
+    head_wdata_i = '{block: 16'(block), page: 8'(page), epoch: head_o.epoch};
+    @(negedge clk_i);
+    head_wr_i  = 1'b0;
+    live_empty = block == int'(ckpt_o.block);
     cycles(1);
-    if (head.block != 16'(block) || head.page != 8'(page)) fail("head write not taken");
-    if (loc_valid) fail("location valid after a head write");
+    if (head_o.block != 16'(block) || head_o.page != 8'(page)) fail("head write not taken");
+    if (loc_valid_o) fail("location valid after a head write");
   endtask
 
   task automatic wait_idle();
     int limit;
     limit = 0;
-    while (!idle && limit < 5000) begin
+    while (!idle_o && limit < 5000) begin
       cycles(1);
       limit++;
     end
-    if (!idle) fail("space manager never idle");
+    if (!idle_o) fail("space manager never idle");
   endtask
 
   // advance the stripe writer by a number of stripes, moving the checkpoint behind the head
@@ -670,11 +632,11 @@ module tb_rfdr_space_mgr;
     while (takes < target && limit < 100000) begin
       cycles(1);
       limit++;
-      if (move_ckpt && chance(2) && head.block != ckpt.block) begin
+      if (move_ckpt && chance(2) && head_o.block != ckpt_o.block) begin
         take_enable = 1'b0;
         cycles(2);
-        write_ckpt((ckpt.block + $urandom_range(distance(ckpt.block, head.block), 1)) % LogBlocks,
-                   1'b1);
+        write_ckpt((ckpt_o.block + $urandom_range(distance(ckpt_o.block, head_o.block), 1
+                   )) % LogBlocks, 1'b1);
         take_enable = 1'b1;
       end
     end
@@ -711,44 +673,44 @@ module tb_rfdr_space_mgr;
       for (int block = 0; block < LogBlocks; block++) erased[lane][block] = 1'b0;
       for (int block = 0; block < LogBlocks + Spares; block++) erase_fail_once[lane][block] = 1'b0;
     end
-    mode = '{lanes: 3'd1, segment_kib: 16'd256, group_commit: '0, epoch: '0};
-    mode_set = 1'b0;
-    mode_new = '0;
-    map_req_valid = '0;
-    map_req = '0;
-    spare_req_valid = '0;
-    spare_req = '0;
-    head_wr = 1'b0;
-    head_wdata = '0;
-    ckpt_wr = 1'b0;
-    ckpt_wdata = '0;
-    bbt_wr = 1'b0;
-    bbt_lane = '0;
-    bbt_index = '0;
-    bbt_wdata = '0;
-    erase_done = '0;
+    mode_i = '{lanes: 3'd1, segment_kib: 16'd256, group_commit: '0, epoch: '0};
+    mode_set_i = 1'b0;
+    mode_new_i = '0;
+    map_req_valid_i = '0;
+    map_req_i = '0;
+    spare_req_valid_i = '0;
+    spare_req_i = '0;
+    head_wr_i = 1'b0;
+    head_wdata_i = '0;
+    ckpt_wr_i = 1'b0;
+    ckpt_wdata_i = '0;
+    bbt_wr_i = 1'b0;
+    bbt_lane_i = '0;
+    bbt_index_i = '0;
+    bbt_wdata_i = '0;
+    erase_done_i = '0;
 
-    rst_n = 1'b0;
+    rst_ni = 1'b0;
     cycles(3);
-    if (loc_valid || erase_valid != '0 || map_rsp_valid != '0 || spare_rsp_valid != '0
-        || bad_block || ckpt_refused) begin
+    if (loc_valid_o || erase_valid_o != '0 || map_rsp_valid_o != '0 || spare_rsp_valid_o != '0
+        || bad_block_o || ckpt_refused_o) begin
       fail("valid output high in reset");
     end
-    @(posedge clk);
+    @(posedge clk_i);
     #1;
-    rst_n = 1'b1;
+    rst_ni = 1'b1;
     cycles(3);
 
     // no generation pulses_before a mode command
-    if (loc_valid || erase_valid != '0) fail("location or erase pulses_before a mode command");
-    if (!idle) fail("not idle after reset");
-    if (head != '0 || ckpt != '0) fail("head or checkpoint not zero after reset");
+    if (loc_valid_o || erase_valid_o != '0) fail("location or erase pulses_before a mode command");
+    if (!idle_o) fail("not idle after reset");
+    if (head_o != '0 || ckpt_o != '0) fail("head or checkpoint not zero after reset");
 
     // firmware table entry, map lookups and the spare list
     write_bbt(1, 0, '{valid: 1'b1, logical: 16'd7, first_page: 8'd2, spare: 16'd20});
-    bbt_lane  = 2'd1;
-    bbt_index = 4'd0;
-    if (bbt_rdata != ref_table[1][0]) fail("table entry does not read back");
+    bbt_lane_i  = 2'd1;
+    bbt_index_i = 4'd0;
+    if (bbt_rdata_o != ref_table[1][0]) fail("table entry does not read back");
     check_map(1, 7, 1);
     check_map(1, 7, 2);
     check_map(1, 7, 3);
@@ -783,15 +745,15 @@ module tb_rfdr_space_mgr;
     end
     take_enable = 1'b0;
     if (!erase_in_flight()) fail("no erase in flight to meet a checkpoint write");
-    write_ckpt((ckpt.block + $urandom_range(distance(ckpt.block, head.block), 0)) % LogBlocks,
+    write_ckpt((ckpt_o.block + $urandom_range(distance(ckpt_o.block, head_o.block), 0)) % LogBlocks,
                1'b1);
     run_stripes(12, 1'b1);
 
     // a program fail on lane 0, then laps with conversions and an erase fail
-    program_fail(0, head.block, 2);
-    check_map(0, head.block, 1);
-    check_map(0, head.block, 2);
-    check_map(0, head.block, 3);
+    program_fail(0, head_o.block, 2);
+    check_map(0, head_o.block, 1);
+    check_map(0, head_o.block, 2);
+    check_map(0, head_o.block, 3);
     for (int lane = 0; lane < MaxLanes; lane++) check_spare_next(lane);
     run_stripes(200, 1'b1);
     for (int lane = 0; lane < MaxLanes; lane++) begin
@@ -806,34 +768,35 @@ module tb_rfdr_space_mgr;
     begin
       int limit;
       limit = 0;
-      while (!log_full && limit < 20000) begin
+      while (!log_full_o && limit < 20000) begin
         cycles(1);
         limit++;
       end
     end
     take_enable = 1'b0;
     cycles(40);
-    if (!log_full) fail("log full never raised");
-    if (loc_valid) fail("location valid while the log is full");
-    if (!idle) fail("not idle with only a refused erase left");
-    if (head.page != 0 || head.block % SegBlocks != 0 || segment_of(
-            head.block
+    if (!log_full_o) fail("log full never raised");
+    if (loc_valid_o) fail("location valid while the log is full");
+    if (!idle_o) fail("not idle with only a refused erase left");
+    if (head_o.page != 0 || head_o.block % SegBlocks != 0 || segment_of(
+            head_o.block
         ) != segment_of(
-            ckpt.block
+            ckpt_o.block
         )) begin
       fail($sformatf(
-           "log full with head %0d/%0d and checkpoint %0d", head.block, head.page, ckpt.block));
+           "log full with head %0d/%0d and checkpoint %0d", head_o.block, head_o.page, ckpt_o.block
+           ));
     end
 
     // an allocation for the block at the waiting erase pointer, in the cycle of the checkpoint
     // write that releases that erase, redirects it
-    write_ckpt(head.block, 1'b1, 0, expect_step, 2);
+    write_ckpt(head_o.block, 1'b1, 0, expect_step, 2);
     run_stripes(12, 1'b0);
-    if (log_full) fail("log full after the checkpoint moved");
+    if (log_full_o) fail("log full after the checkpoint moved");
 
     // checkpoint refusals: backward and past the head
-    write_ckpt((ckpt.block + LogBlocks - 1) % LogBlocks, 1'b0);
-    write_ckpt((head.block + 1) % LogBlocks, 1'b0);
+    write_ckpt((ckpt_o.block + LogBlocks - 1) % LogBlocks, 1'b0);
+    write_ckpt((head_o.block + 1) % LogBlocks, 1'b0);
     write_ckpt(LogBlocks + 1, 1'b0);
 
     // head write in the middle of a segment, then a mode command starts at block 16
@@ -868,13 +831,13 @@ module tb_rfdr_space_mgr;
 
     // segments smaller and larger than the last one start on the same boundaries
     wait_idle();
-    mode_command(2, 12, place(head.block, head.page), 1);
+    mode_command(2, 12, place(head_o.block, head_o.page), 1);
     run_stripes(10, 1'b1);
     wait_idle();
-    mode_command(3, 13, place(head.block, head.page), 4);
+    mode_command(3, 13, place(head_o.block, head_o.page), 4);
     run_stripes(14, 1'b1);
     wait_idle();
-    mode_command(3, 16, place(head.block, head.page), SegBlocks);
+    mode_command(3, 16, place(head_o.block, head_o.page), SegBlocks);
     run_stripes(10, 1'b1);
 
     // a checkpoint of the last lap between the head and the boundary holds the mode command until
@@ -885,17 +848,17 @@ module tb_rfdr_space_mgr;
     head_write(3, 2);
     mode_command(2, 17, GenerationBlocks);
     cycles(200);
-    if (!log_full || loc_valid || erase_valid != '0)
+    if (!log_full_o || loc_valid_o || erase_valid_o != '0)
       fail("mode command jumped over the checkpoint");
     write_ckpt(10, 1'b1);
     cycles(200);
-    if (!log_full || loc_valid || erase_valid != '0)
+    if (!log_full_o || loc_valid_o || erase_valid_o != '0)
       fail("mode command jumped over the checkpoint");
     write_ckpt(GenerationBlocks + 1, 1'b1);
     cycles(200);
-    if (!log_full || loc_valid || erase_valid != '0)
+    if (!log_full_o || loc_valid_o || erase_valid_o != '0)
       fail("mode command did not wait for the checkpoint in its segment");
-    if (!idle) fail("not idle while a mode command waits for the checkpoint");
+    if (!idle_o) fail("not idle while a mode command waits for the checkpoint");
     write_ckpt(LogBlocks - 1, 1'b1);
     run_stripes(10, 1'b1);
 
@@ -906,13 +869,13 @@ module tb_rfdr_space_mgr;
     head_write(LogBlocks - 2, 1);
     mode_command(4, 11, 0);
     cycles(200);
-    if (!log_full || loc_valid || erase_valid != '0)
+    if (!log_full_o || loc_valid_o || erase_valid_o != '0)
       fail("mode command did not wait for the checkpoint");
-    if (!idle) fail("not idle while a mode command waits for the checkpoint");
-    write_ckpt((ckpt.block + 2) % LogBlocks, 1'b1);
+    if (!idle_o) fail("not idle while a mode command waits for the checkpoint");
+    write_ckpt((ckpt_o.block + 2) % LogBlocks, 1'b1);
     run_stripes(SegBlocks * Pages, 1'b0);
     cycles(100);
-    if (!log_full || loc_valid) fail("head passed the checkpoint's segment");
+    if (!log_full_o || loc_valid_o) fail("head passed the checkpoint's segment");
 
     program_fail_pair(2, 3);
 
@@ -938,25 +901,25 @@ module tb_rfdr_space_mgr;
       erase_fail_once[3][(entry>=0)?int'(ref_table[3][entry].spare) : expect_step] = 1'b1;
       pulses_before = bad_block_pulses;
       fault_expected = 1'b1;
-      write_ckpt(head.block, 1'b1);
+      write_ckpt(head_o.block, 1'b1);
       take_enable = 1'b1;
       limit = 0;
-      while (!erase_fault && limit < 20000) begin
+      while (!erase_fault_o && limit < 20000) begin
         cycles(1);
         limit++;
       end
       take_enable = 1'b0;
-      if (!erase_fault) fail("no erase fault after an erase fail with no entry left");
+      if (!erase_fault_o) fail("no erase fault after an erase fail with no entry left");
       wait_idle();
       cycles(50);
-      if (!erase_fault || loc_valid || erase_valid != '0)
+      if (!erase_fault_o || loc_valid_o || erase_valid_o != '0)
         fail("log not stopped by the erase fault");
       if (bad_block_pulses != pulses_before) fail("bad-block pulse without a table entry");
       check_table();
       lane_failed[3] = 1'b0;
-      mode_command(2, 18, place(head.block, head.page));
+      mode_command(2, 18, place(head_o.block, head_o.page));
       cycles(2);
-      if (erase_fault) fail("erase fault not cleared by the mode command");
+      if (erase_fault_o) fail("erase fault not cleared by the mode command");
       fault_expected = 1'b0;
       run_stripes(12, 1'b1);
     end
@@ -970,25 +933,25 @@ module tb_rfdr_space_mgr;
     begin
       int limit;
       limit = 0;
-      while (!log_full && limit < 20000) begin
+      while (!log_full_o && limit < 20000) begin
         cycles(1);
         limit++;
       end
     end
     take_enable = 1'b0;
     cycles(40);
-    if (!log_full || head.block != 0 || head.page != 0 || ckpt.block != 0) begin
+    if (!log_full_o || head_o.block != 0 || head_o.page != 0 || ckpt_o.block != 0) begin
       fail($sformatf(
            "no log full with the head wrapped to the checkpoint (head %0d/%0d)",
-           head.block,
-           head.page
+           head_o.block,
+           head_o.page
            ));
     end
     write_ckpt(7, 1'b1);
     run_stripes(8, 1'b0);
-    if (log_full) fail("log full after the checkpoint moved a lap on");
+    if (log_full_o) fail("log full after the checkpoint moved a lap on");
     write_ckpt(5, 1'b0);
-    write_ckpt((head.block + 1) % LogBlocks, 1'b0);
+    write_ckpt((head_o.block + 1) % LogBlocks, 1'b0);
     write_ckpt(15, 1'b1);
 
     $display("%0d stripes, %0d erase steps, %0d erase fails, %0d bad-block pulses, %0d refusals",

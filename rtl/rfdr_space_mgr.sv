@@ -97,7 +97,8 @@ module rfdr_space_mgr
   logic                                      leave_block;
   block_t                                    take_block;
   logic                                      enter_segment;
-  logic                                      head_write;
+  logic                                      head_write_q;
+  head_t                                     head_wdata_q;
 
   // mode command placement
   mode_state_e                               mode_state_q;
@@ -150,7 +151,8 @@ module rfdr_space_mgr
   logic        [        1:0]                 bbt_lane_q;
   logic        [        3:0]                 bbt_index_q;
   bbt_entry_t                                bbt_wdata_q;
-  bbt_entry_t                                bbt_rdata_q;
+  logic        [        1:0]                 bbt_sel_lane_q;
+  logic        [        3:0]                 bbt_sel_index_q;
   bbt_entry_t                                bbt_read;
   logic                                      bbt_selected;
   logic        [  Lanes-1:0][   Entries-1:0] alloc_entry;
@@ -292,8 +294,21 @@ module rfdr_space_mgr
   assign leave_block = take && (head_q.page == LastPage);
   assign take_block = next_block(head_q.block);
   assign enter_segment = leave_block && ((take_block & seg_mask) == '0);
-  assign head_write = head_wr_i && (head_wdata_i.block <= LastLogBlock)
-      && (head_wdata_i.page <= LastPage);
+  // a head write is checked and registered here, and lands a cycle after its pulse
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_write_q <= 1'b0;
+    end else begin
+      head_write_q <= head_wr_i && (head_wdata_i.block <= LastLogBlock)
+          && (head_wdata_i.page <= LastPage);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_wr_i) begin
+      head_wdata_q <= head_wdata_i;
+    end
+  end
 
   // mode placement: a scan knows neither segment size, so a generation starts on a boundary of
   // the largest segment, at the head if nothing there is written, else at the next one. the
@@ -375,11 +390,11 @@ module rfdr_space_mgr
       default:  mode_state_d = ModeIdle;
     endcase
 
-    if (head_write) begin
-      head_d       = head_wdata_i;
+    if (head_write_q) begin
+      head_d       = head_wdata_q;
       gen_active_d = 1'b0;
       gen_first_d  = 1'b0;
-      erase_ptr_d  = head_wdata_i.block;
+      erase_ptr_d  = head_wdata_q.block;
       todo_d       = '0;
       ready_d      = '0;
       if (mode_state_q != ModeIdle) mode_state_d = ModeDrain;
@@ -436,7 +451,7 @@ module rfdr_space_mgr
       end
       log_full_q <= (gen_active_q && (ready_q == '0) && (todo_q != '0) && refused) || mode_blocked;
       refused_q <= refused;
-      refused_stale_q <= step_done || (mode_state_q == ModeArm) || head_wr_i || ckpt_wr_i
+      refused_stale_q <= step_done || (mode_state_q == ModeArm) || head_write_q || ckpt_wr_i
           || leave_block || mode_set_i;
       idle_q <= !step_active_q && lanes_idle && ((todo_q == '0) || refused)
           && ((mode_state_q == ModeIdle) || mode_blocked);
@@ -470,8 +485,8 @@ module rfdr_space_mgr
         ckpt_current_q <= ckpt_wdata_i.block == head_d.block;
       end else if (mode_state_q == ModeArm) begin
         ckpt_current_q <= cand_q == ckpt_q.block;
-      end else if (head_write) begin
-        ckpt_current_q <= head_wdata_i.block == ckpt_q.block;
+      end else if (head_write_q) begin
+        ckpt_current_q <= head_wdata_q.block == ckpt_q.block;
       end else if (leave_block) begin
         ckpt_current_q <= 1'b0;
       end
@@ -514,7 +529,7 @@ module rfdr_space_mgr
     end
   end
 
-  assign erase_ptr_moves = (step_done && (todo_q != '0)) || (mode_state_q == ModeArm) || head_write;
+  assign erase_ptr_moves = (step_done && (todo_q != '0)) || (mode_state_q == ModeArm) || head_write_q;
   assign lookups_ready = &(erase_fresh_q | ~lane_active_q);
 
   // the spares in use are kept per lane, set on an allocation and rebuilt for the lane that
@@ -731,35 +746,36 @@ module rfdr_space_mgr
     end
   end
 
-  // The read port is registered and shows a firmware write from the cycle after its pulse, while
-  // the write is still on its way into the table. An allocation that beats the write to the same
-  // entry shows a cycle later than it lands.
-  assign bbt_selected = (32'(bbt_lane_i) < Lanes) && (32'(bbt_index_i) < Entries);
+  // The read selection is registered, and the port shows a firmware write from the cycle after
+  // its pulse, while the write is still on its way into the table. An allocation that beats the
+  // write to the same entry shows once it lands.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bbt_sel_lane_q  <= '0;
+      bbt_sel_index_q <= '0;
+    end else begin
+      bbt_sel_lane_q  <= bbt_lane_i;
+      bbt_sel_index_q <= bbt_index_i;
+    end
+  end
+
+  assign bbt_selected = (32'(bbt_sel_lane_q) < Lanes) && (32'(bbt_sel_index_q) < Entries);
 
   always_comb begin
     bbt_read = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       for (int unsigned i = 0; i < Entries; i++) begin
         bbt_read |= table_q[lane][i] &
-            {$bits(bbt_entry_t) {(bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i))}};
+            {$bits(bbt_entry_t) {(bbt_sel_lane_q == 2'(lane)) && (bbt_sel_index_q == 4'(i))}};
       end
     end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bbt_rdata_q <= '0;
-    end else if (bbt_wr_i && bbt_selected) begin
-      bbt_rdata_q <= bbt_wdata_i;
-    end else if (bbt_wr_q && bbt_selected && (bbt_lane_q == bbt_lane_i)
-                 && (bbt_index_q == bbt_index_i)) begin
-      bbt_rdata_q <= bbt_wdata_q;
-    end else begin
-      bbt_rdata_q <= bbt_read;
+    if (bbt_wr_q && bbt_selected && (bbt_lane_q == bbt_sel_lane_q)
+        && (bbt_index_q == bbt_sel_index_q)) begin
+      bbt_read = bbt_wdata_q;
     end
   end
 
-  assign bbt_rdata_o = bbt_rdata_q;
+  assign bbt_rdata_o = bbt_read;
 
   assign loc_valid_o = loc_valid_q;
   assign loc_o = '{
@@ -769,7 +785,7 @@ module rfdr_space_mgr
           gen_start: gen_first_q,
           seg_log2: seg_log2_q
       };
-  assign head_o = head_q;
+  assign head_o = head_write_q ? head_wdata_q : head_q;
   assign ckpt_o = ckpt_q;
   assign ckpt_refused_o = ckpt_refused_q;
   assign bad_block_o = bad_block_q;
@@ -800,7 +816,7 @@ module rfdr_space_mgr
   end
 
   assert property (loc_take_i |-> loc_valid_o);
-  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_wr_i |=>
+  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q |=>
                    loc_valid_o && $stable(
       loc_o
   ));

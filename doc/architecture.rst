@@ -154,7 +154,10 @@ Append path
 The rings fetch up to eight descriptors in one burst and queue them for the
 sequencer. The batch size is decided over two cycles: the room up to the tail
 and to the ring end is registered first, and the free slots are applied in the
-next cycle, so a batch is issued at most every other cycle. The eight slots
+next cycle, so a batch is issued at most every other cycle. The doorbells and
+ring masks are registered on entry, and a new ring base or size comes with a
+restart flag from the register file, so no ring compares its geometry. The
+eight slots
 keep only the descriptor words that a command reads (168 of 256 bits). For an
 append the sequencer checks the type, takes the LSN, fixes the extent
 ``[seq_pos, seq_pos + 12 + len)`` and sends the record command to the framer
@@ -180,7 +183,9 @@ never waits for the drain of an earlier one, and a short burst holds only the
 ring space it needs. Eight bursts of about 230 bytes cover 200 cycles of host
 latency at 8 bytes a cycle. The read address is registered at the port, and a
 burst's admission is compared a cycle late, which is safe because
-``admit_pos`` only moves forward.
+``admit_pos`` only moves forward. The free beats of the ring are counted in a
+register, so the address grant waits on no subtraction, and a drained beat's
+flag is cleared a cycle after the drain.
 
 The framer writes the header line first, then rotates the payload from its
 host alignment to its stream offset, runs the CRC and writes 32-byte lines
@@ -288,10 +293,16 @@ Space and erase
 The space manager holds the head as a block and page, so a change of segment
 size never moves it. Erase-ahead uses one erase slot per lane beside the
 programs. The bad-block table is a register array per lane, compared in
-parallel on every address lookup. A lookup answers in the next cycle. A lane
-engine leaves a cycle between its map requests, and the space manager looks
-up the erase pointer with the same comparators in that cycle and keeps the
-result until the table or the pointer changes. The spares in use are kept as
+parallel on every address lookup, and the highest matching entry is picked as
+a one-hot select. A map request is registered and answered two cycles after
+it is raised, which the lane engine waits for. The erase pointer has
+comparators of its own, with a register between the compare and the pick, and
+its result is used once the table and the pointer have held for two cycles.
+The refusal of the erase at the pointer is registered too, so an erase starts
+a cycle after anything that can change it. Firmware writes to the table and
+to the head are registered in the space manager and land a cycle after their
+pulse, and its table read port and head output show them in that cycle. The
+spares in use are kept as
 a bitmap per lane, set on an allocation and rebuilt from the entries of the
 lane that firmware writes, so the spare list needs no compare of its own. An
 erase fail with no spare or entry left stops the generation and puts the
@@ -315,8 +326,10 @@ have, so a scan whose responses lag never holds back a completion write. A
 burst waiting for its response keeps only its length and two flags. The
 address reported with a write error follows from the end of the burst before
 it, and only a command that does not start where the client's previous one
-ended leaves its address in a queue of four. The address, write data and
-response channels are registered at the port.
+ended leaves its address in a queue of four. That address is worked out in
+the cycle after the response, so a write error is reported a cycle later than
+the client's response. The address, write data and response channels are
+registered at the port.
 
 Each lane gathers eight read beats into one line and pauses its read while
 that line waits for staging. It decodes the body CRC word of each trailer as

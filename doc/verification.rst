@@ -142,6 +142,9 @@ Features and cases
      - ``top_reset_mid_burst_*``
    * - register map, reset values, W1C, PSLVERR, PREADY in reset
      - ``regs_map*``, ``top_regs_reset``
+   * - read sampled and write landed in the setup phase, a hardware set
+       meeting a clear there, ring restart flags only for a new base or size
+     - ``regs_map*``
    * - power cuts at every lane count under random traffic, lanes at
        different points of one stripe, just after a barrier's completion
      - ``top_power_cut_l1_*`` to ``top_power_cut_l4_*``,

@@ -151,10 +151,8 @@ module rfdr_space_mgr
   logic        [        1:0]                 bbt_lane_q;
   logic        [        3:0]                 bbt_index_q;
   bbt_entry_t                                bbt_wdata_q;
-  logic        [        1:0]                 bbt_sel_lane_q;
-  logic        [        3:0]                 bbt_sel_index_q;
+  logic        [  Lanes-1:0][   Entries-1:0] bbt_select_q;
   bbt_entry_t                                bbt_read;
-  logic                                      bbt_selected;
   logic        [  Lanes-1:0][   Entries-1:0] alloc_entry;
   logic        [  Lanes-1:0][   Entries-1:0] map_match;
   logic        [  Lanes-1:0][   Entries-1:0] map_pick;
@@ -171,6 +169,8 @@ module rfdr_space_mgr
   logic        [  Lanes-1:0][   Entries-1:0] erase_match_q;
   logic        [  Lanes-1:0]                 map_pending_q;
   map_req_t    [  Lanes-1:0]                 map_req_q;
+  logic        [  Lanes-1:0]                 spare_pending_q;
+  map_req_t    [  Lanes-1:0]                 spare_req_q;
   logic        [  Lanes-1:0]                 erase_fresh_q;
   logic        [  Lanes-1:0]                 erase_partial_q;
   logic                                      erase_ptr_moves;
@@ -581,19 +581,20 @@ module rfdr_space_mgr
     end
   end
 
-  // the spare list lags an allocation by a cycle, so the one after it uses the second spare
+  // A spare request is registered, like a map request, and allocates and is answered a cycle
+  // later. The spare list lags an allocation by a cycle, so the one after it uses the second spare.
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      alloc_erase[lane] = (lane_state_q[lane] == LaneAlloc) && !spare_req_valid_i[lane];
-      alloc[lane] = spare_req_valid_i[lane] || alloc_erase[lane];
+      alloc_erase[lane] = (lane_state_q[lane] == LaneAlloc) && !spare_pending_q[lane];
+      alloc[lane] = spare_pending_q[lane] || alloc_erase[lane];
       alloc_spare[lane] = alloc_done_q[lane] ? spare_next_q[lane][1] : spare_next_q[lane][0];
       alloc_ok[lane]      = !table_full[lane]
           && (alloc_done_q[lane] ? spare_next_valid_q[lane][1] : spare_next_valid_q[lane][0]);
-      alloc_logical[lane] = spare_req_valid_i[lane] ? spare_req_i[lane].block : erase_ptr_q;
+      alloc_logical[lane] = spare_pending_q[lane] ? spare_req_q[lane].block : erase_ptr_q;
       for (int unsigned i = 0; i < Entries; i++) begin
         alloc_entry[lane][i] = alloc_ok[lane] && (append_index[lane] == EntryWidth'(i));
       end
-      alloc_page[lane] = spare_req_valid_i[lane] ? spare_req_i[lane].page : '0;
+      alloc_page[lane] = spare_pending_q[lane] ? spare_req_q[lane].page : '0;
       convert[lane] = step_start && lane_active_q[lane] && erase_hit_q[lane] && erase_partial_q[lane];
       // a firmware write loses to an allocation or conversion of the same entry
       table_write[lane] = bbt_wr_q && (bbt_lane_q == 2'(lane)) && (32'(bbt_index_q) < Entries)
@@ -677,6 +678,7 @@ module rfdr_space_mgr
       if (!rst_ni) begin
         map_pending_q[lane]      <= 1'b0;
         map_rsp_valid_q[lane]    <= 1'b0;
+        spare_pending_q[lane]    <= 1'b0;
         spare_rsp_valid_q[lane]  <= 1'b0;
         spare_next_valid_q[lane] <= '0;
         alloc_done_q[lane]       <= 1'b0;
@@ -695,7 +697,8 @@ module rfdr_space_mgr
         spare_used_q[lane]       <= spare_used_d[lane];
         map_pending_q[lane]      <= map_req_valid_i[lane];
         map_rsp_valid_q[lane]    <= map_pending_q[lane];
-        spare_rsp_valid_q[lane]  <= spare_req_valid_i[lane];
+        spare_pending_q[lane]    <= spare_req_valid_i[lane];
+        spare_rsp_valid_q[lane]  <= spare_pending_q[lane];
         spare_next_valid_q[lane] <= spare_next_valid_d[lane];
         alloc_done_q[lane]       <= alloc[lane] && alloc_ok[lane];
       end
@@ -706,6 +709,9 @@ module rfdr_space_mgr
       erase_phys_q[lane]  <= erase_block[lane];
       if (map_req_valid_i[lane]) begin
         map_req_q[lane] <= map_req_i[lane];
+      end
+      if (spare_req_valid_i[lane]) begin
+        spare_req_q[lane] <= spare_req_i[lane];
       end
       if (map_pending_q[lane]) begin
         map_rsp_block_q[lane] <= map_block[lane];
@@ -746,31 +752,30 @@ module rfdr_space_mgr
     end
   end
 
-  // The read selection is registered, and the port shows a firmware write from the cycle after
-  // its pulse, while the write is still on its way into the table. An allocation that beats the
-  // write to the same entry shows once it lands.
+  // The read selection is registered as a one-hot select, and the port shows a firmware write
+  // from the cycle after its pulse, while the write is still on its way into the table. The
+  // selection was taken with the write, so it always names the written entry then. An allocation
+  // that beats the write to the same entry shows once it lands.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bbt_sel_lane_q  <= '0;
-      bbt_sel_index_q <= '0;
+      bbt_select_q <= '0;
     end else begin
-      bbt_sel_lane_q  <= bbt_lane_i;
-      bbt_sel_index_q <= bbt_index_i;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        for (int unsigned i = 0; i < Entries; i++) begin
+          bbt_select_q[lane][i] <= (bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i));
+        end
+      end
     end
   end
-
-  assign bbt_selected = (32'(bbt_sel_lane_q) < Lanes) && (32'(bbt_sel_index_q) < Entries);
 
   always_comb begin
     bbt_read = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       for (int unsigned i = 0; i < Entries; i++) begin
-        bbt_read |= table_q[lane][i] &
-            {$bits(bbt_entry_t) {(bbt_sel_lane_q == 2'(lane)) && (bbt_sel_index_q == 4'(i))}};
+        bbt_read |= table_q[lane][i] & {$bits(bbt_entry_t) {bbt_select_q[lane][i]}};
       end
     end
-    if (bbt_wr_q && bbt_selected && (bbt_lane_q == bbt_sel_lane_q)
-        && (bbt_index_q == bbt_sel_index_q)) begin
+    if (bbt_wr_q && (bbt_select_q != '0)) begin
       bbt_read = bbt_wdata_q;
     end
   end
@@ -835,7 +840,7 @@ module rfdr_space_mgr
     assert property (erase_valid_o[lane] == (lane_state_q[lane] == LaneRequest));
     assert property (map_req_valid_i[lane] |=> ##1 map_rsp_valid_o[lane]);
     assert property (map_req_valid_i[lane] |=> !map_req_valid_i[lane]);
-    assert property (spare_req_valid_i[lane] |=> spare_rsp_valid_o[lane]);
+    assert property (spare_req_valid_i[lane] |=> ##1 spare_rsp_valid_o[lane]);
     assert property (spare_used_q[lane] == spare_used_of(table_q[lane]));
   end
 

@@ -374,6 +374,7 @@ module tb_rfdr_space_mgr;
     ckpt_wr_i = 1'b0;
     if (alloc_lane >= 0) begin
       spare_req_valid_i[alloc_lane] = 1'b0;
+      @(negedge clk_i);
       if (spare < 0 || index < 0) begin
         fail("spare request planted with no spare left");
       end else begin
@@ -506,6 +507,8 @@ module tb_rfdr_space_mgr;
     spare_req_i[lane] = '{block: 16'(block), page: 8'(page)};
     @(negedge clk_i);
     spare_req_valid_i[lane] = 1'b0;
+    if (spare_rsp_valid_o[lane]) fail("spare response in the cycle after the request");
+    @(negedge clk_i);
     if (!spare_rsp_valid_o[lane]) fail("no spare response");
     if (expected < 0 || index < 0) begin
       if (spare_rsp_o[lane].ok) fail($sformatf("lane %0d got a spare with none left", lane));
@@ -546,13 +549,14 @@ module tb_rfdr_space_mgr;
     spare_req_i[lane] = '{block: 16'(block), page: 8'd1};
     @(negedge clk_i);
     spare_req_i[lane] = '{block: 16'(block), page: 8'd2};
+    @(negedge clk_i);
+    spare_req_valid_i[lane] = 1'b0;
     if (!spare_rsp_valid_o[lane] || !spare_rsp_o[lane].ok || int'(spare_rsp_o[lane].spare) != expected[0]) begin
       fail($sformatf(
            "first of two allocations gave %0d, expected %0d", spare_rsp_o[lane].spare, expected[0]
            ));
     end
     @(negedge clk_i);
-    spare_req_valid_i[lane] = 1'b0;
     if (!spare_rsp_valid_o[lane] || !spare_rsp_o[lane].ok || int'(spare_rsp_o[lane].spare) != expected[1]) begin
       fail($sformatf(
            "second of two allocations gave %0d, expected %0d", spare_rsp_o[lane].spare, expected[1]

@@ -218,7 +218,7 @@ module rfdr_regs
     endcase
   end
 
-  // apb response, the reset term holds pready low before the first clock edge applies reset
+  // apb response
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rdata_q  <= '0;
@@ -229,6 +229,7 @@ module rfdr_regs
     end
   end
 
+  // the reset term holds pready low before the first clock edge applies reset
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = ready_q && rst_ni;

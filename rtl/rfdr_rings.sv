@@ -242,8 +242,10 @@ module rfdr_rings
     end
   end
 
+  // the request and command registers load whenever they are free, which keeps their enables
+  // off the issue and load decisions
   always_ff @(posedge clk_i) begin
-    if (issue) begin
+    if (!req_valid_q || desc_rd_ready_i) begin
       req_q.addr  <= track_push.addr;
       req_q.count <= track_push.count;
     end
@@ -489,7 +491,7 @@ module rfdr_rings
   end
 
   always_ff @(posedge clk_i) begin
-    if (load) begin
+    if (!cmd_valid_q || cmd_fire) begin
       cmd_addr_q <= ring_cfg_i.cq_base + {12'd0, cq_tail_q, 4'd0};
       cmd_cpl_q  <= load_cpl;
     end

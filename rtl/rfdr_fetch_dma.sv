@@ -69,7 +69,7 @@ module rfdr_fetch_dma
   logic                                split_valid_q;
   logic         [                31:3] split_addr_q;
   logic         [       RestWidth-1:0] split_rest_m1_q;
-  pos_t                                split_delta_q;
+  pos_t                                split_pos_q;
   logic         [                 8:0] split_to_page_m1;
   logic         [       BeatWidth-1:0] split_cap_m1;
   logic                                split_final;
@@ -103,15 +103,19 @@ module rfdr_fetch_dma
   logic         [             Ids-1:0] id_busy_q;
   logic         [         IdWidth-1:0] free_id;
   logic                                id_available;
-  logic         [    RobAddrWidth-1:0] id_base_q         [Ids];
-  logic         [       BeatWidth-1:0] id_recv_q         [Ids];
-  logic         [       BeatWidth-1:0] id_beats_m1_q     [Ids];
+  logic         [    RobAddrWidth-1:0] id_base_q          [Ids];
+  logic         [       BeatWidth-1:0] id_recv_q          [Ids];
+  logic         [       BeatWidth-1:0] id_beats_m1_q      [Ids];
   logic         [             Ids-1:0] id_rec_last_q;
 
   // reorder ring
   logic         [      RobAddrWidth:0] alloc_ptr_q;
   logic         [      RobAddrWidth:0] drain_ptr_q;
   logic         [      RobAddrWidth:0] rob_used;
+  logic         [      RobAddrWidth:0] rob_free_q;
+  logic         [      RobAddrWidth:0] rob_spend;
+  logic         [      RobAddrWidth:0] rob_free_kept;
+  logic         [      RobAddrWidth:0] rob_free_drained;
   logic         [        RobBeats-1:0] beat_valid_q;
   logic         [        RobBeats-1:0] beat_err_q;
   logic         [        RobBeats-1:0] beat_last_q;
@@ -133,6 +137,8 @@ module rfdr_fetch_dma
 
   // drain
   logic                                drain_read;
+  logic                                drain_clear_q;
+  logic         [    RobAddrWidth-1:0] drain_clear_addr_q;
   logic         [    RobAddrWidth-1:0] drain_addr;
   logic         [                 1:0] pipe_valid_q;
   logic         [                 1:0] pipe_err_q;
@@ -172,6 +178,11 @@ module rfdr_fetch_dma
 
   assign quiet = quiet_count_q != QuietCountWidth'(BusQuietCycles);
 
+  // a is before b in the wrapping position space, with the borrow chain cut in two halves
+  function automatic logic pos_before(input pos_t a, input pos_t b);
+    return (a[15:0] < b[15:0]) ? 1'((a[31:16] + ~b[31:16]) >> 15) : 1'((a[31:16] - b[31:16]) >> 15);
+  endfunction
+
   // command input, whose ready comes from flops alone so that ar_ready never reaches the sequencer
   assign pay_cmd_ready_o = running_q && !prep_valid_q;
 
@@ -194,7 +205,8 @@ module rfdr_fetch_dma
   // beats after the first, from the byte offset and the length
   assign prep_rest_m1 = RestWidth'(({14'd0, prep_q.addr[2:0]} + 17'(prep_q.len) - 17'd1) >> 3);
 
-  // burst splitter, cutting only where 32 beats or a 4 KiB page end binds
+  // burst splitter, cutting only where 32 beats or a 4 KiB page end binds. The position of each
+  // burst's first byte is stepped beside its address.
   assign split_to_page_m1 = ~split_addr_q[11:3];
   assign split_cap_m1 = (split_to_page_m1 < 9'(LongestBurst)) ? split_to_page_m1[BeatWidth-1:0] :
       LongestBurst;
@@ -203,7 +215,7 @@ module rfdr_fetch_dma
   always_comb begin
     split_burst.addr      = {split_addr_q, 3'b000};
     split_burst.beats_m1  = split_final ? split_rest_m1_q[BeatWidth-1:0] : split_cap_m1;
-    split_burst.first_pos = {split_addr_q, 3'b000} + split_delta_q;
+    split_burst.first_pos = split_pos_q;
     split_burst.rec_last  = split_final;
   end
 
@@ -224,9 +236,10 @@ module rfdr_fetch_dma
     if (prep_advance) begin
       split_addr_q    <= prep_q.addr[31:3];
       split_rest_m1_q <= prep_rest_m1;
-      split_delta_q   <= prep_q.pos - prep_q.addr;
+      split_pos_q     <= prep_q.pos - pos_t'(prep_q.addr[2:0]);
     end else if (split_advance) begin
       split_addr_q    <= split_addr_q + 29'(split_cap_m1) + 29'd1;
+      split_pos_q     <= split_pos_q + {29'(split_cap_m1) + 29'd1, 3'b000};
       split_rest_m1_q <= split_rest_m1_q - RestWidth'(split_cap_m1) - RestWidth'(1);
     end
   end
@@ -256,16 +269,28 @@ module rfdr_fetch_dma
     if (!rst_ni) begin
       cand_admitted_q <= 1'b0;
     end else if (split_advance) begin
-      cand_admitted_q <= $signed(split_burst.first_pos - admit_pos_i) < 0;
+      cand_admitted_q <= pos_before(split_burst.first_pos, admit_pos_i);
     end else if (cand_valid_q) begin
-      cand_admitted_q <= cand_admitted_q || ($signed(cand_q.first_pos - admit_pos_i) < 0);
+      cand_admitted_q <= cand_admitted_q || pos_before(cand_q.first_pos, admit_pos_i);
     end
   end
 
   assign cand_admitted = cand_valid_q && cand_admitted_q;
   assign rob_used = alloc_ptr_q - drain_ptr_q;
-  assign cand_fits = rob_used + (RobAddrWidth + 1)'(cand_q.beats_m1) <
-      (RobAddrWidth + 1)'(RobBeats);
+  assign cand_fits = (RobAddrWidth + 1)'(cand_q.beats_m1) < rob_free_q;
+
+  // free beats of the reorder ring, kept as a register so the grant waits on no subtraction
+  assign rob_spend = grant_pay ? (RobAddrWidth + 1)'(cand_q.beats_m1) + 1'b1 : '0;
+  assign rob_free_kept = rob_free_q - rob_spend;
+  assign rob_free_drained = rob_free_q + 1'b1 - rob_spend;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rob_free_q <= (RobAddrWidth + 1)'(RobBeats);
+    end else begin
+      rob_free_q <= drain_read ? rob_free_drained : rob_free_kept;
+    end
+  end
 
   // lowest free id
   always_comb begin
@@ -415,18 +440,26 @@ module rfdr_fetch_dma
     end
   end
 
-  // beat flags, valid from write to drain
+  // Beat flags, valid from write to drain. A drained flag is cleared a cycle late, to keep the
+  // 256 clear enables off the drain decision. Its beat cannot be written again that soon, because
+  // the space is granted only after the drain and the burst takes more than a cycle to return.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_valid_q <= '0;
-      drain_ptr_q  <= '0;
+      beat_valid_q       <= '0;
+      drain_ptr_q        <= '0;
+      drain_clear_q      <= 1'b0;
+      drain_clear_addr_q <= '0;
     end else begin
       if (rob_write) begin
         beat_valid_q[rob_write_addr] <= 1'b1;
       end
+      if (drain_clear_q) begin
+        beat_valid_q[drain_clear_addr_q] <= 1'b0;
+      end
+      drain_clear_q <= drain_read;
       if (drain_read) begin
-        beat_valid_q[drain_addr] <= 1'b0;
-        drain_ptr_q              <= drain_ptr_q + 1'b1;
+        drain_clear_addr_q <= drain_addr;
+        drain_ptr_q        <= drain_ptr_q + 1'b1;
       end
     end
   end
@@ -525,7 +558,8 @@ module rfdr_fetch_dma
   end
 
   assign idle_o = !prep_valid_q && !split_valid_q && !cand_valid_q && !desc_req_valid_q &&
-      !ar_valid_o && (id_busy_q == '0) && (rob_used == '0) && (desc_pending_q == '0) &&
+      !ar_valid_o && (id_busy_q == '0) && (rob_free_q == (RobAddrWidth + 1)'(RobBeats)) &&
+      (desc_pending_q == '0) &&
       !resp_valid && (pipe_valid_q == '0) && (pay_count == '0) && (desc_count == '0);
 
   // assertions
@@ -562,6 +596,8 @@ module rfdr_fetch_dma
 
   // reorder ring
   assert property (rob_used <= (RobAddrWidth + 1)'(RobBeats));
+  assert property (rob_free_q == (RobAddrWidth + 1)'(RobBeats) - rob_used);
+  assert property (rob_write && drain_clear_q |-> rob_write_addr != drain_clear_addr_q);
   assert property (rob_write |-> !beat_valid_q[rob_write_addr]);
   assert property (rob_write |-> (rob_write_addr - drain_addr) < rob_used[RobAddrWidth-1:0] ||
                    rob_used == (RobAddrWidth + 1)'(RobBeats));

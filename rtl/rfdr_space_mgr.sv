@@ -80,7 +80,6 @@ module rfdr_space_mgr
   } lane_state_e;
 
   // run-time geometry
-  logic        [        2:0]                 lanes_q;
   logic        [        3:0]                 seg_log2_q;
   logic        [        3:0]                 seg_log2_new;
   epoch_t                                    epoch_new_q;
@@ -98,7 +97,8 @@ module rfdr_space_mgr
   logic                                      leave_block;
   block_t                                    take_block;
   logic                                      enter_segment;
-  logic                                      head_write;
+  logic                                      head_write_q;
+  head_t                                     head_wdata_q;
 
   // mode command placement
   mode_state_e                               mode_state_q;
@@ -122,9 +122,12 @@ module rfdr_space_mgr
   logic                                      step_start;
   logic                                      step_done;
   logic                                      refused;
+  logic                                      refused_q;
+  logic                                      refused_stale_q;
   logic                                      lanes_idle;
   lane_state_e [  Lanes-1:0]                 lane_state_q;
-  logic        [  Lanes-1:0]                 lane_active;
+  logic        [  Lanes-1:0]                 lane_active_q;
+  logic        [  Lanes-1:0]                 lane_active_d;
   logic        [  Lanes-1:0]                 erase_valid_q;
   block_t      [  Lanes-1:0]                 erase_block_q;
   logic                                      log_full_q;
@@ -144,13 +147,30 @@ module rfdr_space_mgr
 
   // bad-block table
   bbt_entry_t                                table_q               [Lanes][Entries];
+  logic                                      bbt_wr_q;
+  logic        [        1:0]                 bbt_lane_q;
+  logic        [        3:0]                 bbt_index_q;
+  bbt_entry_t                                bbt_wdata_q;
+  logic        [  Lanes-1:0][   Entries-1:0] bbt_select_q;
+  bbt_entry_t                                bbt_read;
+  logic        [  Lanes-1:0][   Entries-1:0] alloc_entry;
+  logic        [  Lanes-1:0][   Entries-1:0] map_match;
+  logic        [  Lanes-1:0][   Entries-1:0] map_pick;
+  logic        [  Lanes-1:0][   Entries-1:0] erase_match;
+  logic        [  Lanes-1:0][   Entries-1:0] erase_pick;
+  logic        [  Lanes-1:0][   Entries-1:0] entry_valid;
   block_t      [  Lanes-1:0]                 map_block;
-  block_t      [  Lanes-1:0]                 lookup_block;
-  page_t       [  Lanes-1:0]                 lookup_page;
-  logic        [  Lanes-1:0]                 lookup_hit;
-  logic        [  Lanes-1:0][EntryWidth-1:0] lookup_index;
-  logic        [  Lanes-1:0]                 lookup_partial;
-  logic        [  Lanes-1:0]                 lookup_fresh;
+  block_t      [  Lanes-1:0]                 erase_block;
+  logic        [  Lanes-1:0]                 erase_hit;
+  logic        [  Lanes-1:0][EntryWidth-1:0] erase_index;
+  logic        [  Lanes-1:0]                 erase_partial;
+  logic        [  Lanes-1:0]                 erase_change;
+  logic        [  Lanes-1:0]                 erase_change_q;
+  logic        [  Lanes-1:0][   Entries-1:0] erase_match_q;
+  logic        [  Lanes-1:0]                 map_pending_q;
+  map_req_t    [  Lanes-1:0]                 map_req_q;
+  logic        [  Lanes-1:0]                 spare_pending_q;
+  map_req_t    [  Lanes-1:0]                 spare_req_q;
   logic        [  Lanes-1:0]                 erase_fresh_q;
   logic        [  Lanes-1:0]                 erase_partial_q;
   logic                                      erase_ptr_moves;
@@ -183,6 +203,22 @@ module rfdr_space_mgr
   logic        [  Lanes-1:0]                 spare_rsp_valid_q;
   spare_rsp_t  [  Lanes-1:0]                 spare_rsp_q;
   logic                                      bad_block_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bbt_wr_q <= 1'b0;
+    end else begin
+      bbt_wr_q <= bbt_wr_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bbt_wr_i) begin
+      bbt_lane_q  <= bbt_lane_i;
+      bbt_index_q <= bbt_index_i;
+      bbt_wdata_q <= bbt_wdata_i;
+    end
+  end
 
   // spare pool slot that an entry holds, none for an invalid entry or a block outside the pool
   function automatic logic [Spares-1:0] spare_slot(input logic valid, input block_t spare);
@@ -217,14 +253,21 @@ module rfdr_space_mgr
     end
   end
 
+  // the active lanes are kept decoded, because they gate every table entry
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lane_active_d[lane] = 3'(lane) < mode_new_i.lanes;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lanes_q     <= 3'd1;
-      seg_log2_q  <= '0;
+      lane_active_q <= Lanes'(1);
+      seg_log2_q <= '0;
       epoch_new_q <= '0;
     end else if (mode_set_i) begin
-      lanes_q     <= mode_new_i.lanes;
-      seg_log2_q  <= seg_log2_new;
+      lane_active_q <= lane_active_d;
+      seg_log2_q <= seg_log2_new;
       epoch_new_q <= mode_new_i.epoch;
     end
   end
@@ -240,8 +283,9 @@ module rfdr_space_mgr
       && !(erase_in_head_segment && ckpt_in_head_segment && ckpt_behind_head);
 
   assign lanes_idle = lane_state_q == {Lanes{LaneIdle}};
-  assign step_start = (mode_state_q == ModeIdle) && gen_active_q && (todo_q != '0) && !refused
-      && !step_active_q && lookups_ready;
+  // the refusal is registered, so an erase waits a cycle after anything that can change it
+  assign step_start = (mode_state_q == ModeIdle) && gen_active_q && (todo_q != '0) && !refused_q
+      && !refused_stale_q && !step_active_q && lookups_ready;
   assign step_done = step_active_q && lanes_idle;
   assign erase_next = next_block(erase_ptr_q);
 
@@ -250,8 +294,21 @@ module rfdr_space_mgr
   assign leave_block = take && (head_q.page == LastPage);
   assign take_block = next_block(head_q.block);
   assign enter_segment = leave_block && ((take_block & seg_mask) == '0);
-  assign head_write = head_wr_i && (head_wdata_i.block <= LastLogBlock)
-      && (head_wdata_i.page <= LastPage);
+  // a head write is checked and registered here, and lands a cycle after its pulse
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_write_q <= 1'b0;
+    end else begin
+      head_write_q <= head_wr_i && (head_wdata_i.block <= LastLogBlock)
+          && (head_wdata_i.page <= LastPage);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_wr_i) begin
+      head_wdata_q <= head_wdata_i;
+    end
+  end
 
   // mode placement: a scan knows neither segment size, so a generation starts on a boundary of
   // the largest segment, at the head if nothing there is written, else at the next one. the
@@ -333,11 +390,11 @@ module rfdr_space_mgr
       default:  mode_state_d = ModeIdle;
     endcase
 
-    if (head_write) begin
-      head_d       = head_wdata_i;
+    if (head_write_q) begin
+      head_d       = head_wdata_q;
       gen_active_d = 1'b0;
       gen_first_d  = 1'b0;
-      erase_ptr_d  = head_wdata_i.block;
+      erase_ptr_d  = head_wdata_q.block;
       todo_d       = '0;
       ready_d      = '0;
       if (mode_state_q != ModeIdle) mode_state_d = ModeDrain;
@@ -357,19 +414,21 @@ module rfdr_space_mgr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_state_q  <= ModeIdle;
-      cand_q        <= '0;
-      head_q        <= '0;
-      gen_active_q  <= 1'b0;
-      gen_first_q   <= 1'b0;
-      erase_ptr_q   <= '0;
-      todo_q        <= '0;
-      ready_q       <= '0;
-      loc_valid_q   <= 1'b0;
-      step_active_q <= 1'b0;
-      log_full_q    <= 1'b0;
-      idle_q        <= 1'b0;
-      erase_fault_q <= 1'b0;
+      mode_state_q    <= ModeIdle;
+      cand_q          <= '0;
+      head_q          <= '0;
+      gen_active_q    <= 1'b0;
+      gen_first_q     <= 1'b0;
+      erase_ptr_q     <= '0;
+      todo_q          <= '0;
+      ready_q         <= '0;
+      loc_valid_q     <= 1'b0;
+      step_active_q   <= 1'b0;
+      log_full_q      <= 1'b0;
+      refused_q       <= 1'b0;
+      refused_stale_q <= 1'b1;
+      idle_q          <= 1'b0;
+      erase_fault_q   <= 1'b0;
     end else begin
       mode_state_q <= mode_state_d;
       cand_q       <= cand_d;
@@ -391,6 +450,9 @@ module rfdr_space_mgr
         step_active_q <= 1'b0;
       end
       log_full_q <= (gen_active_q && (ready_q == '0) && (todo_q != '0) && refused) || mode_blocked;
+      refused_q <= refused;
+      refused_stale_q <= step_done || (mode_state_q == ModeArm) || head_write_q || ckpt_wr_i
+          || leave_block || mode_set_i;
       idle_q <= !step_active_q && lanes_idle && ((todo_q == '0) || refused)
           && ((mode_state_q == ModeIdle) || mode_blocked);
     end
@@ -423,44 +485,52 @@ module rfdr_space_mgr
         ckpt_current_q <= ckpt_wdata_i.block == head_d.block;
       end else if (mode_state_q == ModeArm) begin
         ckpt_current_q <= cand_q == ckpt_q.block;
-      end else if (head_write) begin
-        ckpt_current_q <= head_wdata_i.block == ckpt_q.block;
+      end else if (head_write_q) begin
+        ckpt_current_q <= head_wdata_q.block == ckpt_q.block;
       end else if (leave_block) begin
         ckpt_current_q <= 1'b0;
       end
     end
   end
 
-  // table lookups, the highest matching index is the latest remap. a lane engine leaves a cycle
-  // between its map requests, and the erase pointer is looked up in that cycle as a page past
-  // every first page, with the result kept until the table or the pointer changes
+  // Table lookups, the highest matching index being the latest remap. Map requests and the
+  // erase pointer have a compare each, and all entries are compared side by side. A map request
+  // is registered first and answered in the cycle after that, which the lane engines wait for.
+  // The erase pointer is taken as a page past every first page. Its compare and its pick are a
+  // cycle apart, so the result is fresh once the table and the pointer have held for two cycles.
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      lookup_block[lane]   = map_req_valid_i[lane] ? map_req_i[lane].block : erase_ptr_q;
-      lookup_page[lane]    = map_req_valid_i[lane] ? map_req_i[lane].page : '1;
-      map_block[lane]      = lookup_block[lane];
-      lookup_hit[lane]     = 1'b0;
-      lookup_index[lane]   = '0;
-      lookup_partial[lane] = 1'b0;
-      append_index[lane]   = '0;
-      table_full[lane]     = table_q[lane][Entries-1].valid;
+      table_full[lane] = table_q[lane][Entries-1].valid;
       for (int unsigned i = 0; i < Entries; i++) begin
-        if (table_q[lane][i].valid) begin
-          if ((table_q[lane][i].logical == lookup_block[lane])
-              && (lookup_page[lane] >= table_q[lane][i].first_page)) begin
-            map_block[lane]      = table_q[lane][i].spare;
-            lookup_hit[lane]     = 1'b1;
-            lookup_index[lane]   = EntryWidth'(i);
-            lookup_partial[lane] = table_q[lane][i].first_page != '0;
-          end
-          append_index[lane] = EntryWidth'(i + 1);
-        end
+        entry_valid[lane][i] = table_q[lane][i].valid;
+        map_match[lane][i] = table_q[lane][i].valid
+            && (table_q[lane][i].logical == map_req_q[lane].block)
+            && (map_req_q[lane].page >= table_q[lane][i].first_page);
+        erase_match[lane][i] = table_q[lane][i].valid && (table_q[lane][i].logical == erase_ptr_q);
+      end
+      for (int unsigned i = 0; i < Entries; i++) begin
+        map_pick[lane][i]   = map_match[lane][i] && ((map_match[lane] >> (i + 1)) == '0);
+        erase_pick[lane][i] = erase_match_q[lane][i] && ((erase_match_q[lane] >> (i + 1)) == '0);
+      end
+      map_block[lane]     = (map_match[lane] != '0) ? '0 : map_req_q[lane].block;
+      erase_block[lane]   = (erase_match_q[lane] != '0) ? '0 : erase_ptr_q;
+      erase_hit[lane]     = erase_match_q[lane] != '0;
+      erase_index[lane]   = '0;
+      erase_partial[lane] = 1'b0;
+      append_index[lane]  = '0;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        map_block[lane] |= table_q[lane][i].spare & {$bits(block_t) {map_pick[lane][i]}};
+        erase_block[lane] |= table_q[lane][i].spare & {$bits(block_t) {erase_pick[lane][i]}};
+        erase_index[lane] |= EntryWidth'(i) & {EntryWidth{erase_pick[lane][i]}};
+        erase_partial[lane] |= erase_pick[lane][i] && (table_q[lane][i].first_page != '0);
+        append_index[lane] |= EntryWidth'(i + 1)
+            & {EntryWidth{entry_valid[lane][i] && ((entry_valid[lane] >> (i + 1)) == '0)}};
       end
     end
   end
 
-  assign erase_ptr_moves = erase_ptr_d != erase_ptr_q;
-  assign lookups_ready   = &(erase_fresh_q | ~lane_active);
+  assign erase_ptr_moves = (step_done && (todo_q != '0)) || (mode_state_q == ModeArm) || head_write_q;
+  assign lookups_ready = &(erase_fresh_q | ~lane_active_q);
 
   // the spares in use are kept per lane, set on an allocation and rebuilt for the lane that
   // firmware writes from its entries with the written one replaced
@@ -470,14 +540,14 @@ module rfdr_space_mgr
       written_valid[i] = 1'b0;
       written_spare[i] = '0;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (bbt_lane_i == 2'(lane)) begin
+        if (bbt_lane_q == 2'(lane)) begin
           written_valid[i] = table_q[lane][i].valid;
           written_spare[i] = table_q[lane][i].spare;
         end
       end
-      if (bbt_index_i == 4'(i)) begin
-        written_valid[i] = bbt_wdata_i.valid;
-        written_spare[i] = bbt_wdata_i.spare;
+      if (bbt_index_q == 4'(i)) begin
+        written_valid[i] = bbt_wdata_q.valid;
+        written_spare[i] = bbt_wdata_q.spare;
       end
       spare_used_written |= spare_slot(written_valid[i], written_spare[i]);
     end
@@ -511,25 +581,27 @@ module rfdr_space_mgr
     end
   end
 
-  // the spare list lags an allocation by a cycle, so the one after it uses the second spare
+  // A spare request is registered, like a map request, and allocates and is answered a cycle
+  // later. The spare list lags an allocation by a cycle, so the one after it uses the second spare.
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      alloc_erase[lane] = (lane_state_q[lane] == LaneAlloc) && !spare_req_valid_i[lane];
-      alloc[lane] = spare_req_valid_i[lane] || alloc_erase[lane];
+      alloc_erase[lane] = (lane_state_q[lane] == LaneAlloc) && !spare_pending_q[lane];
+      alloc[lane] = spare_pending_q[lane] || alloc_erase[lane];
       alloc_spare[lane] = alloc_done_q[lane] ? spare_next_q[lane][1] : spare_next_q[lane][0];
       alloc_ok[lane]      = !table_full[lane]
           && (alloc_done_q[lane] ? spare_next_valid_q[lane][1] : spare_next_valid_q[lane][0]);
-      alloc_logical[lane] = spare_req_valid_i[lane] ? spare_req_i[lane].block : erase_ptr_q;
-      alloc_page[lane] = spare_req_valid_i[lane] ? spare_req_i[lane].page : '0;
-      lane_active[lane] = 3'(lane) < lanes_q;
-      convert[lane] = step_start && lane_active[lane] && erase_hit_q[lane] && erase_partial_q[lane];
+      alloc_logical[lane] = spare_pending_q[lane] ? spare_req_q[lane].block : erase_ptr_q;
+      for (int unsigned i = 0; i < Entries; i++) begin
+        alloc_entry[lane][i] = alloc_ok[lane] && (append_index[lane] == EntryWidth'(i));
+      end
+      alloc_page[lane] = spare_pending_q[lane] ? spare_req_q[lane].page : '0;
+      convert[lane] = step_start && lane_active_q[lane] && erase_hit_q[lane] && erase_partial_q[lane];
       // a firmware write loses to an allocation or conversion of the same entry
-      table_write[lane] = bbt_wr_i && (bbt_lane_i == 2'(lane)) && (32'(bbt_index_i) < Entries)
-          && !(alloc[lane] && alloc_ok[lane] && (32'(append_index[lane]) == 32'(bbt_index_i)))
-          && !(convert[lane] && (32'(erase_hit_index_q[lane]) == 32'(bbt_index_i)));
-      lookup_fresh[lane] = (!map_req_valid_i[lane] || erase_fresh_q[lane]) && !erase_ptr_moves
-          && !(alloc[lane] && alloc_ok[lane]) && !convert[lane]
-          && !(bbt_wr_i && (bbt_lane_i == 2'(lane)));
+      table_write[lane] = bbt_wr_q && (bbt_lane_q == 2'(lane)) && (32'(bbt_index_q) < Entries)
+          && !(alloc[lane] && alloc_ok[lane] && (32'(append_index[lane]) == 32'(bbt_index_q)))
+          && !(convert[lane] && (32'(erase_hit_index_q[lane]) == 32'(bbt_index_q)));
+      erase_change[lane] = erase_ptr_moves || (alloc[lane] && alloc_ok[lane]) || convert[lane]
+          || (bbt_wr_q && (bbt_lane_q == 2'(lane)));
     end
   end
 
@@ -539,12 +611,13 @@ module rfdr_space_mgr
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
 
-    // table entries: allocation, then whole-block conversion, then firmware
+    // table entries: allocation, then whole-block conversion, then firmware, whose write is
+    // registered here
     for (genvar i = 0; i < Entries; i++) begin : g_entry
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           table_q[lane][i] <= '0;
-        end else if (alloc[lane] && alloc_ok[lane] && (append_index[lane] == EntryWidth'(i))) begin
+        end else if (alloc[lane] && alloc_entry[lane][i]) begin
           table_q[lane][i] <= '{
               valid: 1'b1,
               logical: alloc_logical[lane],
@@ -553,8 +626,8 @@ module rfdr_space_mgr
           };
         end else if (convert[lane] && (erase_hit_index_q[lane] == EntryWidth'(i))) begin
           table_q[lane][i].first_page <= '0;
-        end else if (bbt_wr_i && (bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i))) begin
-          table_q[lane][i] <= bbt_wdata_i;
+        end else if (bbt_wr_q && (bbt_lane_q == 2'(lane)) && (bbt_index_q == 4'(i))) begin
+          table_q[lane][i] <= bbt_wdata_q;
         end
       end
     end
@@ -568,7 +641,7 @@ module rfdr_space_mgr
       end else begin
         unique case (lane_state_q[lane])
           LaneIdle: begin
-            if (step_start && lane_active[lane]) begin
+            if (step_start && lane_active_q[lane]) begin
               lane_state_q[lane]  <= LaneRequest;
               erase_valid_q[lane] <= 1'b1;
               erase_block_q[lane] <= erase_phys_q[lane];
@@ -603,34 +676,45 @@ module rfdr_space_mgr
     // map and spare responses, the spare list and the erase lookup
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        map_pending_q[lane]      <= 1'b0;
         map_rsp_valid_q[lane]    <= 1'b0;
+        spare_pending_q[lane]    <= 1'b0;
         spare_rsp_valid_q[lane]  <= 1'b0;
         spare_next_valid_q[lane] <= '0;
         alloc_done_q[lane]       <= 1'b0;
         spare_used_q[lane]       <= '0;
         erase_fresh_q[lane]      <= 1'b0;
+        erase_change_q[lane]     <= 1'b1;
         erase_hit_q[lane]        <= 1'b0;
         erase_hit_index_q[lane]  <= '0;
         erase_partial_q[lane]    <= 1'b0;
       end else begin
-        erase_fresh_q[lane] <= lookup_fresh[lane];
-        if (!map_req_valid_i[lane]) begin
-          erase_hit_q[lane]       <= lookup_hit[lane];
-          erase_hit_index_q[lane] <= lookup_index[lane];
-          erase_partial_q[lane]   <= lookup_partial[lane];
-        end
+        erase_change_q[lane]     <= erase_change[lane];
+        erase_fresh_q[lane]      <= !erase_change[lane] && !erase_change_q[lane];
+        erase_hit_q[lane]        <= erase_hit[lane];
+        erase_hit_index_q[lane]  <= erase_index[lane];
+        erase_partial_q[lane]    <= erase_partial[lane];
         spare_used_q[lane]       <= spare_used_d[lane];
-        map_rsp_valid_q[lane]    <= map_req_valid_i[lane];
-        spare_rsp_valid_q[lane]  <= spare_req_valid_i[lane];
+        map_pending_q[lane]      <= map_req_valid_i[lane];
+        map_rsp_valid_q[lane]    <= map_pending_q[lane];
+        spare_pending_q[lane]    <= spare_req_valid_i[lane];
+        spare_rsp_valid_q[lane]  <= spare_pending_q[lane];
         spare_next_valid_q[lane] <= spare_next_valid_d[lane];
         alloc_done_q[lane]       <= alloc[lane] && alloc_ok[lane];
       end
     end
 
     always_ff @(posedge clk_i) begin
-      map_rsp_block_q[lane] <= map_block[lane];
-      if (!map_req_valid_i[lane]) begin
-        erase_phys_q[lane] <= map_block[lane];
+      erase_match_q[lane] <= erase_match[lane];
+      erase_phys_q[lane]  <= erase_block[lane];
+      if (map_req_valid_i[lane]) begin
+        map_req_q[lane] <= map_req_i[lane];
+      end
+      if (spare_req_valid_i[lane]) begin
+        spare_req_q[lane] <= spare_req_i[lane];
+      end
+      if (map_pending_q[lane]) begin
+        map_rsp_block_q[lane] <= map_block[lane];
       end
       spare_next_q[lane] <= spare_next_d[lane];
       spare_rsp_q[lane]  <= '{ok: alloc_ok[lane], spare: alloc_ok[lane] ? alloc_spare[lane] : '0};
@@ -668,14 +752,35 @@ module rfdr_space_mgr
     end
   end
 
-  always_comb begin
-    bbt_rdata_o = '0;
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      for (int unsigned i = 0; i < Entries; i++) begin
-        if ((bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i))) bbt_rdata_o = table_q[lane][i];
+  // The read selection is registered as a one-hot select, and the port shows a firmware write
+  // from the cycle after its pulse, while the write is still on its way into the table. The
+  // selection was taken with the write, so it always names the written entry then. An allocation
+  // that beats the write to the same entry shows once it lands.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bbt_select_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        for (int unsigned i = 0; i < Entries; i++) begin
+          bbt_select_q[lane][i] <= (bbt_lane_i == 2'(lane)) && (bbt_index_i == 4'(i));
+        end
       end
     end
   end
+
+  always_comb begin
+    bbt_read = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      for (int unsigned i = 0; i < Entries; i++) begin
+        bbt_read |= table_q[lane][i] & {$bits(bbt_entry_t) {bbt_select_q[lane][i]}};
+      end
+    end
+    if (bbt_wr_q && (bbt_select_q != '0)) begin
+      bbt_read = bbt_wdata_q;
+    end
+  end
+
+  assign bbt_rdata_o = bbt_read;
 
   assign loc_valid_o = loc_valid_q;
   assign loc_o = '{
@@ -685,7 +790,7 @@ module rfdr_space_mgr
           gen_start: gen_first_q,
           seg_log2: seg_log2_q
       };
-  assign head_o = head_q;
+  assign head_o = head_write_q ? head_wdata_q : head_q;
   assign ckpt_o = ckpt_q;
   assign ckpt_refused_o = ckpt_refused_q;
   assign bad_block_o = bad_block_q;
@@ -716,11 +821,12 @@ module rfdr_space_mgr
   end
 
   assert property (loc_take_i |-> loc_valid_o);
-  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_wr_i |=>
+  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q |=>
                    loc_valid_o && $stable(
       loc_o
   ));
   assert property (todo_q <= SegmentsAhead);
+  assert property (erase_ptr_d != erase_ptr_q |-> erase_ptr_moves);
   assert property (ready_q <= block_t'(LogBlocks));
   assert property (loc_valid_o |-> gen_active_q && ready_q != '0);
   assert property (step_start |-> lanes_idle);
@@ -732,9 +838,9 @@ module rfdr_space_mgr
     ));
     assert property (erase_done_valid_i[lane] |-> lane_state_q[lane] == LaneWait);
     assert property (erase_valid_o[lane] == (lane_state_q[lane] == LaneRequest));
-    assert property (map_req_valid_i[lane] |=> map_rsp_valid_o[lane]);
+    assert property (map_req_valid_i[lane] |=> ##1 map_rsp_valid_o[lane]);
     assert property (map_req_valid_i[lane] |=> !map_req_valid_i[lane]);
-    assert property (spare_req_valid_i[lane] |=> spare_rsp_valid_o[lane]);
+    assert property (spare_req_valid_i[lane] |=> ##1 spare_rsp_valid_o[lane]);
     assert property (spare_used_q[lane] == spare_used_of(table_q[lane]));
   end
 

@@ -88,33 +88,41 @@ module rfdr_crc32 #(
   logic [31:0] state_q;
   logic [31:0] state_d;
   logic [Bytes:1][31:0] data_part;
-  logic [Bytes:1][31:0] continued;
-  logic [Bytes:1][31:0] restarted;
+  logic [Bytes:1][31:0] state_part;
+  logic [31:0] data_term;
+  logic [31:0] state_term;
+  logic [31:0] restart_term;
 
-  // Both results start from the state and the data, so init_i, valid_i and nbytes_i only
-  // drive the final muxes and may arrive late in the cycle.
   for (genvar count = 1; count <= Bytes; count++) begin : g_count
     localparam state_rows_t StateRows = state_rows(count);
 
     for (genvar result_bit = 0; result_bit < 32; result_bit++) begin : g_bit
       localparam logic [DataBits-1:0] CountRow = DataRows[result_bit] >> (8 * (Bytes - count));
 
-      assign data_part[count][result_bit] = ^(data_i & CountRow);
-      assign continued[count][result_bit] = ^(state_q & StateRows[result_bit]) ^
-          data_part[count][result_bit];
-      assign restarted[count][result_bit] = Restart[count][result_bit] ^
-          data_part[count][result_bit];
+      assign data_part[count][result_bit]  = ^(data_i & CountRow);
+      assign state_part[count][result_bit] = ^(state_q & StateRows[result_bit]);
+    end
+  end
+
+  // The count picks each term before init_i and valid_i pick the result, so those two drive
+  // only the last 64 muxes and may arrive late in the cycle.
+  always_comb begin
+    data_term    = '0;
+    state_term   = state_q;
+    restart_term = '1;
+    for (int unsigned count = 1; count <= Bytes; count++) begin
+      if (nbytes_i == CountWidth'(count)) begin
+        data_term    = data_part[count];
+        state_term   = state_part[count];
+        restart_term = Restart[count];
+      end
     end
   end
 
   always_comb begin
     state_d = init_i ? '1 : state_q;
     if (valid_i) begin
-      for (int unsigned count = 1; count <= Bytes; count++) begin
-        if (nbytes_i == CountWidth'(count)) begin
-          state_d = init_i ? restarted[count] : continued[count];
-        end
-      end
+      state_d = (init_i ? restart_term : state_term) ^ data_term;
     end
   end
 

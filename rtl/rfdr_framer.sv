@@ -30,7 +30,6 @@ module rfdr_framer
 );
 
   localparam int unsigned RecordDepth = 2;
-  localparam int unsigned WordDepth = 4;
   localparam int unsigned ReportDepth = 4;
   localparam int unsigned RetireDepth = 4;
   localparam int unsigned WordBytes = 8;
@@ -55,18 +54,22 @@ module rfdr_framer
     logic                 has_words;
   } rec_entry_t;
 
-  // record as queued for the word builder
   typedef struct packed {
-    logic        marker;
-    logic [15:0] len;
-    logic [2:0]  addr_lo;
-    logic [31:0] aux;
-  } word_cmd_t;
+    rec_entry_t         entry;
+    logic [SizeWidth:0] tail_low;
+  } queued_t;
 
   typedef struct packed {
     rec_rpt_t rpt;
     pos_t     hdr_end;
   } rpt_entry_t;
+
+  typedef struct packed {
+    logic [63:0] data;
+    count_t      count;
+    pos_t        pos;
+    logic        rec_end;
+  } segment_t;
 
   typedef struct packed {
     pos_t        tail_end;
@@ -77,60 +80,25 @@ module rfdr_framer
     logic        err;
   } retire_entry_t;
 
-  // record and word queues
+  // record queue
   rec_entry_t           rec_entry;
-  word_cmd_t            word_cmd;
+  queued_t              queued;
+  queued_t              rec_queue_out;
   logic                 rec_queue_ready;
   logic                 rec_queue_valid;
   logic                 rec_queue_pop;
   rec_entry_t           rec_queue_head;
-  logic                 word_queue_ready;
-  logic                 word_queue_valid;
-  logic                 word_queue_pop;
-  word_cmd_t            word_queue_head;
 
-  // payload beats
-  logic                 beat_valid;
-  logic                 beat_take;
-  rd_beat_t             beat;
-  logic          [63:0] beat_data;
-
-  // word builder
-  logic                 held_valid_q;
-  logic          [63:0] held_q;
-  logic                 started_q;
-  logic          [15:0] remain_q;
-  logic                 err_q;
-  logic          [15:0] remain;
-  logic          [ 2:0] shift;
-  logic                 need_beat;
-  logic                 fits_first;
-  logic                 from_beat;
-  logic                 built_valid;
-  logic                 built_final;
-  logic                 beat_final;
-  logic          [63:0] low_beat;
-  logic          [63:0] aligned;
-  logic          [63:0] built_data;
-  count_t               built_count;
-
-  // word register
-  logic                 word_valid_q;
-  logic          [63:0] word_data_q;
-  count_t               word_count_q;
-  logic                 word_first_q;
-  logic                 word_last_q;
-  logic                 word_err_q;
+  // payload words
+  logic                 words_ready;
+  logic                 word_valid;
   logic                 word_take;
-
-  // word after the crc
-  logic                 crc_word_valid_q;
-  logic          [63:0] crc_word_data_q;
-  count_t               crc_word_count_q;
-  logic                 crc_word_last_q;
-  logic                 crc_word_err_q;
-  logic                 crc_take;
+  logic          [63:0] word_data;
+  count_t               word_count;
+  logic                 word_last;
+  logic                 word_err;
   logic          [31:0] crc_value;
+  logic                 words_idle;
 
   // next record
   logic                 next_valid_q;
@@ -160,23 +128,19 @@ module rfdr_framer
   logic                 hdr_admitted;
   logic                 tail_admitted;
 
-  // segment register
-  logic                 seg_valid_q;
-  logic          [63:0] seg_data_q;
-  count_t               seg_count_q;
-  pos_t                 seg_pos_q;
-  logic                 seg_end_q;
+  // segment buffer
   logic                 seg_take;
   logic                 seg_load;
-  logic          [63:0] seg_data_d;
-  count_t               seg_count_d;
-  pos_t                 seg_pos_d;
-  logic                 seg_end_d;
+  segment_t             seg_d;
+  logic                 seg_valid;
+  logic                 seg_ready;
+  segment_t             seg;
 
   // reports and retirement
   logic                 rpt_queue_ready;
   logic                 rpt_queue_valid;
   logic                 rpt_queue_pop;
+  logic                 rpt_written_q;
   rpt_entry_t           rpt_queue_head;
   rpt_entry_t           rpt_entry;
   logic                 rpt_valid_q;
@@ -186,7 +150,7 @@ module rfdr_framer
   logic                 retire_queue_pop;
   retire_entry_t        retire_queue_head;
   retire_entry_t        retire_entry;
-  logic                 retire_written;
+  logic                 retire_written_q;
   logic                 cpl_valid_q;
   cpl_req_t             cpl_q;
   pos_t                 cpl_end_q;
@@ -195,7 +159,6 @@ module rfdr_framer
   pos_t                 staged_pos_q;
 
   // packer
-  logic                 pack_ready;
   pos_t                 wr_pos;
   logic                 pack_idle;
 
@@ -203,188 +166,62 @@ module rfdr_framer
   /* verilator lint_off PINCONNECTEMPTY */
 
   // record intake
+  // The record end is summed in two parts, the low bits here and their carry at the queue head.
   always_comb begin
-    rec_entry           = '0;
-    rec_entry.cmd       = rec_i;
-    rec_entry.hdr_end   = rec_i.pos + pos_t'(HeaderBytes);
-    rec_entry.size      = SizeWidth'(rec_i.len) + SizeWidth'(RecOverhead);
-    rec_entry.host      = rec_i.rtype < RecCommit;
-    rec_entry.marker    = rec_i.rtype == RecAbort;
+    rec_entry = '0;
+    rec_entry.cmd = rec_i;
+    rec_entry.hdr_end = rec_i.pos + pos_t'(HeaderBytes);
+    rec_entry.size = SizeWidth'(rec_i.len) + SizeWidth'(RecOverhead);
+    rec_entry.host = rec_i.rtype < RecCommit;
+    rec_entry.marker = rec_i.rtype == RecAbort;
     rec_entry.has_words = (rec_entry.host && rec_i.len != '0) || rec_entry.marker;
-
-    word_cmd            = '0;
-    word_cmd.marker     = rec_entry.marker;
-    word_cmd.len        = rec_i.len;
-    word_cmd.addr_lo    = rec_i.addr_lo;
-    word_cmd.aux        = rec_i.aux;
+    queued.entry = rec_entry;
+    queued.tail_low     = (SizeWidth + 1)'(rec_i.pos[SizeWidth-1:0]) + (SizeWidth + 1)'(rec_i.len) +
+        (SizeWidth + 1)'(RecOverhead);
   end
 
-  assign rec_ready_o = rec_queue_ready && word_queue_ready;
+  assign rec_queue_head = rec_queue_out.entry;
+
+  assign rec_ready_o = rec_queue_ready && words_ready;
 
   rfdr_fifo #(
-      .data_t(rec_entry_t),
+      .data_t(queued_t),
       .Depth (RecordDepth)
   ) u_rec_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
-      .valid_i(rec_valid_i && word_queue_ready),
+      .valid_i(rec_valid_i && words_ready),
       .ready_o(rec_queue_ready),
-      .data_i (rec_entry),
+      .data_i (queued),
       .valid_o(rec_queue_valid),
       .ready_i(rec_queue_pop),
-      .data_o (rec_queue_head),
+      .data_o (rec_queue_out),
       .count_o()
   );
 
-  rfdr_fifo #(
-      .data_t(word_cmd_t),
-      .Depth (WordDepth)
-  ) u_word_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .flush_i(1'b0),
-      .valid_i(rec_valid_i && rec_queue_ready && rec_entry.has_words),
-      .ready_o(word_queue_ready),
-      .data_i (word_cmd),
-      .valid_o(word_queue_valid),
-      .ready_i(word_queue_pop),
-      .data_o (word_queue_head),
-      .count_o()
+  // payload words and their crc
+  rfdr_framer_words u_words (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_valid_i  (rec_valid_i && rec_queue_ready && rec_entry.has_words),
+      .cmd_ready_o  (words_ready),
+      .cmd_marker_i (rec_entry.marker),
+      .cmd_len_i    (rec_i.len),
+      .cmd_addr_lo_i(rec_i.addr_lo),
+      .cmd_aux_i    (rec_i.aux),
+      .pay_valid_i  (pay_valid_i),
+      .pay_ready_o  (pay_ready_o),
+      .pay_i        (pay_i),
+      .word_valid_o (word_valid),
+      .word_ready_i (word_take),
+      .word_data_o  (word_data),
+      .word_count_o (word_count),
+      .word_last_o  (word_last),
+      .word_err_o   (word_err),
+      .crc_o        (crc_value),
+      .idle_o       (words_idle)
   );
-
-  rfdr_skid #(
-      .data_t(rd_beat_t)
-  ) u_pay_skid (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .valid_i(pay_valid_i),
-      .ready_o(pay_ready_o),
-      .data_i (pay_i),
-      .valid_o(beat_valid),
-      .ready_i(beat_take),
-      .data_o (beat)
-  );
-
-  // word builder
-  // Host beats hold bytes from addr_lo upward. Each payload word takes the upper bytes of the
-  // held beat and the lower bytes of the next one, so a record that is not 8-byte aligned in
-  // host memory costs one cycle while its first beat is held.
-  assign beat_data = beat.err ? '0 : beat.data;
-  assign remain = started_q ? remain_q : word_queue_head.len;
-  assign shift = word_queue_head.addr_lo;
-  assign need_beat = !held_valid_q || (remain > 16'(WordBytes - shift));
-  assign fits_first = word_queue_head.len <= 16'(WordBytes - shift);
-  assign from_beat = held_valid_q || shift == '0 || fits_first;
-  assign low_beat = held_valid_q ? held_q : beat_data;
-  assign aligned = 64'({beat_data, low_beat} >> (8 * shift));
-  assign built_data = word_queue_head.marker ? 64'(word_queue_head.aux) : aligned;
-  assign built_count = word_queue_head.marker ? count_t'(CrcBytes) :
-                      (remain >= 16'(WordBytes)) ? count_t'(WordBytes) : count_t'(remain);
-  assign built_final = word_queue_head.marker || remain <= 16'(WordBytes);
-  assign beat_final = fits_first && !held_valid_q ||
-                      (shift == '0 ? remain <= 16'(WordBytes) :
-                       held_valid_q && 17'(remain) + 17'(shift) <= 17'(2 * WordBytes));
-
-  always_comb begin
-    built_valid = 1'b0;
-    beat_take   = 1'b0;
-    if (word_queue_valid && word_take) begin
-      if (word_queue_head.marker) begin
-        built_valid = 1'b1;
-      end else if (!need_beat) begin
-        built_valid = 1'b1;
-      end else if (beat_valid) begin
-        beat_take   = 1'b1;
-        built_valid = from_beat;
-      end
-    end
-  end
-
-  assign word_queue_pop = built_valid && built_final;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_valid_q <= 1'b0;
-      started_q    <= 1'b0;
-      remain_q     <= '0;
-      err_q        <= 1'b0;
-    end else begin
-      if (word_queue_pop) begin
-        held_valid_q <= 1'b0;
-        started_q    <= 1'b0;
-        err_q        <= 1'b0;
-      end else begin
-        if (beat_take) begin
-          held_valid_q <= shift != '0;
-          err_q        <= err_q || beat.err;
-        end
-        if (built_valid) begin
-          started_q <= 1'b1;
-          remain_q  <= remain - 16'(WordBytes);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (beat_take) held_q <= beat_data;
-  end
-
-  // word register
-  assign word_take = !word_valid_q || crc_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      word_valid_q <= 1'b0;
-    end else if (word_take) begin
-      word_valid_q <= built_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (word_take && built_valid) begin
-      word_data_q  <= built_data;
-      word_count_q <= built_count;
-      word_first_q <= !started_q;
-      word_last_q  <= built_final;
-      word_err_q   <= err_q || (beat_take && beat.err);
-    end
-  end
-
-  // payload crc
-  assign crc_take = word_valid_q && (!crc_word_valid_q || emit_word);
-
-  rfdr_crc32 #(
-      .Bytes(WordBytes)
-  ) u_crc32 (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .init_i  (crc_take && word_first_q),
-      .valid_i (crc_take),
-      .data_i  (word_data_q),
-      .nbytes_i(word_count_q),
-      .crc_o   (crc_value)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      crc_word_valid_q <= 1'b0;
-    end else if (crc_take) begin
-      crc_word_valid_q <= 1'b1;
-    end else if (emit_word) begin
-      crc_word_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (crc_take) begin
-      crc_word_data_q  <= word_data_q;
-      crc_word_count_q <= word_count_q;
-      crc_word_last_q  <= word_last_q;
-      crc_word_err_q   <= word_err_q;
-    end
-  end
 
   // next record, header and admission limits
   // The limits are compared one cycle late, which is safe because admit_pos only moves forward.
@@ -420,9 +257,16 @@ module rfdr_framer
 
   always_ff @(posedge clk_i) begin
     if (next_load) begin
-      next_entry_q    <= rec_queue_head;
-      next_header_q   <= {secded_check(hdr_fields), hdr_fields};
-      next_tail_end_q <= rec_queue_head.cmd.pos + pos_t'(rec_queue_head.size);
+      next_entry_q <= rec_queue_head;
+      next_header_q <= {secded_check(hdr_fields), hdr_fields};
+      next_tail_end_q <= {
+        rec_queue_head.cmd.pos[$bits(
+            pos_t
+        )-1:SizeWidth] + ($bits(
+            pos_t
+        ) - SizeWidth)'(rec_queue_out.tail_low[SizeWidth]),
+        rec_queue_out.tail_low[SizeWidth-1:0]
+      };
     end
   end
 
@@ -431,11 +275,12 @@ module rfdr_framer
                          (current_entry_q.marker ? current_tail_ok_q : current_hdr_ok_q);
   assign tail_admitted = !current_entry_q.host && !current_entry_q.marker || current_tail_ok_q;
 
-  assign emit_header = current_valid_q && current_phase_q == PhaseHeader && seg_take && rpt_queue_ready &&
-                    hdr_admitted;
-  assign emit_word = current_valid_q && current_phase_q == PhaseWords && crc_word_valid_q && seg_take;
-  assign emit_crc = current_valid_q && current_phase_q == PhaseCrc && seg_take && retire_queue_ready &&
-                  tail_admitted;
+  assign emit_header = current_valid_q && current_phase_q == PhaseHeader && seg_take &&
+                       rpt_queue_ready && hdr_admitted;
+  assign emit_word = current_valid_q && current_phase_q == PhaseWords && word_valid && seg_take;
+  assign emit_crc = current_valid_q && current_phase_q == PhaseCrc && seg_take &&
+                    retire_queue_ready && tail_admitted;
+  assign word_take = emit_word;
   assign current_load = next_valid_q && (!current_valid_q || emit_crc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -455,7 +300,7 @@ module rfdr_framer
         current_phase_q <= PhaseHeader;
       end else if (emit_header) begin
         current_phase_q <= current_entry_q.has_words ? PhaseWords : PhaseCrc;
-      end else if (emit_word && crc_word_last_q) begin
+      end else if (emit_word && word_last) begin
         current_phase_q <= PhaseCrc;
       end
 
@@ -479,62 +324,57 @@ module rfdr_framer
     if (emit_header) begin
       current_pos_q <= current_entry_q.hdr_end;
     end else if (emit_word) begin
-      current_pos_q <= current_pos_q + pos_t'(crc_word_count_q);
+      current_pos_q <= current_pos_q + pos_t'(word_count);
     end
-    if (emit_word && crc_word_last_q) begin
-      crc_hold_q <= crc_value;
-      current_err_q    <= crc_word_err_q;
+    if (emit_word && word_last) begin
+      crc_hold_q    <= crc_value;
+      current_err_q <= word_err;
     end
   end
 
   always_comb begin
-    seg_load    = emit_header || emit_word || emit_crc;
-    seg_data_d  = crc_word_data_q;
-    seg_count_d = crc_word_count_q;
-    seg_pos_d   = current_pos_q;
-    seg_end_d   = 1'b0;
+    seg_load      = emit_header || emit_word || emit_crc;
+    seg_d.data    = word_data;
+    seg_d.count   = word_count;
+    seg_d.pos     = current_pos_q;
+    seg_d.rec_end = 1'b0;
     if (emit_header) begin
-      seg_data_d  = current_header_q;
-      seg_count_d = count_t'(HeaderBytes);
-      seg_pos_d   = current_entry_q.cmd.pos;
+      seg_d.data  = current_header_q;
+      seg_d.count = count_t'(HeaderBytes);
+      seg_d.pos   = current_entry_q.cmd.pos;
     end else if (emit_crc) begin
-      seg_data_d  = current_entry_q.has_words ? 64'(crc_hold_q) : '0;
-      seg_count_d = count_t'(CrcBytes);
-      seg_end_d   = 1'b1;
+      seg_d.data    = current_entry_q.has_words ? 64'(crc_hold_q) : '0;
+      seg_d.count   = count_t'(CrcBytes);
+      seg_d.rec_end = 1'b1;
     end
   end
 
-  // segment register
-  assign seg_take = !seg_valid_q || pack_ready;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seg_valid_q <= 1'b0;
-    end else if (seg_take) begin
-      seg_valid_q <= seg_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (seg_take && seg_load) begin
-      seg_data_q  <= seg_data_d;
-      seg_count_q <= seg_count_d;
-      seg_pos_q   <= seg_pos_d;
-      seg_end_q   <= seg_end_d;
-    end
-  end
+  // The segments pass a skid buffer, so the segment mux and the crc stage behind it never see
+  // the packer's ready in the same cycle.
+  rfdr_skid #(
+      .data_t(segment_t)
+  ) u_seg_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(seg_load),
+      .ready_o(seg_take),
+      .data_i (seg_d),
+      .valid_o(seg_valid),
+      .ready_i(seg_ready),
+      .data_o (seg)
+  );
 
   rfdr_framer_pack #(
       .Cfg(Cfg)
   ) u_pack (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .seg_valid_i(seg_valid_q),
-      .seg_ready_o(pack_ready),
-      .seg_data_i (seg_data_q),
-      .seg_count_i(seg_count_q),
-      .seg_pos_i  (seg_pos_q),
-      .seg_end_i  (seg_end_q),
+      .seg_valid_i(seg_valid),
+      .seg_ready_o(seg_ready),
+      .seg_data_i (seg.data),
+      .seg_count_i(seg.count),
+      .seg_pos_i  (seg.pos),
+      .seg_end_i  (seg.rec_end),
       .stg_valid_o(stg_valid_o),
       .stg_ready_i(stg_ready_i),
       .stg_o      (stg_o),
@@ -570,17 +410,23 @@ module rfdr_framer
       .count_o()
   );
 
-  assign rpt_queue_pop = rpt_queue_valid && (!rpt_valid_q || rpt_ready_i) && $signed(
-      wr_pos - rpt_queue_head.hdr_end
-  ) >= 0;
+  // The written flags of both queues compare the head with wr_pos a cycle ahead and hold only
+  // while that head stays, so the pop and the wide loads behind it start from a register.
+  assign rpt_queue_pop = rpt_written_q && (!rpt_valid_q || rpt_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rpt_valid_q <= 1'b0;
-    end else if (rpt_queue_pop) begin
-      rpt_valid_q <= 1'b1;
-    end else if (rpt_ready_i) begin
-      rpt_valid_q <= 1'b0;
+      rpt_written_q <= 1'b0;
+      rpt_valid_q   <= 1'b0;
+    end else begin
+      rpt_written_q <= rpt_queue_valid && !rpt_queue_pop && $signed(
+          wr_pos - rpt_queue_head.hdr_end
+      ) >= 0;
+      if (rpt_queue_pop) begin
+        rpt_valid_q <= 1'b1;
+      end else if (rpt_ready_i) begin
+        rpt_valid_q <= 1'b0;
+      end
     end
   end
 
@@ -620,8 +466,7 @@ module rfdr_framer
 
   // A host record leaves through the completion register and moves staged_pos when the rings
   // take it. Other records move staged_pos directly, so they wait for that register to drain.
-  assign retire_written = retire_queue_valid && $signed(wr_pos - retire_queue_head.tail_end) >= 0;
-  assign retire_queue_pop = retire_written &&
+  assign retire_queue_pop = retire_written_q &&
                             (retire_queue_head.host ?
                              (!cpl_valid_q || cpl_ready_i) &&
                              (!retire_queue_head.err || !abort_valid_q || abort_ready_i) :
@@ -629,10 +474,15 @@ module rfdr_framer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_valid_q   <= 1'b0;
+      cpl_valid_q <= 1'b0;
       abort_valid_q <= 1'b0;
-      staged_pos_q  <= '0;
+      staged_pos_q <= '0;
+      retire_written_q <= 1'b0;
     end else begin
+      retire_written_q <= retire_queue_valid && !retire_queue_pop && $signed(
+          wr_pos - retire_queue_head.tail_end
+      ) >= 0;
+
       if (retire_queue_pop && retire_queue_head.host) begin
         cpl_valid_q <= 1'b1;
       end else if (cpl_ready_i) begin
@@ -674,9 +524,8 @@ module rfdr_framer
   assign abort_o = abort_q;
   assign staged_pos_o = staged_pos_q;
 
-  assign idle_o = !(rec_queue_valid || word_queue_valid || beat_valid || started_q ||
-                    held_valid_q || word_valid_q || crc_word_valid_q || next_valid_q || current_valid_q ||
-                    seg_valid_q || !pack_idle || rpt_queue_valid || rpt_valid_q ||
+  assign idle_o = !(rec_queue_valid || !words_idle || next_valid_q || current_valid_q ||
+                    seg_valid || !pack_idle || rpt_queue_valid || rpt_valid_q ||
                     retire_queue_valid || cpl_valid_q || abort_valid_q);
 
   /* verilator lint_on PINCONNECTEMPTY */
@@ -690,11 +539,16 @@ module rfdr_framer
   assert property (rec_valid_i && (rec_i.rtype == RecCommit || rec_i.rtype == RecEob) |->
                    rec_i.len == '0);
   assert property (rec_valid_i && rec_i.rtype == RecAbort |-> rec_i.len == 16'(CrcBytes));
-  assert property (beat_take |-> beat.last == beat_final);
   assert property (emit_crc |-> current_pos_q == current_tail_end_q - pos_t'(CrcBytes));
   assert property (emit_word |-> current_pos_q != current_tail_end_q - pos_t'(CrcBytes));
   assert property ($signed(staged_pos_q - wr_pos) <= 0);
   assert property ($signed($past(staged_pos_q) - staged_pos_q) <= 0);
+  assert property (rpt_written_q |-> rpt_queue_valid && $signed(
+      wr_pos - rpt_queue_head.hdr_end
+  ) >= 0);
+  assert property (retire_written_q |-> retire_queue_valid && $signed(
+      wr_pos - retire_queue_head.tail_end
+  ) >= 0);
 
   assert property (rpt_valid_o && !rpt_ready_i |=> rpt_valid_o && $stable(rpt_o));
   assert property (cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o));

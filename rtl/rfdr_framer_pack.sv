@@ -114,7 +114,10 @@ module rfdr_framer_pack
   assign overflow_mask = (placed_word_q == 2'd3) ? placed_mask_q[15:8] : '0;
   assign completes     = shifted_mask[LineBytes-1];
   assign gap           = placed_valid_q && placed_pos_q != fill_q;
-  assign write_free    = !write_valid_q || stg_ready_i;
+
+  // A line goes only into an empty write register, so placement never waits on the staging
+  // grant in the same cycle. Lines complete at most every fourth cycle, so no rate is lost.
+  assign write_free    = !write_valid_q;
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin

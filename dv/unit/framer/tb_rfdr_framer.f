@@ -4,6 +4,7 @@ rtl/rfdr_pkg.sv
 rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv
 rtl/rfdr_crc32.sv
+rtl/rfdr_framer_words.sv
 rtl/rfdr_framer_pack.sv
 rtl/rfdr_framer.sv
 dv/unit/framer/tb_zlib_crc.cpp

@@ -56,9 +56,11 @@ module rfdr_barrier_tracker
   // group commit window
   logic [Slots-1:0] pending_mask;
   logic pending;
+  pos_t seq_pos_q;
   pos_t window_start_q;
   pos_t window_start_d;
   pos_t window_fill_q;
+  logic window_moved_q;
   logic commit_req_q;
 
   // completion
@@ -67,7 +69,19 @@ module rfdr_barrier_tracker
   entry_t head_entry;
   logic head_occupied;
   logic head_bound;
+  logic head_compared_q;
+  logic head_occupied_q;
+  logic head_bound_q;
+  logic head_durable_q;
+  logic head_media_q;
+  pos_t staged_pos_q;
+  pos_t prog_pos_q;
+  logic [Slots-1:0] staged_q;
+  logic [Slots-1:0] programmed_q;
   logic head_staged;
+  logic head_programmed;
+  logic [15:0] head_tag_q;
+  lsn_t head_result_q;
   logic head_done;
   logic cpl_load;
   logic cpl_pop;
@@ -87,16 +101,59 @@ module rfdr_barrier_tracker
   assign head_occupied = occupied_q[head_ptr_q];
   assign head_bound = bound_q[head_ptr_q];
 
+  // Every entry is compared with registered positions a cycle ahead, and the head's results are
+  // used only when neither the head nor any entry changed in that cycle. The positions only
+  // move forward, so results that lag by two cycles are safe. Comparing each entry in place
+  // keeps the wait positions out of the head mux.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_pos_q <= '0;
+      prog_pos_q   <= '0;
+      staged_q     <= '0;
+      programmed_q <= '0;
+    end else begin
+      staged_pos_q <= staged_pos_i;
+      prog_pos_q   <= prog_pos_i;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        staged_q[slot] <= !entry_q[slot].has_cover || reached(staged_pos_q, entry_q[slot].wait_pos);
+        programmed_q[slot] <= reached(prog_pos_q, entry_q[slot].wait_pos);
+      end
+    end
+  end
+
+  assign head_staged     = staged_q[head_ptr_q];
+  assign head_programmed = programmed_q[head_ptr_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_compared_q <= 1'b0;
+      head_occupied_q <= 1'b0;
+      head_bound_q    <= 1'b0;
+      head_durable_q  <= 1'b0;
+      head_media_q    <= 1'b0;
+    end else begin
+      head_compared_q <= !(cpl_load || arrive || commit_done_i);
+      head_occupied_q <= head_occupied;
+      head_bound_q    <= head_bound;
+      head_durable_q  <= head_entry.durable;
+      head_media_q    <= head_entry.media_error;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_tag_q    <= head_entry.tag;
+    head_result_q <= head_entry.has_cover ? head_entry.cover_lsn : '0;
+  end
+
   // every completion waits for its cover's append completion to be handed to the rings, because
   // a programmed commit can overtake an append completion held back by a full completion ring
   always_comb begin
-    head_staged = !head_entry.has_cover || reached(staged_pos_i, head_entry.wait_pos);
-    head_done   = 1'b0;
-    if (head_occupied) begin
-      if (media_fault_i || head_entry.media_error) begin
+    head_done = 1'b0;
+    if (head_compared_q && head_occupied_q) begin
+      if (media_fault_i || head_media_q) begin
         head_done = head_staged;
-      end else if (head_entry.durable) begin
-        head_done = head_bound && head_staged && reached(prog_pos_i, head_entry.wait_pos);
+      end else if (head_durable_q) begin
+        head_done = head_bound_q && head_staged && head_programmed;
       end else begin
         head_done = head_staged;
       end
@@ -177,19 +234,26 @@ module rfdr_barrier_tracker
   end
 
   // group commit
+  // The fill is summed from registers, so it lags a cycle and is ignored for the cycle after the
+  // window moves.
   assign window_start_d = (arrive_durable && (!pending || commit_done_i)) ?
       seq_pos_i : window_start_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      seq_pos_q      <= '0;
       window_start_q <= '0;
       window_fill_q  <= '0;
+      window_moved_q <= 1'b0;
       commit_req_q   <= 1'b0;
     end else begin
+      seq_pos_q <= seq_pos_i;
       window_start_q <= window_start_d;
-      window_fill_q <= seq_pos_i - window_start_d;
+      window_fill_q <= seq_pos_q - window_start_q;
+      window_moved_q <= arrive_durable && (!pending || commit_done_i);
       commit_req_q   <= pending && !commit_done_i && !media_fault_i &&
-          (window_fill_q >= mode_i.group_commit || !append_waiting_i || stripe_tight_i);
+          (window_fill_q >= mode_i.group_commit && !window_moved_q || !append_waiting_i ||
+           stripe_tight_i);
     end
   end
 
@@ -209,10 +273,10 @@ module rfdr_barrier_tracker
       cpl_q <= '{
           w3: '0,
           w2: '0,
-          opcode: head_entry.durable ? OpDurable[3:0] : OpLazy[3:0],
-          status: (media_fault_i || head_entry.media_error) ? StsMediaError : StsOk,
-          tag: head_entry.tag,
-          result: head_entry.has_cover ? head_entry.cover_lsn : '0
+          opcode: head_durable_q ? OpDurable[3:0] : OpLazy[3:0],
+          status: (media_fault_i || head_media_q) ? StsMediaError : StsOk,
+          tag: head_tag_q,
+          result: head_result_q
       };
     end
   end
@@ -224,6 +288,12 @@ module rfdr_barrier_tracker
   assign idle_o          = idle_q;
 
   // assertions
+  logic head_reached_prog;
+  logic head_reached_staged;
+
+  assign head_reached_prog   = reached(prog_pos_q, head_entry.wait_pos);
+  assign head_reached_staged = reached(staged_pos_q, head_entry.wait_pos);
+
 `ifndef FORMAL
   default clocking @(posedge clk_i);
   endclocking
@@ -251,6 +321,20 @@ module rfdr_barrier_tracker
   ));
   assert property (cpl_load |=> cpl_valid_o && cpl_o.tag == $past(head_entry.tag));
 
+  // the head conditions belong to the head as it stands, compared a cycle earlier
+  assert property (head_compared_q |-> head_entry == $past(
+      head_entry
+  ) && head_bound == $past(
+      head_bound
+  ) && head_occupied == $past(
+      head_occupied
+  ));
+  assert property (cpl_load && !media_fault_i && !head_entry.media_error && head_entry.durable
+                   |-> head_bound && $past(
+      head_reached_prog
+  ));
+  assert property (cpl_load && head_entry.has_cover |-> $past(head_reached_staged));
+
   // a commit is asked for only while a durable barrier has none, and once per pulse
   assert property (commit_req_o |-> pending);
   assert property (commit_done_i |=> !commit_req_o);
@@ -264,13 +348,6 @@ module rfdr_barrier_tracker
       if (arrive) assert (!occupied_q[tail_ptr_q]);
       if (occupied_q != '0) assert (head_occupied);
       if (cpl_load) assert (head_occupied);
-      if (cpl_load && !media_fault_i && !head_entry.media_error && head_entry.durable) begin
-        assert (head_bound && reached(prog_pos_i, head_entry.wait_pos));
-      end
-      if (cpl_load && !media_fault_i && !head_entry.media_error && !head_entry.durable &&
-          head_entry.has_cover) begin
-        assert (reached(staged_pos_i, head_entry.wait_pos));
-      end
       if (commit_req_o) assert (pending);
     end
   end
@@ -279,6 +356,16 @@ module rfdr_barrier_tracker
     if (rst_ni && $past(rst_ni)) begin
       if ($past(cpl_valid_o && !cpl_ready_i)) assert (cpl_valid_o && cpl_o == $past(cpl_o));
       if ($past(cpl_load)) assert (cpl_valid_o && cpl_o.tag == $past(head_entry.tag));
+      if (head_compared_q) begin
+        assert (head_entry == $past(head_entry) && head_bound == $past(head_bound) &&
+                head_occupied == $past(head_occupied));
+      end
+      if (cpl_load && !media_fault_i && !head_entry.media_error && head_entry.durable) begin
+        assert (head_bound && $past(head_reached_prog));
+      end
+      if (cpl_load && head_entry.has_cover) begin
+        assert ($past(head_reached_staged));
+      end
       if ($past(commit_done_i)) assert (!commit_req_o);
       if ($past(commit_done_i && !arrive_durable)) assert (!pending);
     end

@@ -154,10 +154,14 @@ module rfdr_barrier_tracker_formal
         watch_bound_q      <= 1'b1;
         watch_commit_end_q <= commit_end_i;
       end
-      if (watch_bound_q && reached(prog_pos_i, watch_commit_end_q)) begin
+      // positions count from the cycle of the pulse or of the arrival on
+      if (watch_bound_q && reached(prog_pos_i, watch_commit_end_q) ||
+          watch_seen_q && watch_durable_q && !watch_media_q && !watch_bound_q && commit_done_i &&
+          reached(prog_pos_i, commit_end_i)) begin
         watch_programmed_q <= 1'b1;
       end
-      if (watch_seen_q && reached(staged_pos_i, watch_cover_end_q)) begin
+      if (watch_seen_q && reached(staged_pos_i, watch_cover_end_q) ||
+          arrive && barrier_i.tag == watch_tag && reached(staged_pos_i, barrier_i.cover_end)) begin
         watch_staged_q <= 1'b1;
       end
       if (arrive && barrier_i.durable && !barrier_i.media_error) begin

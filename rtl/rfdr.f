@@ -1,5 +1,6 @@
 rtl/rfdr_pkg.sv
 rtl/rfdr_scan_pkg.sv
+rtl/rfdr_sequencer_pkg.sv
 rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv
 rtl/rfdr_reset_sync.sv
@@ -11,7 +12,9 @@ rtl/rfdr_rings.sv
 rtl/rfdr_fetch_dma.sv
 rtl/rfdr_sequencer_stream.sv
 rtl/rfdr_sequencer_command.sv
+rtl/rfdr_sequencer_dispatch.sv
 rtl/rfdr_sequencer.sv
+rtl/rfdr_framer_words.sv
 rtl/rfdr_framer_pack.sv
 rtl/rfdr_framer.sv
 rtl/rfdr_staging.sv

@@ -1,5 +1,6 @@
 module rfdr_sequencer
   import rfdr_pkg::*;
+  import rfdr_sequencer_pkg::*;
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
@@ -53,45 +54,9 @@ module rfdr_sequencer
   localparam int unsigned InputCountWidth = $clog2(InputDepth + 1);
   localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
 
-  localparam int unsigned RoomWidth = 18;
-  localparam int unsigned SizeWidth = 17;
   localparam int unsigned CommitRoom = 2 * RecOverhead;
   localparam int unsigned AbortBytes = RecOverhead + 4;
   localparam int unsigned BlockKib = Cfg.PagesPerBlock * PageBytes / 1024;
-
-  typedef logic signed [RoomWidth-1:0] room_t;
-  typedef logic [SizeWidth-1:0] size_t;
-
-  typedef enum logic [2:0] {
-    KindAppend,
-    KindDurable,
-    KindLazy,
-    KindMode,
-    KindScan,
-    KindBadOpcode
-  } kind_e;
-
-  typedef enum logic [3:0] {
-    ActNone,
-    ActEob,
-    ActCommit,
-    ActAbort,
-    ActAppend,
-    ActBarrier,
-    ActComplete,
-    ActMode,
-    ActScan
-  } action_e;
-
-  // descriptor decoded on its way into the head register
-  typedef struct packed {
-    desc_t desc;
-    kind_e kind;
-    logic  reserved;
-    size_t size;
-    room_t need;
-    logic  mode_ok;
-  } head_t;
 
   function automatic logic segment_ok(input logic [15:0] segment_kib);
     logic ok;
@@ -108,8 +73,8 @@ module rfdr_sequencer
     return pos & ~pos_t'(LineBytes - 1);
   endfunction
 
-  function automatic head_t decode_head(input desc_t desc);
-    head_t head;
+  function automatic decoded_t decode_head(input desc_t desc);
+    decoded_t head;
     head = '0;
     head.desc = desc;
     case (desc.opcode)
@@ -135,13 +100,15 @@ module rfdr_sequencer
   logic [InputCountWidth-1:0] input_count;
 
   // head register
-  head_t head_q;
-  head_t head_d;
+  decoded_t head_q;
+  decoded_t head_d;
   logic head_valid_q;
   logic head_consume;
   logic head_load;
 
   // log state
+  logic lsn_write_q;
+  lsn_t lsn_wdata_q;
   lsn_t next_lsn_q;
   lsn_t last_lsn_q;
   logic has_cover_q;
@@ -183,8 +150,7 @@ module rfdr_sequencer
   // dispatch
   action_e action;
   logic [7:0] complete_status;
-  logic fresh_q;
-  logic cover_next_q;
+  logic dispatch_pending;
   logic catching_up;
   logic settled;
   logic tight;
@@ -192,9 +158,7 @@ module rfdr_sequencer
   logic commit_close;
   logic header_admitted;
   logic flush_space;
-  logic barrier_space;
   logic host_append;
-  logic closes_stripe;
 
   rfdr_fifo #(
       .data_t(desc_t),
@@ -237,96 +201,44 @@ module rfdr_sequencer
     end
   end
 
-  // The stream flags are registered from the head and the open stripe as they stood in the
-  // previous cycle, so a dispatch waits one cycle after anything that moves either of them.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fresh_q      <= 1'b0;
-      cover_next_q <= 1'b0;
-    end else begin
-      fresh_q      <= action == ActNone && !head_load && !catching_up && !lsn_wr_i;
-      cover_next_q <= input_valid && input_desc.opcode == OpDurable;
-    end
-  end
+  // dispatch
+  rfdr_sequencer_dispatch u_dispatch (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .lsn_wr_i       (lsn_wr_i),
+      .head_valid_i   (head_valid_q),
+      .head_i         (head_q),
+      .head_load_i    (head_load),
+      .next_durable_i (input_valid && input_desc.opcode == OpDurable),
+      .stepping_i     (catching_up),
+      .scan_wait_i    (scan_wait),
+      .settled_i      (settled),
+      .eob_owed_i     (eob_owed_q),
+      .marker_open_i  (marker_open_q),
+      .durable_open_i (durable_open_q),
+      .commit_req_i   (commit_req_i),
+      .commit_done_i  (commit_done_q),
+      .abort_valid_i  (abort_valid),
+      .media_fault_i  (media_fault_i),
+      .quiesced_i     (quiesced_i),
+      .writer_idle_i  (writer_idle_i),
+      .idle_i         (idle_q),
+      .scan_valid_i   (scan_valid),
+      .rec_space_i    (rec_space),
+      .pay_space_i    (pay_space),
+      .cpl_space_i    (cpl_space),
+      .flush_space_i  (flush_space),
+      .barrier_space_i(!barrier_valid_q || barrier_ready_i),
+      .tight_i        (tight),
+      .idle_close_i   (idle_close),
+      .commit_close_i (commit_close),
+      .header_ok_i    (header_admitted),
+      .action_o       (action),
+      .status_o       (complete_status),
+      .pending_o      (dispatch_pending)
+  );
 
-  // dispatch conditions
-  assign host_append   = head_q.kind == KindAppend && !head_q.reserved && !media_fault_i;
-  assign barrier_space = !barrier_valid_q || barrier_ready_i;
-
-  // The stripe is closed before a record that does not fit in it on an idle log, or when a
-  // durable barrier follows the record, because a cover that spills a few bytes into the next
-  // stripe holds back the stripe before it. It is also closed before a record that would end
-  // where its commit cannot follow.
-  assign closes_stripe = (writer_idle_i || cover_next_q) && idle_close || commit_close;
-
-  always_comb begin
-    action = ActNone;
-    complete_status = StsOk;
-    // a next-lsn write takes the cycle, so no record carries a field from either side of it
-    if (lsn_wr_i || !fresh_q) begin
-      action = ActNone;
-    end else if (eob_owed_q) begin
-      if (rec_space) action = ActEob;
-    end else if (scan_wait || catching_up) begin
-      action = ActNone;
-    end else if (commit_req_i && !commit_done_q) begin
-      if (rec_space) action = ActCommit;
-    end else if (abort_valid) begin
-      if (rec_space) action = ActAbort;
-    end else if (marker_open_q && (!head_valid_q || head_q.kind inside {KindMode, KindScan})) begin
-      if (rec_space && flush_space) action = ActEob;
-    end else if (head_valid_q) begin
-      case (head_q.kind)
-        KindAppend: begin
-          if (head_q.reserved) begin
-            complete_status = StsReservedType;
-            if (cpl_space) action = ActComplete;
-          end else if (media_fault_i) begin
-            complete_status = StsMediaError;
-            if (cpl_space) action = ActComplete;
-          end else if (durable_open_q && tight) begin
-            action = ActNone;
-          end else if (closes_stripe) begin
-            if (rec_space && flush_space) action = ActEob;
-          end else if (header_admitted && rec_space &&
-                       (head_q.desc.w1[15:0] == '0 || pay_space)) begin
-            action = ActAppend;
-          end
-        end
-        KindDurable, KindLazy: begin
-          if (barrier_space) action = ActBarrier;
-        end
-        // in media fault the log counts as quiesced while this unit may still be draining, so
-        // an accepted mode or scan also waits for the own idle flag
-        KindMode: begin
-          if (!quiesced_i) begin
-            complete_status = StsNotQuiesced;
-          end else if (!head_q.mode_ok) begin
-            complete_status = StsBadMode;
-          end
-          if (settled && cpl_space) begin
-            if (complete_status != StsOk) begin
-              action = ActComplete;
-            end else if (idle_q) begin
-              action = ActMode;
-            end
-          end
-        end
-        KindScan: begin
-          if (settled && !quiesced_i) begin
-            complete_status = StsNotQuiesced;
-            if (cpl_space) action = ActComplete;
-          end else if (settled && idle_q && !scan_valid) begin
-            action = ActScan;
-          end
-        end
-        default: begin
-          complete_status = StsBadOpcode;
-          if (cpl_space) action = ActComplete;
-        end
-      endcase
-    end
-  end
+  assign host_append = head_q.kind == KindAppend && !head_q.reserved && !media_fault_i;
 
   assign head_consume = action inside {ActAppend, ActBarrier, ActComplete, ActMode, ActScan};
   assign abort_pop = action == ActAbort;
@@ -467,15 +379,27 @@ module rfdr_sequencer
   );
 
   // lsn register
+  // A next-lsn write lands a cycle late, after any dispatch decided before it, and no dispatch
+  // is decided in the cycle it arrives. The read value is forwarded meanwhile.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsn_write_q <= 1'b0;
+      lsn_wdata_q <= '0;
+    end else begin
+      lsn_write_q <= lsn_wr_i;
+      if (lsn_wr_i) lsn_wdata_q <= lsn_wdata_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_lsn_q  <= '0;
       last_lsn_q  <= '1;
       has_cover_q <= 1'b0;
       cover_end_q <= '0;
-    end else if (lsn_wr_i) begin
-      next_lsn_q  <= lsn_wdata_i;
-      last_lsn_q  <= lsn_wdata_i - 1'b1;
+    end else if (lsn_write_q) begin
+      next_lsn_q  <= lsn_wdata_q;
+      last_lsn_q  <= lsn_wdata_q - 1'b1;
       has_cover_q <= 1'b0;
     end else if (action == ActAppend) begin
       next_lsn_q  <= next_lsn_q + 1'b1;
@@ -569,13 +493,13 @@ module rfdr_sequencer
       idle_q         <= 1'b0;
     end else begin
       stripe_tight_q <= head_valid_q && host_append && !catching_up && durable_open_q && tight;
-      idle_q <= action == ActNone && !rec_valid_o && !pay_cmd_valid_o && !barrier_valid_q &&
+      idle_q <= action == ActNone && !dispatch_pending && !rec_valid_o && !pay_cmd_valid_o && !barrier_valid_q &&
           !scan_valid && !abort_valid && !eob_owed_q && !commit_done_q && !mode_set_o &&
           !scan_wait && seq_pos == prog_pos_i;
     end
   end
 
-  assign next_lsn_o       = next_lsn_q;
+  assign next_lsn_o       = lsn_write_q ? lsn_wdata_q : next_lsn_q;
   assign scan_valid_o     = scan_valid;
   assign barrier_valid_o  = barrier_valid_q;
   assign barrier_o        = barrier_q;
@@ -622,8 +546,8 @@ module rfdr_sequencer
       check_eob_q        <= 1'b0;
       check_commit_end_q <= '0;
     end else begin
-      if (lsn_wr_i) begin
-        check_lsn_q <= lsn_wdata_i;
+      if (lsn_write_q) begin
+        check_lsn_q <= lsn_wdata_q;
       end else if (rec_take && rec_host) begin
         check_lsn_q <= check_lsn_q + 1'b1;
       end
@@ -648,8 +572,9 @@ module rfdr_sequencer
   assert property (commit_done_o |=> !commit_done_o);
 
   // lsns are issued consecutively, each once, to host types only
-  assert property (action == ActAppend && !lsn_wr_i |=> next_lsn_q == $past(next_lsn_q) + 1'b1);
-  assert property (action != ActAppend && !lsn_wr_i |=> $stable(next_lsn_q));
+  assert property (action == ActAppend |-> !lsn_write_q);
+  assert property (action == ActAppend |=> next_lsn_q == $past(next_lsn_q) + 1'b1);
+  assert property (action != ActAppend && !lsn_write_q |=> $stable(next_lsn_q));
   assert property (last_lsn_q == next_lsn_q - 1'b1);
   assert property (action == ActAppend |-> head_q.desc.ident[3:0] < RecCommit);
   assert property (rec_take && rec_host |-> rec_o.lsn == check_lsn_q);
@@ -674,7 +599,8 @@ module rfdr_sequencer
 
   // commit room is kept while a durable barrier waits, and headers stay inside admission
   assert property (action == ActAppend && durable_open_q |-> u_stream.room_q >= head_q.need);
-  assert property (action == ActAppend |-> header_admitted);
+  // an append is decided a cycle before it is carried out, with its header inside admission
+  assert property (action == ActAppend |-> $past(header_admitted));
 
   // dispatch only on flags taken from the state as it stands
   assert property (action != ActNone |-> $past(action) == ActNone);
@@ -700,7 +626,6 @@ module rfdr_sequencer
       end
       if (eob_owed_q) assert (action == ActNone || action == ActEob);
       if (action == ActAppend && durable_open_q) assert (u_stream.room_q >= head_q.need);
-      if (action == ActAppend) assert (header_admitted);
       if (head_valid_q) assert (head_q == decode_head(head_q.desc));
       assert (32'(rec_count) <= OutputDepth);
       assert (32'(pay_count) <= OutputDepth);
@@ -711,9 +636,10 @@ module rfdr_sequencer
   // consecutive lsns at the issue point
   always_ff @(posedge clk_i) begin
     if (rst_ni && $past(rst_ni)) begin
-      if ($past(action == ActAppend && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q) + 1'b1);
-      if ($past(action != ActAppend && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q));
+      if ($past(action == ActAppend)) assert (next_lsn_q == $past(next_lsn_q) + 1'b1);
+      if ($past(action != ActAppend && !lsn_write_q)) assert (next_lsn_q == $past(next_lsn_q));
       if ($past(action == ActCommit)) assert (eob_owed_q);
+      if (action == ActAppend) assert ($past(header_admitted));
     end
   end
 `endif

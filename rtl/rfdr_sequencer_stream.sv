@@ -64,17 +64,26 @@ module rfdr_sequencer_stream
 
   // open stripe
   pos_t seq_pos_q;
+  pos_t seq_pos_d;
   pos_t stripe_start_q;
+  pos_t stripe_start_d;
   room_t room_q;
+  room_t room_d;
   room_t capacity_q;
   pos_t capacity_pos_q;
-  logic stepping;
-  room_t room_after;
-  pos_t append_end;
-  pos_t abort_end;
-  pos_t fixed_end;
-  pos_t eob_next;
-  pos_t line_pos;
+  logic stepping_q;
+  logic put_record;
+
+  // next positions and rooms, from the state of the cycle before
+  pos_t append_end_q;
+  pos_t abort_end_q;
+  pos_t fixed_end_q;
+  pos_t eob_next_q;
+  pos_t line_pos_q;
+  room_t append_room_q;
+  room_t abort_room_q;
+  room_t fixed_room_q;
+  room_t mode_capacity_q;
 
   // flushed stripe ends ahead of prog_pos, oldest first
   pos_t flush_end_q[FlushDepth];
@@ -82,6 +91,7 @@ module rfdr_sequencer_stream
   logic [FlushPtrWidth-1:0] flush_slot;
   logic flush_push;
   logic flush_pop;
+  logic flush_reached_q;
 
   // admission pipeline
   pos_t one_ahead_q;
@@ -110,59 +120,106 @@ module rfdr_sequencer_stream
   logic commit_close_q;
   logic header_ok_q;
 
-  // record ends, all from registers
-  assign stepping   = room_q <= 0;
-  assign append_end = seq_pos_q + pos_t'(head_size_i);
-  assign abort_end  = seq_pos_q + pos_t'(AbortBytes);
-  assign fixed_end  = seq_pos_q + pos_t'(RecOverhead);
-
-  always_comb begin
-    if (put_append_i) begin
-      record_end_o = append_end;
-      room_after   = room_q - room_t'(head_size_i);
-    end else if (put_abort_i) begin
-      record_end_o = abort_end;
-      room_after   = room_q - room_t'(AbortBytes);
+  // Every dispatch follows a cycle in which neither the open stripe nor the head moved, so the
+  // record ends and rooms are summed a cycle ahead and a put only selects among registers.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      append_end_q    <= '0;
+      abort_end_q     <= '0;
+      fixed_end_q     <= '0;
+      eob_next_q      <= '0;
+      line_pos_q      <= '0;
+      append_room_q   <= '0;
+      abort_room_q    <= '0;
+      fixed_room_q    <= '0;
+      mode_capacity_q <= capacity_of(3'd1);
     end else begin
-      record_end_o = fixed_end;
-      room_after   = room_q - room_t'(RecOverhead);
+      append_end_q    <= seq_pos_q + pos_t'(head_size_i);
+      abort_end_q     <= seq_pos_q + pos_t'(AbortBytes);
+      fixed_end_q     <= seq_pos_q + pos_t'(RecOverhead);
+      eob_next_q      <= align_line(seq_pos_q + pos_t'(RecOverhead + LineBytes - 1));
+      line_pos_q      <= align_line(seq_pos_q + pos_t'(LineBytes - 1));
+      append_room_q   <= room_q - room_t'(head_size_i);
+      abort_room_q    <= room_q - room_t'(AbortBytes);
+      fixed_room_q    <= room_q - room_t'(RecOverhead);
+      mode_capacity_q <= capacity_of(mode_lanes_i);
     end
   end
 
-  // next stripe starts
-  assign eob_next = align_line(seq_pos_q + pos_t'(RecOverhead + LineBytes - 1));
-  assign line_pos = align_line(seq_pos_q + pos_t'(LineBytes - 1));
+  assign put_record = put_append_i || put_commit_i || put_abort_i;
+
+  always_comb begin
+    if (put_append_i) begin
+      record_end_o = append_end_q;
+    end else if (put_abort_i) begin
+      record_end_o = abort_end_q;
+    end else begin
+      record_end_o = fixed_end_q;
+    end
+  end
+
+  // open stripe
+  always_comb begin
+    seq_pos_d      = seq_pos_q;
+    stripe_start_d = stripe_start_q;
+    room_d         = room_q;
+    if (put_eob_i) begin
+      seq_pos_d      = eob_next_q;
+      stripe_start_d = eob_next_q;
+      room_d         = capacity_q;
+    end else if (put_append_i) begin
+      seq_pos_d = append_end_q;
+      room_d    = append_room_q;
+    end else if (put_abort_i) begin
+      seq_pos_d = abort_end_q;
+      room_d    = abort_room_q;
+    end else if (put_commit_i) begin
+      seq_pos_d = fixed_end_q;
+      room_d    = fixed_room_q;
+    end else if (put_mode_i) begin
+      seq_pos_d      = line_pos_q;
+      stripe_start_d = line_pos_q;
+      room_d         = mode_capacity_q;
+    end else if (stepping_q) begin
+      // a full stripe closes and the next one opens C bytes on
+      stripe_start_d = stripe_start_q + capacity_pos_q;
+      room_d         = room_q + capacity_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_pos_q      <= '0;
       stripe_start_q <= '0;
       room_q         <= capacity_of(3'd1);
+      stepping_q     <= 1'b0;
       capacity_q     <= capacity_of(3'd1);
       capacity_pos_q <= pos_t'(UnitBodyBytes);
-    end else if (put_eob_i) begin
-      seq_pos_q      <= eob_next;
-      stripe_start_q <= eob_next;
-      room_q         <= capacity_q;
-    end else if (put_append_i || put_commit_i || put_abort_i) begin
-      seq_pos_q <= record_end_o;
-      room_q    <= room_after;
-    end else if (put_mode_i) begin
-      seq_pos_q      <= line_pos;
-      stripe_start_q <= line_pos;
-      room_q         <= capacity_of(mode_lanes_i);
-      capacity_q     <= capacity_of(mode_lanes_i);
-      capacity_pos_q <= pos_t'(capacity_of(mode_lanes_i));
-    end else if (stepping) begin
-      // a full stripe closes and the next one opens C bytes on
-      stripe_start_q <= stripe_start_q + capacity_pos_q;
-      room_q         <= room_q + capacity_q;
+    end else begin
+      seq_pos_q      <= seq_pos_d;
+      stripe_start_q <= stripe_start_d;
+      room_q         <= room_d;
+      stepping_q     <= room_d <= 0;
+      if (put_mode_i) begin
+        capacity_q     <= mode_capacity_q;
+        capacity_pos_q <= pos_t'(mode_capacity_q);
+      end
     end
   end
 
   // flushed stripe ends
   assign flush_push = put_eob_i && !eob_commit_i;
-  assign flush_pop  = flush_count_q != '0 && reached(prog_pos_i, flush_end_q[0]);
+  assign flush_pop  = flush_reached_q;
+
+  // the oldest end is compared a cycle ahead, and not across a pop or a mode change
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_reached_q <= 1'b0;
+    end else begin
+      flush_reached_q <= flush_count_q != '0 && !flush_pop && !put_mode_i &&
+          reached(prog_pos_i, flush_end_q[0]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,7 +244,7 @@ module rfdr_sequencer_stream
       end
     end
     if (flush_push) begin
-      flush_end_q[flush_slot] <= eob_next;
+      flush_end_q[flush_slot] <= eob_next_q;
     end
   end
 
@@ -276,7 +333,7 @@ module rfdr_sequencer_stream
   assign seq_pos_o      = seq_pos_q;
   assign admit_pos_o    = admit_pos_q;
   assign fetch_pos_o    = fetch_pos_q;
-  assign stepping_o     = stepping;
+  assign stepping_o     = stepping_q;
   assign tight_o        = tight_q;
   assign idle_close_o   = idle_close_q;
   assign commit_close_o = commit_close_q;
@@ -293,8 +350,33 @@ module rfdr_sequencer_stream
 
 `ifdef RFDR_SEQUENCER_STREAM_CHECKS
   room_t check_room;
+  logic  sums_current;
 
   assign check_room = room_t'(stripe_start_q + capacity_pos_q - seq_pos_q);
+
+  // the sums registered a cycle ahead match the state that a put reads them in
+  always_comb begin
+    sums_current = 1'b1;
+    if (put_append_i) begin
+      sums_current = append_end_q == seq_pos_q + pos_t'(head_size_i) &&
+          append_room_q == room_q - room_t'(head_size_i);
+    end
+    if (put_abort_i) begin
+      sums_current = abort_end_q == seq_pos_q + pos_t'(AbortBytes) &&
+          abort_room_q == room_q - room_t'(AbortBytes);
+    end
+    if (put_commit_i) begin
+      sums_current = fixed_end_q == seq_pos_q + pos_t'(RecOverhead) &&
+          fixed_room_q == room_q - room_t'(RecOverhead);
+    end
+    if (put_eob_i) begin
+      sums_current = eob_next_q == align_line(seq_pos_q + pos_t'(RecOverhead + LineBytes - 1));
+    end
+    if (put_mode_i) begin
+      sums_current = line_pos_q == align_line(seq_pos_q + pos_t'(LineBytes - 1)) &&
+          mode_capacity_q == capacity_of(mode_lanes_i);
+    end
+  end
 
 `ifndef FORMAL
   default clocking @(posedge clk_i);
@@ -302,8 +384,11 @@ module rfdr_sequencer_stream
   default disable iff (!rst_ni);
 
   assert property ($onehot0({put_append_i, put_commit_i, put_abort_i, put_eob_i, put_mode_i}));
-  assert property ((put_append_i || put_commit_i || put_abort_i) |-> !stepping);
+  assert property (put_record |-> !stepping_q);
+  assert property (stepping_q == (room_q <= 0));
+  assert property (sums_current);
   assert property (flush_push |-> flush_count_q < FlushCountWidth'(FlushDepth));
+  assert property (flush_pop |-> flush_count_q != '0);
   assert property (put_append_i |-> !short_end || room_q == capacity_q || short_fresh);
   assert property (flush_count_q <= FlushCountWidth'(FlushDepth));
 
@@ -329,8 +414,11 @@ module rfdr_sequencer_stream
 `else
   always_comb begin
     if (rst_ni) begin
-      if (put_append_i || put_commit_i || put_abort_i) assert (!stepping);
+      if (put_record) assert (!stepping_q);
+      assert (stepping_q == (room_q <= 0));
+      assert (sums_current);
       if (flush_push) assert (flush_count_q < FlushCountWidth'(FlushDepth));
+      if (flush_pop) assert (flush_count_q != '0);
       if (put_append_i) assert (!short_end || room_q == capacity_q || short_fresh);
       assert (flush_count_q <= FlushCountWidth'(FlushDepth));
       assert (stripe_start_q[4:0] == '0);

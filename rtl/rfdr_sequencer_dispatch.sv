@@ -1,0 +1,160 @@
+module rfdr_sequencer_dispatch
+  import rfdr_pkg::*;
+  import rfdr_sequencer_pkg::*;
+(
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           lsn_wr_i,
+    input  logic           head_valid_i,
+    // only the kind, flags and payload length of the head are used here
+    // verilator lint_off UNUSEDSIGNAL
+    input  decoded_t       head_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic           head_load_i,
+    input  logic           next_durable_i,
+    input  logic           stepping_i,
+    input  logic           scan_wait_i,
+    input  logic           settled_i,
+    input  logic           eob_owed_i,
+    input  logic           marker_open_i,
+    input  logic           durable_open_i,
+    input  logic           commit_req_i,
+    input  logic           commit_done_i,
+    input  logic           abort_valid_i,
+    input  logic           media_fault_i,
+    input  logic           quiesced_i,
+    input  logic           writer_idle_i,
+    input  logic           idle_i,
+    input  logic           scan_valid_i,
+    input  logic           rec_space_i,
+    input  logic           pay_space_i,
+    input  logic           cpl_space_i,
+    input  logic           flush_space_i,
+    input  logic           barrier_space_i,
+    input  logic           tight_i,
+    input  logic           idle_close_i,
+    input  logic           commit_close_i,
+    input  logic           header_ok_i,
+    output action_e        action_o,
+    output logic     [7:0] status_o,
+    output logic           pending_o
+);
+
+  action_e       decision;
+  logic    [7:0] decision_status;
+  action_e       action_q;
+  logic    [7:0] status_q;
+  logic          fresh_q;
+  logic          cover_next_q;
+  logic          closes_stripe;
+
+  // The stripe is closed before a record that does not fit in it on an idle log, or when a
+  // durable barrier follows the record, because a cover that spills a few bytes into the next
+  // stripe holds back the stripe before it. It is also closed before a record that would end
+  // where its commit cannot follow.
+  assign closes_stripe = (writer_idle_i || cover_next_q) && idle_close_i || commit_close_i;
+
+  // decision
+  always_comb begin
+    decision = ActNone;
+    decision_status = StsOk;
+    if (lsn_wr_i || !fresh_q) begin
+      decision = ActNone;
+    end else if (eob_owed_i) begin
+      if (rec_space_i) decision = ActEob;
+    end else if (scan_wait_i || stepping_i) begin
+      decision = ActNone;
+    end else if (commit_req_i && !commit_done_i) begin
+      if (rec_space_i) decision = ActCommit;
+    end else if (abort_valid_i) begin
+      if (rec_space_i) decision = ActAbort;
+    end else if (marker_open_i && (!head_valid_i || head_i.kind inside {KindMode, KindScan})) begin
+      if (rec_space_i && flush_space_i) decision = ActEob;
+    end else if (head_valid_i) begin
+      case (head_i.kind)
+        KindAppend: begin
+          if (head_i.reserved) begin
+            decision_status = StsReservedType;
+            if (cpl_space_i) decision = ActComplete;
+          end else if (media_fault_i) begin
+            decision_status = StsMediaError;
+            if (cpl_space_i) decision = ActComplete;
+          end else if (durable_open_i && tight_i) begin
+            decision = ActNone;
+          end else if (closes_stripe) begin
+            if (rec_space_i && flush_space_i) decision = ActEob;
+          end else if (header_ok_i && rec_space_i &&
+                       (head_i.desc.w1[15:0] == '0 || pay_space_i)) begin
+            decision = ActAppend;
+          end
+        end
+        KindDurable, KindLazy: begin
+          if (barrier_space_i) decision = ActBarrier;
+        end
+        // in media fault the log counts as quiesced while this unit may still be draining, so
+        // an accepted mode or scan also waits for the own idle flag
+        KindMode: begin
+          if (!quiesced_i) begin
+            decision_status = StsNotQuiesced;
+          end else if (!head_i.mode_ok) begin
+            decision_status = StsBadMode;
+          end
+          if (settled_i && cpl_space_i) begin
+            if (decision_status != StsOk) begin
+              decision = ActComplete;
+            end else if (idle_i) begin
+              decision = ActMode;
+            end
+          end
+        end
+        KindScan: begin
+          if (settled_i && !quiesced_i) begin
+            decision_status = StsNotQuiesced;
+            if (cpl_space_i) decision = ActComplete;
+          end else if (settled_i && idle_i && !scan_valid_i) begin
+            decision = ActScan;
+          end
+        end
+        default: begin
+          decision_status = StsBadOpcode;
+          if (cpl_space_i) decision = ActComplete;
+        end
+      endcase
+    end
+  end
+
+  // A dispatch is decided from the state as it stood for a whole cycle and carried out in the
+  // next, so the wide loads behind it start from a register. Nothing it was decided on can move
+  // in between, because only a dispatch moves the state. No dispatch is decided while a next-lsn
+  // write arrives, so no record carries a field from either side of the write.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      action_q     <= ActNone;
+      status_q     <= StsOk;
+      fresh_q      <= 1'b0;
+      cover_next_q <= 1'b0;
+    end else begin
+      action_q <= decision;
+      status_q <= decision_status;
+      fresh_q      <= action_o == ActNone && decision == ActNone && !head_load_i && !stepping_i &&
+          !lsn_wr_i;
+      cover_next_q <= next_durable_i;
+    end
+  end
+
+  assign action_o  = action_q;
+  assign status_o  = status_q;
+  assign pending_o = decision != ActNone;
+
+  // assertions
+`ifndef FORMAL
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  assert property (decision != ActNone |-> action_q == ActNone);
+  assert property (action_q != ActNone |-> $past(fresh_q));
+  assert property (action_q == ActAppend |-> $past(rec_space_i && header_ok_i) && rec_space_i);
+`endif
+
+endmodule

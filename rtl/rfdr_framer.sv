@@ -36,7 +36,11 @@ module rfdr_framer
   localparam int unsigned CountWidth = $clog2(WordBytes + 1);
   localparam int unsigned SizeWidth = 17;
 
+  localparam int unsigned HighWidth = $bits(pos_t) - SizeWidth;
+
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [SizeWidth:0] low_t;
+  typedef logic [HighWidth-1:0] high_t;
 
   typedef enum logic [1:0] {
     PhaseHeader,
@@ -54,9 +58,11 @@ module rfdr_framer
     logic                 has_words;
   } rec_entry_t;
 
+  // a record end as queued, the low bits summed with their carry
   typedef struct packed {
-    rec_entry_t         entry;
-    logic [SizeWidth:0] tail_low;
+    rec_entry_t entry;
+    low_t       hdr_low;
+    low_t       tail_low;
   } queued_t;
 
   typedef struct packed {
@@ -84,6 +90,8 @@ module rfdr_framer
   rec_entry_t           rec_entry;
   queued_t              queued;
   queued_t              rec_queue_out;
+  high_t                pos_high;
+  pos_t                 tail_end;
   logic                 rec_queue_ready;
   logic                 rec_queue_valid;
   logic                 rec_queue_pop;
@@ -101,6 +109,7 @@ module rfdr_framer
   logic                 words_idle;
 
   // next record
+  pos_t                 admit_pos_q;
   logic                 next_valid_q;
   rec_entry_t           next_entry_q;
   logic          [63:0] next_header_q;
@@ -166,21 +175,30 @@ module rfdr_framer
   /* verilator lint_off PINCONNECTEMPTY */
 
   // record intake
-  // The record end is summed in two parts, the low bits here and their carry at the queue head.
+  // The record ends are summed in two parts, the low bits here and their carry at the queue head.
   always_comb begin
     rec_entry = '0;
     rec_entry.cmd = rec_i;
-    rec_entry.hdr_end = rec_i.pos + pos_t'(HeaderBytes);
     rec_entry.size = SizeWidth'(rec_i.len) + SizeWidth'(RecOverhead);
     rec_entry.host = rec_i.rtype < RecCommit;
     rec_entry.marker = rec_i.rtype == RecAbort;
     rec_entry.has_words = (rec_entry.host && rec_i.len != '0) || rec_entry.marker;
     queued.entry = rec_entry;
-    queued.tail_low     = (SizeWidth + 1)'(rec_i.pos[SizeWidth-1:0]) + (SizeWidth + 1)'(rec_i.len) +
-        (SizeWidth + 1)'(RecOverhead);
+    queued.hdr_low = low_t'(rec_i.pos[SizeWidth-1:0]) + low_t'(HeaderBytes);
+    queued.tail_low = low_t'(rec_i.pos[SizeWidth-1:0]) + low_t'(rec_i.len) + low_t'(RecOverhead);
   end
 
-  assign rec_queue_head = rec_queue_out.entry;
+  assign pos_high = rec_queue_out.entry.cmd.pos[$bits(pos_t)-1:SizeWidth];
+
+  always_comb begin
+    rec_queue_head = rec_queue_out.entry;
+    rec_queue_head.hdr_end = {
+      pos_high + high_t'(rec_queue_out.hdr_low[SizeWidth]), rec_queue_out.hdr_low[SizeWidth-1:0]
+    };
+    tail_end = {
+      pos_high + high_t'(rec_queue_out.tail_low[SizeWidth]), rec_queue_out.tail_low[SizeWidth-1:0]
+    };
+  end
 
   assign rec_ready_o = rec_queue_ready && words_ready;
 
@@ -224,7 +242,8 @@ module rfdr_framer
   );
 
   // next record, header and admission limits
-  // The limits are compared one cycle late, which is safe because admit_pos only moves forward.
+  // The limits are compared with a registered admit_pos, one cycle late, which is safe because
+  // admit_pos only moves forward.
   assign hdr_fields = {
     rec_queue_head.cmd.lsn,
     rec_queue_head.cmd.len,
@@ -236,10 +255,12 @@ module rfdr_framer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      admit_pos_q    <= '0;
       next_valid_q   <= 1'b0;
       next_hdr_ok_q  <= 1'b0;
       next_tail_ok_q <= 1'b0;
     end else begin
+      admit_pos_q <= admit_pos_i;
       if (next_load) begin
         next_valid_q <= 1'b1;
       end else if (current_load) begin
@@ -249,8 +270,8 @@ module rfdr_framer
         next_hdr_ok_q  <= 1'b0;
         next_tail_ok_q <= 1'b0;
       end else begin
-        next_hdr_ok_q  <= next_hdr_ok_q || $signed(next_entry_q.hdr_end - admit_pos_i) <= 0;
-        next_tail_ok_q <= next_tail_ok_q || $signed(next_tail_end_q - admit_pos_i) <= 0;
+        next_hdr_ok_q  <= next_hdr_ok_q || $signed(next_entry_q.hdr_end - admit_pos_q) <= 0;
+        next_tail_ok_q <= next_tail_ok_q || $signed(next_tail_end_q - admit_pos_q) <= 0;
       end
     end
   end
@@ -259,14 +280,7 @@ module rfdr_framer
     if (next_load) begin
       next_entry_q <= rec_queue_head;
       next_header_q <= {secded_check(hdr_fields), hdr_fields};
-      next_tail_end_q <= {
-        rec_queue_head.cmd.pos[$bits(
-            pos_t
-        )-1:SizeWidth] + ($bits(
-            pos_t
-        ) - SizeWidth)'(rec_queue_out.tail_low[SizeWidth]),
-        rec_queue_out.tail_low[SizeWidth-1:0]
-      };
+      next_tail_end_q <= tail_end;
     end
   end
 
@@ -308,8 +322,8 @@ module rfdr_framer
         current_hdr_ok_q  <= next_hdr_ok_q;
         current_tail_ok_q <= next_tail_ok_q;
       end else begin
-        current_hdr_ok_q <= current_hdr_ok_q || $signed(current_entry_q.hdr_end - admit_pos_i) <= 0;
-        current_tail_ok_q <= current_tail_ok_q || $signed(current_tail_end_q - admit_pos_i) <= 0;
+        current_hdr_ok_q <= current_hdr_ok_q || $signed(current_entry_q.hdr_end - admit_pos_q) <= 0;
+        current_tail_ok_q <= current_tail_ok_q || $signed(current_tail_end_q - admit_pos_q) <= 0;
       end
     end
   end
@@ -411,8 +425,10 @@ module rfdr_framer
   );
 
   // The written flags of both queues compare the head with wr_pos a cycle ahead and hold only
-  // while that head stays, so the pop and the wide loads behind it start from a register.
-  assign rpt_queue_pop = rpt_written_q && (!rpt_valid_q || rpt_ready_i);
+  // while that head stays, and a pop waits for its output register to be empty rather than for
+  // the ready, so the pop and the wide loads behind it start from registers. Records leave at
+  // most every other cycle, so no rate is lost.
+  assign rpt_queue_pop = rpt_written_q && !rpt_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -466,11 +482,8 @@ module rfdr_framer
 
   // A host record leaves through the completion register and moves staged_pos when the rings
   // take it. Other records move staged_pos directly, so they wait for that register to drain.
-  assign retire_queue_pop = retire_written_q &&
-                            (retire_queue_head.host ?
-                             (!cpl_valid_q || cpl_ready_i) &&
-                             (!retire_queue_head.err || !abort_valid_q || abort_ready_i) :
-                             !cpl_valid_q);
+  assign retire_queue_pop = retire_written_q && !cpl_valid_q &&
+                            (!retire_queue_head.host || !retire_queue_head.err || !abort_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -205,13 +205,16 @@ module rfdr_framer_pack
     end
   end
 
+  // the line is loaded whenever the register is free, so its enable comes straight from a flop
   always_ff @(posedge clk_i) begin
-    if (emit) begin
+    if (write_free) begin
       write_q.we    <= 1'b1;
       write_q.line  <= 16'(emit_line);
       write_q.wdata <= emit_data;
       write_q.wmask <= emit_mask;
-      write_end_q   <= emit_end;
+    end
+    if (emit) begin
+      write_end_q <= emit_end;
     end else if (jump && !write_free) begin
       write_end_q <= placed_pos_q;
     end

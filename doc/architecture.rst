@@ -161,12 +161,17 @@ append the sequencer checks the type, takes the LSN, fixes the extent
 and the payload command to the fetch DMA on separate channels. Both consume in
 sequence order.
 
-The sequencer's dispatch decision reads only registers. The comparisons of
-the head against the open stripe and ``fetch_pos`` are registered one cycle
-before the decision, so a dispatch waits one cycle after anything that moves
-the head or the open stripe, and the sequencer places at most one item every
-two cycles. Every record end is summed from registers beside the decision,
-which only selects among the sums.
+The sequencer decides each dispatch from registers and carries it out in the
+next cycle, so the wide loads behind it start from a register. The
+comparisons of the head against the open stripe and ``fetch_pos`` are
+registered one cycle before the decision, so a dispatch waits one cycle after
+anything that moves the head or the open stripe. Nothing a decision reads can
+move before it is carried out, because only a dispatch moves the head or the
+open stripe, and the sequencer places at most one item every three cycles.
+Every record end and the room it leaves are summed from registers a cycle
+ahead, so carrying out a dispatch only selects among the sums. A NEXT_LSN
+write takes effect one cycle after it arrives, no dispatch is decided in the
+cycle it arrives, and the register reads the written value meanwhile.
 
 The fetch DMA splits a payload into bursts of 32 beats from its first beat,
 cut short only at a 4 KiB boundary or at the payload's end, and issues up to
@@ -186,6 +191,18 @@ The framer writes the header line first, then rotates the payload from its
 host alignment to its stream offset, runs the CRC and writes 32-byte lines
 with byte masks. Partial lines at record boundaries are written with a mask,
 so neighbouring records never need a read-modify-write.
+
+The segments of a record (header, payload words, CRC) pass a two-entry skid
+buffer ahead of the line packer, so the segment mux and the CRC stage never
+see the packer's ready in the same cycle. A line goes to staging only from an
+empty write register, so the packer never waits on the staging grant in the
+same cycle either. Lines
+complete at most every fourth cycle, so the empty register costs no rate. The
+record report and the completion compare the head of their queue with
+``wr_pos`` a cycle ahead and leave only into an empty output register, which
+adds a cycle to each and no rate, because records leave at most every other
+cycle. The admission limits are compared with ``admit_pos`` as it stood a
+cycle earlier.
 
 Staging
 -------
@@ -246,6 +263,14 @@ be the case whenever the stripe writer has nothing to program. The same close
 is made when a durable barrier follows the record in the input queue,
 because a cover that spills a few bytes into the next stripe holds back the
 stripe before it until the cover is staged.
+
+The tracker compares every entry with registered copies of ``staged_pos``
+and ``prog_pos`` in every cycle and completes the head from those results
+only when neither the head nor any entry changed in the cycle before. The
+positions only move forward, so results that lag by two cycles are safe. A
+completion therefore leaves up to three cycles after the position it waits
+for, and at most every other cycle. The fill of the group commit window is
+summed from registers and lags by a cycle.
 
 Two cycle rules keep a group to one commit. The tracker's ``commit_req`` is
 a register computed from its table after the bindings of a ``commit_done``

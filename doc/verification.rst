@@ -306,9 +306,11 @@ beats, no stall while staging and the lanes are ready). The sequencer and
 barrier tracker properties are also written as concurrent SVA in the units.
 The sequencer and barrier tracker harnesses assert reset in the first cycle
 and leave it free after that, so a reset may come at any cycle, and a cover
-shows a completion after such a reset. Both are proved by k-induction of
-depth 8, and their covers run to depths 16 (sequencer) and 24 (barrier
-tracker).
+shows a completion after such a reset. The tracker harness counts a position
+as reached from the cycle of the commit pulse or of the barrier's arrival on,
+because the tracker samples the positions into registers. Both are proved by
+k-induction of depth 8, and their covers run to depths 16 (sequencer) and 24
+(barrier tracker).
 
 The dealer proof takes its sizes from the stripe writer's own sizing unit
 (``rfdr_stripe_size``) and proves that they are G = ceil(V / 4N), ceil(4NG /

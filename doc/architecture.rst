@@ -169,9 +169,8 @@ anything that moves the head or the open stripe. Nothing a decision reads can
 move before it is carried out, because only a dispatch moves the head or the
 open stripe, and the sequencer places at most one item every three cycles.
 Every record end and the room it leaves are summed from registers a cycle
-ahead, so carrying out a dispatch only selects among the sums. A NEXT_LSN
-write takes effect one cycle after it arrives, no dispatch is decided in the
-cycle it arrives, and the register reads the written value meanwhile.
+ahead, so carrying out a dispatch only selects among the sums. No dispatch is
+decided in the cycle a NEXT_LSN write arrives.
 
 The fetch DMA splits a payload into bursts of 32 beats from its first beat,
 cut short only at a 4 KiB boundary or at the payload's end, and issues up to

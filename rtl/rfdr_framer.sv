@@ -166,6 +166,7 @@ module rfdr_framer
   logic                 abort_valid_q;
   abort_req_t           abort_q;
   pos_t                 staged_pos_q;
+  logic                 idle_q;
 
   // packer
   pos_t                 wr_pos;
@@ -537,9 +538,20 @@ module rfdr_framer
   assign abort_o = abort_q;
   assign staged_pos_o = staged_pos_q;
 
-  assign idle_o = !(rec_queue_valid || !words_idle || next_valid_q || current_valid_q ||
-                    seg_valid || !pack_idle || rpt_queue_valid || rpt_valid_q ||
-                    retire_queue_valid || cpl_valid_q || abort_valid_q);
+  // Idle is registered, because it is gathered from every stage and leaves for the register
+  // file. A record or beat taken in this cycle counts, so idle never lags an arrival.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= !(rec_valid_i && rec_ready_o || pay_valid_i && pay_ready_o || rec_queue_valid ||
+                  !words_idle || next_valid_q || current_valid_q || seg_valid || !pack_idle ||
+                  rpt_queue_valid || rpt_valid_q || retire_queue_valid || cpl_valid_q ||
+                  abort_valid_q);
+    end
+  end
+
+  assign idle_o = idle_q;
 
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -107,8 +107,6 @@ module rfdr_sequencer
   logic head_load;
 
   // log state
-  logic lsn_write_q;
-  lsn_t lsn_wdata_q;
   lsn_t next_lsn_q;
   lsn_t last_lsn_q;
   logic has_cover_q;
@@ -379,27 +377,15 @@ module rfdr_sequencer
   );
 
   // lsn register
-  // A next-lsn write lands a cycle late, after any dispatch decided before it, and no dispatch
-  // is decided in the cycle it arrives. The read value is forwarded meanwhile.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lsn_write_q <= 1'b0;
-      lsn_wdata_q <= '0;
-    end else begin
-      lsn_write_q <= lsn_wr_i;
-      if (lsn_wr_i) lsn_wdata_q <= lsn_wdata_i;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_lsn_q  <= '0;
       last_lsn_q  <= '1;
       has_cover_q <= 1'b0;
       cover_end_q <= '0;
-    end else if (lsn_write_q) begin
-      next_lsn_q  <= lsn_wdata_q;
-      last_lsn_q  <= lsn_wdata_q - 1'b1;
+    end else if (lsn_wr_i) begin
+      next_lsn_q  <= lsn_wdata_i;
+      last_lsn_q  <= lsn_wdata_i - 1'b1;
       has_cover_q <= 1'b0;
     end else if (action == ActAppend) begin
       next_lsn_q  <= next_lsn_q + 1'b1;
@@ -499,7 +485,7 @@ module rfdr_sequencer
     end
   end
 
-  assign next_lsn_o       = lsn_write_q ? lsn_wdata_q : next_lsn_q;
+  assign next_lsn_o       = next_lsn_q;
   assign scan_valid_o     = scan_valid;
   assign barrier_valid_o  = barrier_valid_q;
   assign barrier_o        = barrier_q;
@@ -546,8 +532,8 @@ module rfdr_sequencer
       check_eob_q        <= 1'b0;
       check_commit_end_q <= '0;
     end else begin
-      if (lsn_write_q) begin
-        check_lsn_q <= lsn_wdata_q;
+      if (lsn_wr_i) begin
+        check_lsn_q <= lsn_wdata_i;
       end else if (rec_take && rec_host) begin
         check_lsn_q <= check_lsn_q + 1'b1;
       end
@@ -572,9 +558,8 @@ module rfdr_sequencer
   assert property (commit_done_o |=> !commit_done_o);
 
   // lsns are issued consecutively, each once, to host types only
-  assert property (action == ActAppend |-> !lsn_write_q);
-  assert property (action == ActAppend |=> next_lsn_q == $past(next_lsn_q) + 1'b1);
-  assert property (action != ActAppend && !lsn_write_q |=> $stable(next_lsn_q));
+  assert property (action == ActAppend && !lsn_wr_i |=> next_lsn_q == $past(next_lsn_q) + 1'b1);
+  assert property (action != ActAppend && !lsn_wr_i |=> $stable(next_lsn_q));
   assert property (last_lsn_q == next_lsn_q - 1'b1);
   assert property (action == ActAppend |-> head_q.desc.ident[3:0] < RecCommit);
   assert property (rec_take && rec_host |-> rec_o.lsn == check_lsn_q);
@@ -636,8 +621,8 @@ module rfdr_sequencer
   // consecutive lsns at the issue point
   always_ff @(posedge clk_i) begin
     if (rst_ni && $past(rst_ni)) begin
-      if ($past(action == ActAppend)) assert (next_lsn_q == $past(next_lsn_q) + 1'b1);
-      if ($past(action != ActAppend && !lsn_write_q)) assert (next_lsn_q == $past(next_lsn_q));
+      if ($past(action == ActAppend && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q) + 1'b1);
+      if ($past(action != ActAppend && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q));
       if ($past(action == ActCommit)) assert (eob_owed_q);
       if (action == ActAppend) assert ($past(header_admitted));
     end

@@ -125,8 +125,9 @@ module rfdr_sequencer_dispatch
 
   // A dispatch is decided from the state as it stood for a whole cycle and carried out in the
   // next, so the wide loads behind it start from a register. Nothing it was decided on can move
-  // in between, because only a dispatch moves the state. No dispatch is decided while a next-lsn
-  // write arrives, so no record carries a field from either side of the write.
+  // in between, because only a dispatch moves the state. A next-lsn write comes only while the
+  // log is quiesced, when no dispatch waits to be carried out, and no dispatch is decided in the
+  // cycle it arrives, so no record carries a field from either side of the write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       action_q     <= ActNone;

@@ -114,7 +114,10 @@ module rfdr_framer_pack
   assign overflow_mask = (placed_word_q == 2'd3) ? placed_mask_q[15:8] : '0;
   assign completes     = shifted_mask[LineBytes-1];
   assign gap           = placed_valid_q && placed_pos_q != fill_q;
-  assign write_free    = !write_valid_q || stg_ready_i;
+
+  // A line goes only into an empty write register, so placement never waits on the staging
+  // grant in the same cycle. Lines complete at most every fourth cycle, so no rate is lost.
+  assign write_free    = !write_valid_q;
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < LineBytes; byte_index++) begin
@@ -202,13 +205,16 @@ module rfdr_framer_pack
     end
   end
 
+  // the line is loaded whenever the register is free, so its enable comes straight from a flop
   always_ff @(posedge clk_i) begin
-    if (emit) begin
+    if (write_free) begin
       write_q.we    <= 1'b1;
       write_q.line  <= 16'(emit_line);
       write_q.wdata <= emit_data;
       write_q.wmask <= emit_mask;
-      write_end_q   <= emit_end;
+    end
+    if (emit) begin
+      write_end_q <= emit_end;
     end else if (jump && !write_free) begin
       write_end_q <= placed_pos_q;
     end

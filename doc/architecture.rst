@@ -212,6 +212,24 @@ running counters into per-lane FIFOs of 32-bit beats, so every lane sends one
 beat a cycle from its first beat. The lane engine adds fill, computes the body
 CRC as the beats go out and appends the four trailer words.
 
+The stripe writer steps one record report a cycle. A report is compared with
+the open stripe when it is taken, and the step in the next cycle reads only
+the registered result. The compares use offsets from the stripe start in 18
+bits, which is enough because a record that is stepped starts at most one
+record length before the start and ends at most one record length past the
+end. A close moves the start, so the report behind a close is compared again
+in the cycle after, which costs one cycle per stripe. A closed stripe is taken
+in the cycle its predecessor is released and sized in the next cycle. At three
+lanes the division by three is a product by a reciprocal, whose two halves are
+registered before the rounding sum, so sizing takes a second cycle there. The
+stripe is launched once its data is staged, its location is offered and its
+lanes are ready. The data and lane checks are registered from their ports, and
+the dealer starts its pass in the cycle after the launch, so that the location
+offer does not reach the dealer. The lane
+engine registers each beat before the body CRC, so the CRC runs a cycle behind
+the beats, and it packs the trailer from the command in the cycle after taking
+it.
+
 The dealer keeps the lines it has asked for in a queue of five 256-bit lines
 in flops ahead of its two-line window. A line holds its place from the read
 request until the window takes it, about five cycles at one line every two,

@@ -115,7 +115,9 @@ module rfdr_lane_engine
   logic                              done_valid_q;
   logic                              done_fail_q;
   logic                              replay_q;
+  logic                              pack_q;
   logic                              prog_crc_last_q;
+  logic                              prog_crc_done_q;
 
   // erase
   logic                              erase_ready_q;
@@ -141,6 +143,7 @@ module rfdr_lane_engine
   logic        [BeatWidth-1:0]       rd_beat_q;
   logic                              rd_last_out_q;
   logic                              rd_crc_last_q;
+  logic                              rd_crc_done_q;
   logic        [         31:0]       rd_crc_q;
   logic                              rd_fail_valid;
   logic                              rd_fail_head;
@@ -154,6 +157,9 @@ module rfdr_lane_engine
   logic                              crc_init;
   logic                              crc_valid;
   logic        [         31:0]       crc_data;
+  logic                              crc_init_q;
+  logic                              crc_valid_q;
+  logic        [         31:0]       crc_data_q;
   logic        [         31:0]       crc;
 
   logic                              idle_q;
@@ -253,13 +259,11 @@ module rfdr_lane_engine
     end
   end
 
-  // packed once from the command, and word 2 again once the body crc is known
+  // Packed from the fields a cycle after the command is taken, and word 2 again once the body crc
+  // is known. The crc is not yet valid at the first packing, and word 2 leaves only after the body.
   always_comb begin
     trailer_source = fields_q;
     trailer_source.body_crc = crc;
-    if (prog_fire) begin
-      trailer_source = prog_i.trailer;
-    end
     trailer_words = trailer_pack(trailer_source);
   end
 
@@ -275,13 +279,17 @@ module rfdr_lane_engine
       done_fail_q       <= 1'b0;
       replay_q          <= 1'b0;
       spare_req_valid_q <= 1'b0;
+      pack_q            <= 1'b0;
       prog_crc_last_q   <= 1'b0;
+      prog_crc_done_q   <= 1'b0;
       body_beats_q      <= '0;
     end else begin
       done_valid_q      <= 1'b0;
       replay_q          <= 1'b0;
       spare_req_valid_q <= 1'b0;
+      pack_q            <= prog_fire;
       prog_crc_last_q   <= load && beat_q == LastBodyBeat;
+      prog_crc_done_q   <= prog_crc_last_q;
       prog_ready_q      <= 1'b0;
 
       if (wr_fire) begin
@@ -366,15 +374,18 @@ module rfdr_lane_engine
     end
   end
 
+  // the command is held while the engine is ready, so the last copy is the one taken
   always_ff @(posedge clk_i) begin
-    if (prog_fire) begin
+    if (prog_ready_q) begin
       fields_q    <= prog_i.trailer;
       body_tail_q <= prog_i.body_bytes[1:0];
+    end
+    if (pack_q) begin
       for (int unsigned w = 0; w < 4; w++) begin
         trailer_q[w] <= {secded_check(trailer_words[w]), trailer_words[w]};
       end
     end
-    if (prog_crc_last_q) begin
+    if (prog_crc_done_q) begin
       trailer_q[2] <= {secded_check(trailer_words[2]), trailer_words[2]};
     end
     if (pg_state_q == PgMapWait && map_rsp_valid_i && !map_for_read_q) begin
@@ -488,6 +499,7 @@ module rfdr_lane_engine
       rd_beat_q      <= '0;
       rd_last_out_q  <= 1'b0;
       rd_crc_last_q  <= 1'b0;
+      rd_crc_done_q  <= 1'b0;
       rd_sts_valid_q <= 1'b0;
       rd_sts_q       <= '0;
       rd_crc_q       <= '0;
@@ -499,7 +511,8 @@ module rfdr_lane_engine
         rd_beat_q <= rd_beat_q + 1'b1;
       end
       rd_crc_last_q <= rd_out_fire && rd_beat_q == LastBodyBeat;
-      if (rd_crc_last_q) begin
+      rd_crc_done_q <= rd_crc_last_q;
+      if (rd_crc_done_q) begin
         rd_crc_q <= crc;
       end
 
@@ -533,7 +546,7 @@ module rfdr_lane_engine
       .count_o(rd_fail_count)
   );
 
-  // body crc over the beats as they leave
+  // body crc over the beats as they leave, a cycle behind them
   always_comb begin
     if (pg_state_q != PgIdle) begin
       crc_valid = load && beat_q <= LastBodyBeat;
@@ -546,14 +559,26 @@ module rfdr_lane_engine
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_init_q  <= 1'b0;
+      crc_valid_q <= 1'b0;
+      crc_data_q  <= '0;
+    end else begin
+      crc_init_q  <= crc_init;
+      crc_valid_q <= crc_valid;
+      crc_data_q  <= crc_data;
+    end
+  end
+
   rfdr_crc32 #(
       .Bytes(4)
   ) u_crc (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .init_i  (crc_init),
-      .valid_i (crc_valid),
-      .data_i  (crc_data),
+      .init_i  (crc_init_q),
+      .valid_i (crc_valid_q),
+      .data_i  (crc_data_q),
       .nbytes_i(3'd4),
       .crc_o   (crc)
   );

@@ -33,6 +33,9 @@ module rfdr_stripe_book
   localparam int unsigned SealDepth = 2;
   localparam logic [1:0] SettleCycles = 2'd3;
   localparam pos_t LineMask = ~pos_t'(LineBytes - 1);
+  localparam int unsigned SpanWidth = 18;
+
+  typedef logic [SpanWidth-1:0] span_t;
 
   typedef struct packed {
     logic [LineWidth-1:0] line;
@@ -62,6 +65,20 @@ module rfdr_stripe_book
   logic                               rec_stale;
   logic                               stale_ok_q;
 
+  // record against the open stripe, known a cycle ahead of the step
+  logic                               known_q;
+  span_t                              span_q;
+  span_t                              lead_q;
+  logic                               past_q;
+  logic                               fits_q;
+  logic                               stale_q;
+  span_t                              load_span;
+  span_t                              load_lead;
+  span_t                              check_span;
+  span_t                              check_lead;
+  logic                               load_known;
+  logic                               check;
+
   // open stripe
   pos_t                               start_q;
   pos_t                               stop_q;
@@ -74,8 +91,6 @@ module rfdr_stripe_book
   pos_t                               eob_end_q;
 
   // step decode
-  logic     [                   15:0] hdr_offset;
-  pos_t                               end_diff;
   logic                               hdr_in;
   logic                               past;
   logic                               closes;
@@ -125,25 +140,73 @@ module rfdr_stripe_book
     end
   end
 
+  // A record that is stepped starts at most one record length before the stripe start and ends
+  // at most one record length past the stripe end, so its offsets from the start fit SpanWidth
+  // bits and the compares need not span the whole position.
+  assign load_span = span_t'(rpt.pos) + span_t'(rpt.size) - span_t'(start_q);
+  assign load_lead = span_t'(rpt.pos) - span_t'(start_q);
+  assign check_span = span_t'(rec_end_q) - span_t'(start_q);
+  assign check_lead = span_t'(rec_pos_q) - span_t'(start_q);
+
+  // Flags taken with a report hold only if the start and the capacity stay put in that cycle.
+  // Otherwise the record is checked again in the cycle after, which costs one cycle per stripe.
+  assign load_known = !(step && closes) && !stale_ok_q && (settle_q == '0) && !restart_i;
+  assign check = rec_valid_q && !known_q && (settle_q == '0) && !restart_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= 1'b0;
+      span_q  <= '0;
+      lead_q  <= '0;
+      past_q  <= 1'b0;
+      fits_q  <= 1'b0;
+      stale_q <= 1'b0;
+    end else begin
+      if (restart_i) begin
+        known_q <= 1'b0;
+      end else if (rpt_take) begin
+        known_q <= load_known;
+      end else if (check) begin
+        known_q <= 1'b1;
+      end else if (step && closes) begin
+        known_q <= 1'b0;
+      end
+
+      if (rpt_take) begin
+        span_q  <= load_span;
+        lead_q  <= load_lead;
+        past_q  <= load_span > span_t'(capacity_i);
+        fits_q  <= load_span == span_t'(capacity_i);
+        stale_q <= 1'b0;
+      end else if (check) begin
+        span_q  <= check_span;
+        lead_q  <= check_lead;
+        past_q  <= check_span > span_t'(capacity_i);
+        fits_q  <= check_span == span_t'(capacity_i);
+        stale_q <= stale_ok_q && $signed(rec_pos_q - expect_q) < 0;
+      end
+    end
+  end
+
   // step decode
-  assign hdr_offset = rec_pos_q[15:0] - start_q[15:0];
-  assign end_diff = rec_end_q - stop_q;
-  assign hdr_in = $signed(rec_pos_q - start_q) >= 0;
-  assign past = !end_diff[31] && (end_diff != '0);
+  assign hdr_in = !lead_q[SpanWidth-1];
+  assign past = past_q;
   assign eob_close = rec_eob_q && !past;
-  assign closes = past || eob_close || (end_diff == '0);
-  assign eob_bytes = rec_end_q[15:0] - start_q[15:0];
+  assign closes = past || eob_close || fits_q;
+  assign eob_bytes = span_q[15:0];
 
   assign first_lsn_merged = has_bytes_q ? first_lsn_q : rec_lsn_q;
-  assign first_hdr_merged = (first_hdr_q == NoHeader && hdr_in) ? hdr_offset : first_hdr_q;
+  assign first_hdr_merged = (first_hdr_q == NoHeader && hdr_in) ? lead_q[15:0] : first_hdr_q;
   assign end_lsn_merged = past ? run_end_lsn_q : rec_lsn_q;
 
   // reports of records sequenced before a restart in media fault lie below the restart position
   // and are dropped like the rest of the old generation
-  assign rec_stale = stale_ok_q && $signed(rec_pos_q - expect_q) < 0;
+  assign rec_stale = known_q && stale_q;
 
-  // a record that runs past the stripe end stays for the next stripe
-  assign step = rec_valid_q && !drop_i && !rec_stale && !restart_i && (settle_q == '0) &&
+  // A record that runs past the stripe end stays for the next stripe. A restart comes only on a
+  // quiesced log, where the last end-of-burst record has left, or in media fault, where drop_i
+  // holds the steps, so the restart is left out of the step.
+  assign step = rec_valid_q && known_q && !drop_i && !rec_stale && (settle_q == '0) &&
       (!closes || seal_fifo_ready);
   assign rec_pop = (rec_valid_q && (drop_i || rec_stale)) || (step && !past);
   assign seal_push = step && closes;
@@ -160,7 +223,7 @@ module rfdr_stripe_book
     seal_in.first_hdr   = first_hdr_merged;
   end
 
-  // open stripe
+  // open stripe, with the stop following the start a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q       <= '0;
@@ -174,6 +237,8 @@ module rfdr_stripe_book
       stale_ok_q    <= 1'b0;
       eob_end_q     <= '0;
     end else begin
+      stop_q <= start_q + pos_t'(capacity_i);
+
       if (restart_i) begin
         start_q     <= restart_pos_i;
         settle_q    <= SettleCycles;
@@ -181,12 +246,10 @@ module rfdr_stripe_book
         first_hdr_q <= NoHeader;
       end else if (settle_q != '0) begin
         // the capacity may follow the mode register a cycle or two after a restart
-        stop_q   <= start_q + pos_t'(capacity_i);
         settle_q <= settle_q - 1'b1;
       end else if (step) begin
         if (closes) begin
-          start_q <= seal_in.next;
-          stop_q <= eob_close ? rec_aligned_q + pos_t'(capacity_i) : stop_q + pos_t'(capacity_i);
+          start_q     <= seal_in.next;
           has_bytes_q <= 1'b0;
           first_hdr_q <= NoHeader;
         end else begin
@@ -256,14 +319,24 @@ module rfdr_stripe_book
   default disable iff (!rst_ni);
 
   // records arrive packed, and the one after an end-of-burst starts on the next line
-  assert property (rec_valid_q && !drop_i && !rec_stale |-> rec_pos_q == expect_q);
-  assert property (rec_valid_q && !drop_i && settle_q == '0 |-> !hdr_in || $signed(
-      rec_pos_q - stop_q
-  ) < 0);
+  assert property (rec_valid_q && known_q && !drop_i && !rec_stale |-> rec_pos_q == expect_q);
+  assert property (step |-> !hdr_in || lead_q < span_t'(capacity_i));
   assert property (start_q[4:0] == '0);
   assert property (seal_push |-> seal_in.valid_bytes != '0 && seal_in.valid_bytes <= capacity_i);
   assert property (seal_push |-> seal_fifo_ready);
   assert property (seal_count <= 2'(SealDepth));
-  assert property (settle_q == '0 |-> stop_q == start_q + pos_t'(capacity_i));
+  assert property (step |-> stop_q == start_q + pos_t'(capacity_i));
+  assert property (restart_i |-> !step);
+
+  // the narrow flags agree with the whole positions
+  assert property (step |-> past_q == ($signed(rec_end_q - stop_q) > 0));
+  assert property (step |-> fits_q == (rec_end_q == stop_q));
+  assert property (step |-> hdr_in == ($signed(rec_pos_q - start_q) >= 0));
+  assert property (step |-> span_q == span_t'(rec_end_q - start_q) && lead_q == span_t'(
+      rec_pos_q - start_q
+  ));
+  assert property (rec_valid_q && known_q |-> stale_q == (stale_ok_q && $signed(
+      rec_pos_q - expect_q
+  ) < 0));
 
 endmodule

@@ -74,10 +74,12 @@ module rfdr_stripe_deal
   line_t                                          win_b_q;
   logic                                           a_valid_q;
   logic                                           b_valid_q;
-  logic  [               2:0]                     word_q;
+  logic  [     LineWords-1:0]                     word_hot_q;
+  logic  [     LineWords-1:0]                     word_hot_next;
 
   // extraction
-  logic  [               3:0]                     word_sum;
+  logic  [     LineWords-1:0]                     need_mask;
+  logic  [     LineWords-1:0]                     shift_mask;
   logic                                           need_b;
   logic                                           shift;
   logic                                           extract;
@@ -158,10 +160,17 @@ module rfdr_stripe_deal
       .count_o(line_count)
   );
 
-  // group position in the window
-  assign word_sum = {1'b0, word_q} + {1'b0, lanes_q};
-  assign need_b = word_sum > 4'(LineWords);
-  assign shift = word_sum >= 4'(LineWords);
+  // Group position in the window, one-hot by first word. A group that starts at word w needs the
+  // second line when w + N > 8, and the window shifts once w + N reaches 8.
+  always_comb begin
+    for (int unsigned w = 0; w < LineWords; w++) begin
+      need_mask[w]  = 4'(w) + 4'(lanes_q) > 4'(LineWords);
+      shift_mask[w] = 4'(w) + 4'(lanes_q) >= 4'(LineWords);
+    end
+  end
+
+  assign need_b = (word_hot_q & need_mask) != '0;
+  assign shift = (word_hot_q & shift_mask) != '0;
   assign last_group = groups_left_q == 10'd1;
   assign extract = active_q && (groups_left_q != '0) && a_valid_q && (!need_b || b_valid_q) &&
       ((lane_ready | ~mask_q) == '1);
@@ -171,7 +180,10 @@ module rfdr_stripe_deal
 
   always_comb begin
     for (int unsigned k = 0; k < MaxLanes; k++) begin
-      group_words[k] = window_words[4'(word_q)+4'(k)];
+      group_words[k] = '0;
+      for (int unsigned w = 0; w < LineWords; w++) begin
+        group_words[k] |= {32{word_hot_q[w]}} & window_words[w+k];
+      end
       for (int unsigned b = 0; b < 4; b++) begin
         group_bytes[4*k+b] = (remain_q > 16'(4 * k + b)) ? group_words[k][8*b+:8] : PadByte;
       end
@@ -195,6 +207,16 @@ module rfdr_stripe_deal
 
   assign group_size = {lanes_q, 2'b00};
 
+  // the next group starts N words on, modulo the line
+  always_comb begin
+    case (lanes_q)
+      3'd2: word_hot_next = {word_hot_q[LineWords-3:0], word_hot_q[LineWords-1:LineWords-2]};
+      3'd3: word_hot_next = {word_hot_q[LineWords-4:0], word_hot_q[LineWords-1:LineWords-3]};
+      3'd4: word_hot_next = {word_hot_q[LineWords-5:0], word_hot_q[LineWords-1:LineWords-4]};
+      default: word_hot_next = {word_hot_q[LineWords-2:0], word_hot_q[LineWords-1]};
+    endcase
+  end
+
   // pass control and window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -205,7 +227,7 @@ module rfdr_stripe_deal
       remain_q      <= '0;
       a_valid_q     <= 1'b0;
       b_valid_q     <= 1'b0;
-      word_q        <= '0;
+      word_hot_q    <= LineWords'(1);
     end else begin
       if (start_i) begin
         active_q      <= groups_i != '0;
@@ -213,11 +235,11 @@ module rfdr_stripe_deal
         lanes_q       <= lanes_i;
         groups_left_q <= groups_i;
         remain_q      <= valid_bytes_i;
-        word_q        <= '0;
+        word_hot_q    <= LineWords'(1);
       end else if (extract) begin
         groups_left_q <= groups_left_q - 1'b1;
         remain_q      <= (remain_q > 16'(group_size)) ? remain_q - 16'(group_size) : '0;
-        word_q        <= shift ? 3'(word_sum - 4'(LineWords)) : word_q + lanes_q;
+        word_hot_q    <= word_hot_next;
         if (last_group) begin
           active_q <= 1'b0;
         end
@@ -327,6 +349,7 @@ module rfdr_stripe_deal
   assert property (start_i |-> lanes_i >= 3'd1 && lanes_i <= 3'(MaxLanes));
   assert property (start_i |-> (mask_i & ~((MaxLanes)'((1 << lanes_i) - 1))) == '0);
   assert property (extract |-> (lane_ready | ~mask_q) == '1);
+  assert property ($onehot(word_hot_q));
   assert property (extract && last_group |-> line_count == '0 && !fill_take && owed_q == '0 &&
                    lines_left_q == '0 && !stg_rvalid_i);
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks

@@ -5,21 +5,46 @@ module rfdr_stripe_size
     input  logic        rst_ni,
     input  logic [ 2:0] lanes_i,
     input  logic [15:0] valid_bytes_i,
+    output logic [23:0] third_high_o,
+    output logic [23:0] third_low_o,
+    input  logic [23:0] third_high_i,
+    input  logic [23:0] third_low_i,
     output logic [12:0] body_bytes_o,
     output logic [ 9:0] groups_o,
-    input  logic [ 9:0] groups_i,
     output logic [ 9:0] lines_o
 );
 
-  // three lanes divide by a reciprocal: (V + 2) / 3 and (V + 11) / 12 share the product V * 21846,
-  // exact for every valid count of a three-lane stripe
-  localparam logic [15:0] ThirdScale = 16'd21846;
+  // Three lanes divide by a reciprocal: (V + 2) / 3 and (V + 11) / 12 share the product V * 21846,
+  // exact for every valid count of a three-lane stripe. The product is formed from its two byte
+  // halves (V * 0x55 * 256 + V * 0x56), which are registered outside, so the multiply is split
+  // over two cycles.
+  localparam logic [7:0] ThirdHigh = 8'h55;
+  localparam logic [7:0] ThirdLow = 8'h56;
   localparam logic [31:0] ThirdBodyRound = 32'd43692;
   localparam logic [31:0] ThirdGroupRound = 32'd240306;
+  localparam int unsigned Digits = 8;
 
+  logic [ 1:0] digit_residue [  Digits];
+  logic [ 1:0] pair_residue  [Digits/2];
+  logic [ 1:0] half_residue  [Digits/4];
+  logic [ 1:0] residue;
   logic [31:0] third_product;
+  logic [ 1:0] low_pad;
+  logic [ 3:0] pad;
+  logic [16:0] line_round;
+  logic        line_carry;
+  logic [ 9:0] lines_even;
+  logic [ 9:0] lines_next;
 
-  assign third_product = 32'(valid_bytes_i) * 32'(ThirdScale);
+  function automatic logic [1:0] mod3_sum(input logic [1:0] a, input logic [1:0] b);
+    logic [2:0] sum;
+    sum = 3'(a) + 3'(b);
+    return (sum >= 3'd3) ? 2'(sum - 3'd3) : 2'(sum);
+  endfunction
+
+  assign third_high_o  = 24'(valid_bytes_i) * 24'(ThirdHigh);
+  assign third_low_o   = 24'(valid_bytes_i) * 24'(ThirdLow);
+  assign third_product = {third_high_i, 8'h00} + 32'(third_low_i);
 
   // bytes per unit ceil(V / N) and groups of 4N bytes
   always_comb begin
@@ -43,15 +68,46 @@ module rfdr_stripe_size
     endcase
   end
 
-  // staging lines that hold the groups, ceil(4NG / 32), from the registered group count so the
-  // reciprocal and this sum sit in separate cycles
+  // V mod 3 from the base-4 digits, since 4 is 1 mod 3
   always_comb begin
-    case (lanes_i)
-      3'd2: lines_o = 10'((11'(groups_i) + 11'd3) >> 2);
-      3'd3: lines_o = 10'(({2'b00, groups_i, 1'b0} + {3'b000, groups_i} + 13'd7) >> 3);
-      3'd4: lines_o = 10'((11'(groups_i) + 11'd1) >> 1);
-      default: lines_o = 10'((11'(groups_i) + 11'd7) >> 3);
-    endcase
+    for (int unsigned d = 0; d < Digits; d++) begin
+      digit_residue[d] = (valid_bytes_i[2*d+:2] == 2'd3) ? 2'd0 : valid_bytes_i[2*d+:2];
+    end
+    for (int unsigned d = 0; d < Digits / 2; d++) begin
+      pair_residue[d] = mod3_sum(digit_residue[2*d], digit_residue[2*d+1]);
+    end
+    for (int unsigned d = 0; d < Digits / 4; d++) begin
+      half_residue[d] = mod3_sum(pair_residue[2*d], pair_residue[2*d+1]);
+    end
+    residue = mod3_sum(half_residue[0], half_residue[1]);
+  end
+
+  // pad bytes that round V up to whole three-lane groups, (-V) mod 12
+  assign low_pad = 2'd0 - valid_bytes_i[1:0];
+
+  always_comb begin
+    pad = '0;
+    for (int unsigned p = 0; p < 12; p++) begin
+      if (2'(p % 3) == 2'((3 - 32'(residue)) % 3) && 2'(p) == low_pad) begin
+        pad = 4'(p);
+      end
+    end
+  end
+
+  // staging lines that hold the groups, ceil(4NG / 32). Groups of 4, 8 and 16 bytes tile a line,
+  // so that is ceil(V / 32). Three lanes add the pad, and the carry it makes past the line
+  // boundary picks the next line count, so the count does not wait for the residue.
+  assign line_round = 17'(valid_bytes_i) + 17'd31;
+  assign line_carry = 6'(line_round[4:0]) + 6'(pad) >= 6'd32;
+  assign lines_even = 10'(line_round >> 5);
+  assign lines_next = 10'((17'(valid_bytes_i) + 17'd63) >> 5);
+
+  always_comb begin
+    if (lanes_i == 3'd3 && line_carry) begin
+      lines_o = lines_next;
+    end else begin
+      lines_o = lines_even;
+    end
   end
 
   // assertions
@@ -63,20 +119,21 @@ module rfdr_stripe_size
   logic [31:0] lanes;
   logic [31:0] valid;
   logic        sized;
+  logic        divided;
 
   assign lanes = 32'(lanes_i);
   assign valid = 32'(valid_bytes_i);
   assign sized = lanes_i >= 3'd1 && lanes_i <= 3'(MaxLanes) && valid_bytes_i != '0 &&
       valid <= lanes * UnitBodyBytes;
+  assign divided = sized && (lanes_i != 3'd3 || (third_high_i == third_high_o &&
+      third_low_i == third_low_o));
 
-  assert property (sized |-> lanes * 32'(body_bytes_o) >= valid &&
+  assert property (divided |-> lanes * 32'(body_bytes_o) >= valid &&
                    lanes * 32'(body_bytes_o) < valid + lanes);
-  assert property (sized |-> 4 * lanes * 32'(groups_o) >= valid &&
+  assert property (divided |-> 4 * lanes * 32'(groups_o) >= valid &&
                    4 * lanes * 32'(groups_o) < valid + 4 * lanes);
-  assert property (lanes_i >= 3'd1 && lanes_i <= 3'(MaxLanes) && groups_i != '0 &&
-                   32'(groups_i) <= UnitBodyBytes / 4 |->
-                   LineBytes * 32'(lines_o) >= 4 * lanes * 32'(groups_i) &&
-                   LineBytes * 32'(lines_o) < 4 * lanes * 32'(groups_i) + LineBytes);
+  assert property (divided |-> LineBytes * 32'(lines_o) >= 4 * lanes * 32'(groups_o) &&
+                   LineBytes * 32'(lines_o) < 4 * lanes * 32'(groups_o) + LineBytes);
 `endif
 
 endmodule

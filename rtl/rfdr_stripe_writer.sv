@@ -43,9 +43,10 @@ module rfdr_stripe_writer
   localparam int unsigned LineWidth = $clog2(Cfg.StagingLines);
   localparam pos_t LineMask = ~pos_t'(LineBytes - 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     StIdle,
     StCalc,
+    StSize,
     StWait,
     StRun
   } state_e;
@@ -57,8 +58,10 @@ module rfdr_stripe_writer
   pos_t                      wr_pos_q;
   pos_t                      wr_pos_aligned_q;
   pos_t                      prog_pos_q;
-  pos_t                      fault_pos;
+  pos_t                      fault_pos_q;
   logic                      lsn_wr_q;
+  logic                      lsn_load_q;
+  lsn_t                      next_lsn_q;
   lsn_t                      lsn_loaded;
   lsn_t                      last_prog_lsn_q;
   logic                      gen_pending_q;
@@ -94,11 +97,16 @@ module rfdr_stripe_writer
   logic      [         12:0] body_bytes_q;
   logic      [          9:0] groups_q;
   logic      [          9:0] lines_q;
+  logic      [         23:0] third_high_q;
+  logic      [         23:0] third_low_q;
+  logic      [         23:0] size_third_high;
+  logic      [         23:0] size_third_low;
   logic      [         12:0] size_body_bytes;
   logic      [          9:0] size_groups;
   logic      [          9:0] size_lines;
-  logic                      data_ready;
-  logic                      lanes_free;
+  logic                      data_ready_q;
+  logic                      lanes_free_q;
+  logic                      take_window;
   logic                      launch;
   logic                      release_now;
 
@@ -113,8 +121,9 @@ module rfdr_stripe_writer
   logic                      loc_take_q;
 
   // dealing
-  logic                      deal_start;
-  logic      [ MaxLanes-1:0] deal_mask;
+  logic                      deal_start_q;
+  logic      [ MaxLanes-1:0] deal_mask_q;
+  logic                      deal_active;
   logic                      replay_go;
   logic                      pop;
   logic                      deal_busy;
@@ -128,6 +137,8 @@ module rfdr_stripe_writer
       wr_pos_q         <= '0;
       wr_pos_aligned_q <= '0;
       lsn_wr_q         <= 1'b0;
+      lsn_load_q       <= 1'b0;
+      next_lsn_q       <= '0;
     end else begin
       case (mode_i.lanes)
         3'd2: begin
@@ -152,13 +163,16 @@ module rfdr_stripe_writer
         end
       endcase
       wr_pos_q         <= wr_pos_i;
-      wr_pos_aligned_q <= (wr_pos_i + pos_t'(LineBytes - 1)) & LineMask;
+      wr_pos_aligned_q <= (wr_pos_q + pos_t'(LineBytes - 1)) & LineMask;
       lsn_wr_q         <= lsn_wr_i;
+      lsn_load_q       <= lsn_wr_q;
+      next_lsn_q       <= next_lsn_i;
     end
   end
 
-  // the next-lsn register shows a written value the cycle after the write strobe
-  assign lsn_loaded = next_lsn_i - 1'b1;
+  // The next-lsn register shows a written value the cycle after the write strobe. It is taken
+  // through a register here, so the load follows the strobe by two cycles.
+  assign lsn_loaded = next_lsn_q - 1'b1;
 
   rfdr_stripe_book #(
       .Cfg(Cfg)
@@ -170,7 +184,7 @@ module rfdr_stripe_writer
       .restart_pos_i     (seq_pos_i),
       .restart_lsn_i     (last_prog_lsn_q),
       .drop_i            (fault_q),
-      .lsn_load_i        (lsn_wr_q),
+      .lsn_load_i        (lsn_load_q),
       .lsn_load_value_i  (lsn_loaded),
       .rpt_valid_i       (rpt_valid_i),
       .rpt_ready_o       (rpt_ready_o),
@@ -189,35 +203,64 @@ module rfdr_stripe_writer
       .eob_end_o         (eob_end)
   );
 
-  // unit sizes of the stripe at the head, lines one cycle later from the registered groups
+  // unit sizes of the popped stripe, a cycle later for three lanes, whose products are registered
   rfdr_stripe_size u_size (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .lanes_i      (lanes_q),
-      .valid_bytes_i(seal_valid_bytes),
+      .valid_bytes_i(cur_valid_bytes_q),
+      .third_high_o (size_third_high),
+      .third_low_o  (size_third_low),
+      .third_high_i (third_high_q),
+      .third_low_i  (third_low_q),
       .body_bytes_o (size_body_bytes),
       .groups_o     (size_groups),
-      .groups_i     (groups_q),
       .lines_o      (size_lines)
   );
 
-  assign seal_ready = (state_q == StIdle) && !fault_q && !erase_fault_i && !mode_set_i;
+  // the next stripe is taken in the release cycle of the one before unless that one failed
+  assign seal_ready = ((state_q == StIdle) || (release_now && !fail_q)) && !fault_q &&
+      !erase_fault_i && !mode_set_i;
 
-  // program start
-  assign data_ready = $signed(wr_pos_q - cur_end_q) >= 0;
-  assign lanes_free = (prog_ready_i | ~lane_mask_q) == '1;
-  assign launch = (state_q == StWait) && data_ready && loc_valid_i && lanes_free && !deal_busy;
+  // Program start. The data and lane checks are registered from the ports. The data check is read
+  // only in the wait state, a cycle after the stripe end is loaded, and a free lane stays free
+  // until it is given a program.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_ready_q <= 1'b0;
+      lanes_free_q <= 1'b0;
+    end else begin
+      data_ready_q <= $signed(wr_pos_i - cur_end_q) >= 0;
+      lanes_free_q <= (prog_ready_i | ~lane_mask_q) == '1;
+    end
+  end
+
+  assign launch = (state_q == StWait) && data_ready_q && loc_valid_i && lanes_free_q && !deal_active;
   assign release_now = (state_q == StRun) && (done_mask_q == active_q) &&
-      (replay_pending_q == '0) && !deal_busy && (prog_valid_q == '0);
+      (replay_pending_q == '0) && !deal_active && (prog_valid_q == '0);
 
   // lowest lane waiting for a replay
   assign replay_pick = replay_pending_q & (~replay_pending_q + 1'b1);
-  assign replay_go = (state_q == StRun) && !deal_busy && (replay_pending_q != '0);
+  assign replay_go = (state_q == StRun) && !deal_active && (replay_pending_q != '0);
 
-  // a pass starts in the cycle of the decision
-  assign deal_start = launch || replay_go;
-  assign deal_mask = launch ? lane_mask_q : replay_pick;
-  assign pop = (state_q == StIdle) && seal_valid && seal_ready;
+  // A pass starts in the cycle after the decision, so the location offer, which is a port, does
+  // not reach the dealer. The lanes wait for the prefill either way.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deal_start_q <= 1'b0;
+      deal_mask_q  <= '0;
+    end else begin
+      deal_start_q <= launch || replay_go;
+      deal_mask_q  <= launch ? lane_mask_q : replay_pick;
+    end
+  end
+
+  assign deal_active = deal_busy || deal_start_q;
+  assign pop = seal_valid && seal_ready;
+
+  // The stripe fields follow the seal head whenever a pop may come, so the ports that gate the pop
+  // drive the state alone. The fields are read only after a pop.
+  assign take_window = (state_q == StIdle) || release_now;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,11 +278,13 @@ module rfdr_stripe_writer
       case (state_q)
         StIdle: begin
           if (pop) begin
-            state_q   <= StCalc;
-            cur_end_q <= seal_end;
+            state_q <= StCalc;
           end
         end
         StCalc: begin
+          state_q <= (lanes_q == 3'd3) ? StSize : StWait;
+        end
+        StSize: begin
           state_q <= StWait;
         end
         StWait: begin
@@ -266,12 +311,15 @@ module rfdr_stripe_writer
             replay_pending_q <= replay_pending_q | (replay_req_i & active_q);
           end
           if (release_now) begin
-            state_q  <= StIdle;
+            state_q  <= pop ? StCalc : StIdle;
             active_q <= '0;
           end
         end
         default: state_q <= StIdle;
       endcase
+      if (take_window) begin
+        cur_end_q <= seal_end;
+      end
       if (mode_set_i) begin
         state_q <= StIdle;
       end
@@ -280,7 +328,7 @@ module rfdr_stripe_writer
 
   // stripe fields and unit sizes
   always_ff @(posedge clk_i) begin
-    if (pop) begin
+    if (take_window) begin
       cur_line_q        <= seal_line;
       cur_next_q        <= seal_next;
       cur_valid_bytes_q <= seal_valid_bytes;
@@ -291,15 +339,18 @@ module rfdr_stripe_writer
       cur_first_hdr_q   <= seal_first_hdr;
     end
 
-    if (pop) begin
+    if (state_q == StCalc) begin
+      third_high_q <= size_third_high;
+      third_low_q  <= size_third_low;
+      lines_q      <= size_lines;
+    end
+    if (state_q == StCalc || state_q == StSize) begin
       body_bytes_q <= size_body_bytes;
       groups_q     <= size_groups;
     end
-    if (state_q == StCalc) begin
-      lines_q <= size_lines;
-    end
 
-    if (launch) begin
+    // reloaded through the wait, so the last copy is the one launched
+    if (state_q == StWait && prog_valid_q == '0) begin
       prog_q                         <= '0;
       prog_q.body_bytes              <= body_bytes_q;
       prog_q.trailer.first_lsn       <= cur_first_lsn_q;
@@ -322,8 +373,8 @@ module rfdr_stripe_writer
   ) u_deal (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (deal_start),
-      .mask_i       (deal_mask),
+      .start_i      (deal_start_q),
+      .mask_i       (deal_mask_q),
       .lanes_i      (lanes_q),
       .line_i       (cur_line_q),
       .valid_bytes_i(cur_valid_bytes_q),
@@ -343,10 +394,9 @@ module rfdr_stripe_writer
   // release, fault and generation
   // a mode command in media fault starts the generation behind every sequenced record, and the
   // framer may still be writing the dropped ones below it, so wr_pos can trail prog_pos a while
-  assign fault_pos = (wr_pos_q == eob_end) ? wr_pos_aligned_q : wr_pos_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fault_pos_q     <= '0;
       prog_pos_q      <= '0;
       last_prog_lsn_q <= '1;
       gen_pending_q   <= 1'b0;
@@ -354,17 +404,19 @@ module rfdr_stripe_writer
       stale_q         <= 1'b0;
       idle_q          <= 1'b1;
     end else begin
+      fault_pos_q <= (wr_pos_q == eob_end) ? (wr_pos_q + pos_t'(LineBytes - 1)) & LineMask : wr_pos_q;
+
       if (mode_set_i) begin
         prog_pos_q <= seq_pos_i;
       end else if (fault_q) begin
-        if ($signed(fault_pos - prog_pos_q) > 0) begin
-          prog_pos_q <= fault_pos;
+        if ($signed(fault_pos_q - prog_pos_q) > 0) begin
+          prog_pos_q <= fault_pos_q;
         end
       end else if (release_now && !fail_q) begin
         prog_pos_q <= cur_next_q;
       end
 
-      if (lsn_wr_q) begin
+      if (lsn_load_q) begin
         last_prog_lsn_q <= lsn_loaded;
       end else if (release_now && !fail_q) begin
         last_prog_lsn_q <= cur_end_lsn_q;
@@ -388,7 +440,7 @@ module rfdr_stripe_writer
         stale_q <= 1'b0;
       end
 
-      idle_q <= (state_q == StIdle) && (fault_q || !seal_valid) && !deal_busy;
+      idle_q <= (state_q == StIdle) && (fault_q || !seal_valid) && !deal_active;
     end
   end
 
@@ -419,6 +471,8 @@ module rfdr_stripe_writer
   end
   assert property (loc_take_o |-> $past(loc_valid_i));
   assert property (launch |-> !$isunknown({loc_i, body_bytes_q, groups_q, lines_q}));
+  assert property (launch |-> (prog_ready_i | ~lane_mask_q) == '1);
+  assert property (launch |-> $signed(wr_pos_q - cur_end_q) >= 0);
   assert property (launch |-> body_bytes_q != '0 && body_bytes_q <= 13'(UnitBodyBytes));
   assert property (mode_set_i |-> (state_q == StIdle && !seal_valid) || fault_q);
   assert property (mode_set_i |-> seq_pos_i[4:0] == '0);

@@ -37,6 +37,8 @@ module rfdr_stripe_deal_formal
   logic     [              12:0] body_bytes;
   logic     [               9:0] groups;
   logic     [               9:0] lines;
+  logic     [              23:0] third_high;
+  logic     [              23:0] third_low;
 
   // the stripe writer's own sizing, both of its steps in one cycle here
   rfdr_stripe_size u_size (
@@ -44,9 +46,12 @@ module rfdr_stripe_deal_formal
       .rst_ni       (rst_ni),
       .lanes_i      (lanes_i),
       .valid_bytes_i(valid_bytes_i),
+      .third_high_o (third_high),
+      .third_low_o  (third_low),
+      .third_high_i (third_high),
+      .third_low_i  (third_low),
       .body_bytes_o (body_bytes),
       .groups_o     (groups),
-      .groups_i     (groups),
       .lines_o      (lines)
   );
 
@@ -389,7 +394,7 @@ module rfdr_stripe_deal_formal
         if (dut.b_valid_q) assert (dut.a_valid_q);
         assert (taken_q >= count_t'(dut.a_valid_q) + count_t'(dut.b_valid_q));
         assert (32'(consumed) == (32'(pass_lanes_q) * 32'(done_groups)) >> 3);
-        assert (32'(dut.word_q) == ((32'(pass_lanes_q) * 32'(done_groups)) & 7));
+        assert (32'(dut.word_hot_q) == 32'(1) << ((32'(pass_lanes_q) * 32'(done_groups)) & 7));
         if (32'(pass_bytes_q) > group_bytes * 32'(done_groups)) begin
           assert (32'(dut.remain_q) == 32'(pass_bytes_q) - group_bytes * 32'(done_groups));
         end else begin

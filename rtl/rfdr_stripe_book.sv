@@ -58,7 +58,7 @@ module rfdr_stripe_book
   logic                               rec_valid_q;
   pos_t                               rec_pos_q;
   pos_t                               rec_end_q;
-  pos_t                               rec_aligned_q;
+  pos_t                               rec_aligned;
   lsn_t                               rec_lsn_q;
   logic                               rec_eob_q;
   logic                               rec_pop;
@@ -132,13 +132,15 @@ module rfdr_stripe_book
 
   always_ff @(posedge clk_i) begin
     if (rpt_take && rpt_valid) begin
-      rec_pos_q     <= rpt.pos;
-      rec_end_q     <= rpt.pos + pos_t'(rpt.size);
-      rec_aligned_q <= (rpt.pos + pos_t'(rpt.size) + pos_t'(LineBytes - 1)) & LineMask;
-      rec_lsn_q     <= rpt.lsn;
-      rec_eob_q     <= rpt.rtype == RecEob;
+      rec_pos_q <= rpt.pos;
+      rec_end_q <= rpt.pos + pos_t'(rpt.size);
+      rec_lsn_q <= rpt.lsn;
+      rec_eob_q <= rpt.rtype == RecEob;
     end
   end
+
+  // the line after an end-of-burst record
+  assign rec_aligned = (rec_end_q + pos_t'(LineBytes - 1)) & LineMask;
 
   // A record that is stepped starts at most one record length before the stripe start and ends
   // at most one record length past the stripe end, so its offsets from the start fit SpanWidth
@@ -214,7 +216,7 @@ module rfdr_stripe_book
   always_comb begin
     seal_in.line        = start_q[LineWidth+4:5];
     seal_in.stop        = eob_close ? rec_end_q : stop_q;
-    seal_in.next        = eob_close ? rec_aligned_q : stop_q;
+    seal_in.next        = eob_close ? rec_aligned : stop_q;
     seal_in.valid_bytes = eob_close ? eob_bytes : capacity_i;
     seal_in.eob         = eob_close;
     seal_in.first_lsn   = first_lsn_merged;
@@ -270,7 +272,7 @@ module rfdr_stripe_book
       if (restart_i) begin
         expect_q <= restart_pos_i;
       end else if (rec_pop && !rec_stale) begin
-        expect_q <= rec_eob_q ? rec_aligned_q : rec_end_q;
+        expect_q <= rec_eob_q ? rec_aligned : rec_end_q;
       end
 
       if (restart_i) begin

@@ -123,7 +123,7 @@ module rfdr_stripe_writer
   // dealing
   logic                      deal_start_q;
   logic      [ MaxLanes-1:0] deal_mask_q;
-  logic                      deal_active;
+  logic                      deal_running;
   logic                      replay_go;
   logic                      pop;
   logic                      deal_busy;
@@ -235,13 +235,13 @@ module rfdr_stripe_writer
     end
   end
 
-  assign launch = (state_q == StWait) && data_ready_q && loc_valid_i && lanes_free_q && !deal_active;
+  assign launch = (state_q == StWait) && data_ready_q && loc_valid_i && lanes_free_q && !deal_busy;
   assign release_now = (state_q == StRun) && (done_mask_q == active_q) &&
-      (replay_pending_q == '0) && !deal_active && (prog_valid_q == '0);
+      (replay_pending_q == '0) && !deal_busy && (prog_valid_q == '0);
 
   // lowest lane waiting for a replay
   assign replay_pick = replay_pending_q & (~replay_pending_q + 1'b1);
-  assign replay_go = (state_q == StRun) && !deal_active && (replay_pending_q != '0);
+  assign replay_go = (state_q == StRun) && !deal_busy && (replay_pending_q != '0);
 
   // A pass starts in the cycle after the decision, so the location offer, which is a port, does
   // not reach the dealer. The lanes wait for the prefill either way.
@@ -255,7 +255,7 @@ module rfdr_stripe_writer
     end
   end
 
-  assign deal_active = deal_busy || deal_start_q;
+  assign deal_busy = deal_running || deal_start_q;
   assign pop = seal_valid && seal_ready;
 
   // The stripe fields follow the seal head whenever a pop may come, so the ports that gate the pop
@@ -388,7 +388,7 @@ module rfdr_stripe_writer
       .wdata_valid_o(wdata_valid_o),
       .wdata_ready_i(wdata_ready_i),
       .wdata_o      (wdata_o),
-      .busy_o       (deal_busy)
+      .busy_o       (deal_running)
   );
 
   // release, fault and generation
@@ -404,7 +404,9 @@ module rfdr_stripe_writer
       stale_q         <= 1'b0;
       idle_q          <= 1'b1;
     end else begin
-      fault_pos_q <= (wr_pos_q == eob_end) ? (wr_pos_q + pos_t'(LineBytes - 1)) & LineMask : wr_pos_q;
+      // the aligned position lags wr_pos_q by a cycle, so this may fall short for a cycle but never
+      // runs ahead
+      fault_pos_q <= (wr_pos_q == eob_end) ? wr_pos_aligned_q : wr_pos_q;
 
       if (mode_set_i) begin
         prog_pos_q <= seq_pos_i;
@@ -440,7 +442,7 @@ module rfdr_stripe_writer
         stale_q <= 1'b0;
       end
 
-      idle_q <= (state_q == StIdle) && (fault_q || !seal_valid) && !deal_active;
+      idle_q <= (state_q == StIdle) && (fault_q || !seal_valid) && !deal_busy;
     end
   end
 

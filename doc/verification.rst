@@ -209,6 +209,12 @@ Features and cases
    * - durable barrier whose cover ends within 24 bytes of a stripe end, at
        every lane count, against two program times plus 30 cycles
      - ``top_barrier_stripe_end``
+   * - a gap after the last host record of a generation, closed by the
+       start of the next generation: a lost unit (failed page read or
+       uncorrectable trailer word) of a stripe that holds only a commit, and
+       a commit or end-of-burst record with an uncorrectable header or a bad
+       CRC, each followed by a mode command and a scan over both generations
+     - ``top_gap_closed_*``
    * - power cut during an erase-ahead and during a program retry
      - ``top_power_cut_erase``, ``top_power_cut_retry``
    * - a barrier's completion after those of the appends it covers, with
@@ -275,7 +281,8 @@ Figures
    * - barrier latency, idle log, every lane count and record size
      - ``top_perf_barrier_idle*``
    * - barrier latency under the throughput load
-     - ``top_perf_throughput_4*``, ``top_perf_throughput_1*``
+     - ``top_perf_throughput_4*``, ``top_perf_throughput_1*``,
+       ``top_loaded_*``
    * - scan rate of a clean four-lane 2 MiB log
      - ``top_perf_scan*`` (bytes read over the time from the first read),
        ``scanner_scan_rate*`` (log bytes over the whole scan, unit lane
@@ -287,6 +294,29 @@ target, a record that leaves no room for its commit in its stripe, a record
 larger than the room left behind a partly filled stripe and a record larger
 than a stripe. Each of them needs a second program time, and they are listed
 as known issues with their figures.
+
+The throughput tests place a durable barrier after every 256 KiB of payload.
+The ``top_loaded_*`` tests run the same load at the same rate of barriers,
+but place them where the staging window is weakest, and hold every barrier
+from the end of the warm-up on to the loaded target. The requirements give
+the barrier rate and not the spacing, so both patterns count as the stated
+load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Lanes
+     - Barrier placement
+   * - ``top_loaded_clustered_4_*``, ``top_loaded_clustered_1_*``
+     - 4, 1
+     - in pairs every 512 KiB, the second barrier 1 to 2C - 4,108 stream
+       bytes after the first, so that its cover ends within two stripes of
+       the first barrier's commit
+   * - ``top_loaded_full_unit_1_*``
+     - 1
+     - every 256 KiB, right behind a record of 4,041 to 4,052 payload bytes,
+       which starts its stripe and leaves no room for the commit in it
 
 Design review
 -------------

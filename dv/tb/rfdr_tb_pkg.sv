@@ -18,4 +18,6 @@ package rfdr_tb_pkg;
   `include "rfdr_ref_tests.svh"
   `include "rfdr_tests_faults.svh"
   `include "rfdr_tests_corners.svh"
+  `include "rfdr_tests_load.svh"
+  `include "rfdr_tests_gaps.svh"
 endpackage

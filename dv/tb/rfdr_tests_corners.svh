@@ -362,6 +362,6 @@ function automatic rfdr_test rfdr_make_corner_test(string name, rfdr_env env);
       rfdr_test_cover_order test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_load_test(name, env);
   endcase
 endfunction

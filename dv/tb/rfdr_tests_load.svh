@@ -13,6 +13,22 @@ class rfdr_test_loaded_barrier extends rfdr_test;
     max_cycles = 400_000 + longint'(barriers) * (lanes == 1 ? 180_000 : 60_000);
   endfunction
 
+  // the covers on the media must start their stripes, or the case was not built
+  function void check_stripe_starts(rfdr_cmd measured[$]);
+    rfdr_ref_scan_result walked;
+    int unsigned starting;
+    int at[lsn_t];
+    walked = env.model.walk(0, 0, 0, 1'b0);
+    foreach (walked.parsed[i]) if (walked.parsed[i].host()) at[walked.parsed[i].lsn] = i;
+    starting = 0;
+    foreach (measured[i]) begin
+      if (!measured[i].has_cover || !at.exists(measured[i].cover_lsn)) continue;
+      if (walked.parsed[at[measured[i].cover_lsn]].offset == 0) starting++;
+    end
+    rfdr_log::info($sformatf("%0d of %0d covers start their stripe", starting, measured.size()));
+    if (starting == 0) rfdr_log::error("scenario not reached: no cover starts its stripe");
+  endfunction
+
   virtual task run();
     longint unsigned since_barrier;
     longint unsigned since_first;
@@ -92,6 +108,7 @@ class rfdr_test_loaded_barrier extends rfdr_test;
                      measured[i].cq_cycle - measured[i].cover_cmd.cq_cycle
                      ));
     end
+    if (full_unit) check_stripe_starts(measured);
     void'(rfdr_perf::throughput(sb, window_start, load_end, lanes, 1'b0));
     rfdr_perf::barrier_latency(sb, window_start, 1'b1, lanes, 1'b1);
     env.report();

@@ -194,7 +194,10 @@ The staging ring is eight 1024 x 64 single-port macros, four side by side
 making one 256-bit line and two rows making 2,048 lines. The macros' inputs
 come straight from flops and their outputs are registered before any logic,
 because the macro's clock-to-output time is most of a cycle at the slow
-corner. A read returns three cycles after its grant. At full rate the framer
+corner. The address and data of the client that holds the grant are
+registered whether or not it is valid, and only the row request waits for
+the valid, so no client's valid fans out to the wide fields. A read returns
+three cycles after its grant. At full rate the framer
 writes one line every four cycles and the stripe writer reads one every two,
 so the port is at most 75% busy while logging. While scanning it is under 50%
 busy.
@@ -309,6 +312,19 @@ a cycle. The record parser checks headers and CRCs and hands records to the
 replay DMA, which writes long address-sequential bursts with the write
 address issued ahead of the data and at least eight bursts outstanding.
 
+Staging read data arrives late in the cycle, so the trailer check and the
+de-striper register it before any logic. The de-striper writes each returned
+line byte by byte into one of two group buffers in stream order (byte j of a
+group of N lines is byte j div N of lane j mod N) and sends a group by
+shifting it down one word per cycle, so no wide word select lies between the
+buffer and the parser. The parser decodes each header a cycle ahead from its
+byte window and starts a header step only when the window's first eight
+bytes held still for a cycle, which costs about one cycle per record. Its
+payload step size is registered with the remaining length. The controller
+registers the check's verdict and the slot's position before it decides, and
+a drain of the parser during a decision returns through the check step, so
+that the registered verdict sees the drained parser state.
+
 The replay DMA has a splitter per client, and the write address goes to the
 client that has a burst and room for its response, alternating when both
 have, so a scan whose responses lag never holds back a completion write. A
@@ -319,13 +335,15 @@ ended leaves its address in a queue of four. The address, write data and
 response channels are registered at the port.
 
 Each lane gathers eight read beats into one line and pauses its read while
-that line waits for staging. It decodes the body CRC word of each trailer as
-the line passes and reports only whether it matches the CRC of the read
-status, so the slots keep one bit per unit instead of the CRC. The lanes, the trailer check and the
-de-striper share the scanner's staging port round robin, and a choice is
-held until staging takes it, because staging needs a stable request. The
-de-striper's words pass through a skid buffer, so the parser's ready never
-reaches the line buffer or its counters.
+that line waits for staging. It decodes the body CRC word of each trailer at
+the line's seventh beat, one beat before the read status can arrive, and
+reports only whether it matches the CRC of the read status, so the slots keep
+one bit per unit instead of the CRC. The lanes, the trailer check and the
+de-striper share the scanner's staging port round robin. The choice goes
+into a request register, which drives staging straight from flops and holds
+the request until staging takes it, because staging needs a stable request.
+The de-striper's words pass through a skid buffer, so the parser's ready
+never reaches the group buffers or their counters.
 
 A unit that does not continue the log, or whose body CRC fails, is probed
 in the lane's next two unused spares, one after the other. No read ahead is

@@ -61,6 +61,8 @@ module rfdr_scan_check
   state_e                     state_q;
 
   // trailer reads and decode
+  logic                       line_valid_q;
+  logic        [       255:0] line_q;
   logic        [         1:0] rd_lane_q;
   logic                       rd_all_q;
   logic        [         1:0] raw_lane_q;
@@ -91,6 +93,10 @@ module rfdr_scan_check
   logic        [MaxLanes-1:0] cur_ok;
   logic        [MaxLanes-1:0] cur_good;
   logic        [MaxLanes-1:0] cur_stale;
+  logic        [MaxLanes-1:0] cur_ok_q;
+  logic        [MaxLanes-1:0] cur_good_q;
+  logic        [MaxLanes-1:0] cur_stale_q;
+  logic                       parser_ok_q;
   logic                       any_stale;
 
   // probes
@@ -105,10 +111,22 @@ module rfdr_scan_check
   logic                       probed_q;
   scan_rd_t    [MaxLanes-1:0] push_cmd_q;
 
-  // trailer decode of one returned line
+  // trailer decode of one returned line, registered first because staging read data arrives late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_valid_q <= 1'b0;
+    end else begin
+      line_valid_q <= trl_rvalid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    line_q <= trl_rdata_i;
+  end
+
   always_comb begin
     for (int w = 0; w < 4; w++) begin
-      raw_dec[w] = secded_decode(trl_rdata_i[64*w+:64]);
+      raw_dec[w] = secded_decode(line_q[64*w+:64]);
     end
     raw_fields =
         trailer_unpack({raw_dec[3].data, raw_dec[2].data, raw_dec[1].data, raw_dec[0].data});
@@ -135,6 +153,22 @@ module rfdr_scan_check
       cur_good[l] = cur_ok[l] && t_crc_q[l];
       cur_stale[l] = active[l] && t_dec_q[l] && t_pos_q[l] && (tf_q[l].lane_count_m1 == n_m1) &&
           ($signed(tf_q[l].epoch - target_epoch) < 0);
+    end
+  end
+
+  // The lane checks are registered for the classify step. The trailers are all in when the read
+  // step ends, and a drained parser state is let through a cycle before the step acts on it.
+  always_ff @(posedge clk_i) begin
+    cur_ok_q    <= cur_ok;
+    cur_good_q  <= cur_good;
+    cur_stale_q <= cur_stale;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parser_ok_q <= 1'b0;
+    end else begin
+      parser_ok_q <= parser_ok_i;
     end
   end
 
@@ -198,12 +232,12 @@ module rfdr_scan_check
     end else begin
       adopt_valid_o <= '0;
 
-      // trailer line capture and decode
-      if (trl_rvalid_i) begin
+      // trailer line decode
+      if (line_valid_q) begin
         raw_lane_q <= raw_lane_q + 1'b1;
         stored_q <= stored_q + 1'b1;
-        t_erased_q[raw_lane_q] <= &trl_rdata_i;
-        t_dec_q[raw_lane_q] <= !(&trl_rdata_i) && !slot_fail_i[raw_lane_q] &&
+        t_erased_q[raw_lane_q] <= &line_q;
+        t_dec_q[raw_lane_q] <= !(&line_q) && !slot_fail_i[raw_lane_q] &&
             !raw_dec[0].uncorrectable && !raw_dec[1].uncorrectable &&
             !raw_dec[2].uncorrectable && !raw_dec[3].uncorrectable &&
             (raw_dec[0].data[55:48] == TrailerMark);
@@ -237,7 +271,7 @@ module rfdr_scan_check
 
         // each lane ends final, or with a probe or a re-read of its own page queued
         ChClass: begin
-          if (!(gen && !parser_ok_i)) begin
+          if (!(gen && !parser_ok_q)) begin
             push_q <= '0;
             for (int l = 0; l < MaxLanes; l++) begin
               push_cmd_q[l].slot         <= slot_i;
@@ -246,14 +280,14 @@ module rfdr_scan_check
               // a lane outside the lane count keeps its verdict, because the count drops while lane 0
               // itself is being probed
               if (active[l] && (probe_q[l] == PrNone)) begin
-                orig_ok_q[l]     <= cur_ok[l];
-                orig_stale_q[l]  <= cur_stale[l];
+                orig_ok_q[l]     <= cur_ok_q[l];
+                orig_stale_q[l]  <= cur_stale_q[l];
                 orig_erased_q[l] <= t_erased_q[l];
-                fin_ok_q[l]      <= cur_ok[l];
-                fin_stale_q[l]   <= cur_stale[l];
+                fin_ok_q[l]      <= cur_ok_q[l];
+                fin_stale_q[l]   <= cur_stale_q[l];
                 fin_erased_q[l]  <= t_erased_q[l];
                 probe_q[l]       <= PrFinal;
-                if (!cur_good[l]) begin
+                if (!cur_good_q[l]) begin
                   if ((slot_phys_i[l] == 2'd0) && spare_next_valid_i[l][0]) begin
                     probe_q[l]              <= PrSpare0;
                     push_q[l]               <= 1'b1;
@@ -269,7 +303,7 @@ module rfdr_scan_check
                 fin_stale_q[l]  <= orig_stale_q[l];
                 fin_erased_q[l] <= orig_erased_q[l];
                 probe_q[l]      <= PrFinal;
-                if (cur_good[l]) begin
+                if (cur_good_q[l]) begin
                   fin_ok_q[l]      <= 1'b1;
                   fin_stale_q[l]   <= 1'b0;
                   fin_erased_q[l]  <= 1'b0;
@@ -330,7 +364,7 @@ module rfdr_scan_check
   end
 
   always_ff @(posedge clk_i) begin
-    if (trl_rvalid_i) begin
+    if (line_valid_q) begin
       tf_q[raw_lane_q] <= raw_fields;
     end
   end
@@ -342,7 +376,10 @@ module rfdr_scan_check
 
   assert property (trl_valid_o && !trl_ready_i |=> trl_valid_o && $stable(trl_line_o));
   assert property (1'b1 ##1 (trl_rvalid_i) |-> (state_q == ChRead));
+  assert property (1'b1 ##1 (line_valid_q) |-> (state_q == ChRead));
   assert property (1'b1 ##1 (check_i) |-> (state_q == ChIdle));
+  assert property (1'b1 ##1 ((state_q == ChClass) && !(gen && !parser_ok_q)) |->
+                   cur_ok_q == cur_ok && cur_good_q == cur_good && cur_stale_q == cur_stale);
   for (genvar l = 0; l < MaxLanes; l++) begin : g_probe_checks
     assert property (probe_valid_o[l] && !probe_ready_i[l] |=> probe_valid_o[l] && $stable(
         probe_o[l]

@@ -107,6 +107,8 @@ module rfdr_scan_ctrl
   slot_t                             ev_slot;
   block_t                            ev_block;
   page_t                             ev_page;
+  block_t                            ev_block_q;
+  page_t                             ev_page_q;
   logic                              ev_last_pos;
   logic          [MaxLanes-1:0]      slot_done;
   logic          [MaxLanes-1:0]      slot_fail;
@@ -118,6 +120,7 @@ module rfdr_scan_ctrl
   logic                              check_clear;
   logic                              verdict_valid;
   scan_verdict_t                     verdict;
+  scan_verdict_t                     verdict_q;
   logic                              need_parser;
 
 
@@ -189,10 +192,16 @@ module rfdr_scan_ctrl
   lsn_t                              good_next_q;
 
   assign ev_slot      = eval_q[SlotBits-1:0];
-  assign ev_last_pos  = (ev_block == LastBlock) && (ev_page == LastPage);
+  assign ev_last_pos  = (ev_block_q == LastBlock) && (ev_page_q == LastPage);
   assign inflight     = alloc_seq - eval_q;
   assign lap_room     = (lap_left_q != '0);
   assign jump_seg_idx = lap_t'({jump_block_q, PageBits'(0)});
+
+  // the slot's position is registered for the decision, which comes cycles after the slot
+  always_ff @(posedge clk_i) begin
+    ev_block_q <= ev_block;
+    ev_page_q  <= ev_page;
+  end
 
   if (Pages != (1 << PageBits)) begin : gen_pages_check
     $error("the scanner needs a power-of-two number of pages per block");
@@ -295,15 +304,21 @@ module rfdr_scan_ctrl
     logic [16:0] next_seg;
     next_seg = ((({1'b0, seg_from} >> SearchLog2) + 17'd1) << SearchLog2);
     seg_next = (next_seg >= 17'(LogBlocks)) ? '0 : next_seg[15:0];
-    idx_x    = lap_t'({ev_block, ev_page[PageBits-1:0]});
+    idx_x    = lap_t'({ev_block_q, ev_page_q[PageBits-1:0]});
     idx_seg  = lap_t'({seg_next, PageBits'(0)});
     jump_epoch = (idx_seg > idx_x) ? ev_epoch_q : ev_epoch_q + 1'b1;
   end
 
+  // The verdict is registered, and its inputs settle in the probe step, a cycle before the check
+  // reports it. A drain changes the parser state behind it, so a drain returns through the check step.
+  always_ff @(posedge clk_i) begin
+    verdict_q <= verdict;
+  end
+
   // what to do with the stripe just checked
-  assign good   = verdict.all_ok;
-  assign found  = verdict.all_ok && verdict.gen && verdict.adopt;
-  assign at_seg = (ev_page == '0) && (ev_block == seg_next);
+  assign good   = verdict_q.all_ok;
+  assign found  = verdict_q.all_ok && verdict_q.gen && verdict_q.adopt;
+  assign at_seg = (ev_page_q == '0) && (ev_block_q == seg_next);
 
   always_comb begin
     plan_gap            = 1'b0;
@@ -325,7 +340,7 @@ module rfdr_scan_ctrl
       if (found) begin
         plan_gap             = end_lost_q;
         plan_gap_data.closed = 1'b1;
-        plan_gap_data.last   = verdict.prev_last;
+        plan_gap_data.last   = verdict_q.prev_last;
         plan_found           = 1'b1;
         plan_close           = 1'b1;
         plan_good            = 1'b1;
@@ -339,15 +354,15 @@ module rfdr_scan_ctrl
       // one stripe ahead tells a dropped unit from a torn tail
       plan_gap_data.block = pend_block_q;
       plan_gap_data.page  = pend_page_q;
-      if (good && !verdict.gen) begin
+      if (good && !verdict_q.gen) begin
         plan_gap            = 1'b1;
         plan_gap_data.cause = CauseDroppedUnit;
-        plan_gap_data.last  = verdict.first_lsn;
+        plan_gap_data.last  = verdict_q.first_lsn;
         plan_good           = 1'b1;
       end else if (found) begin
         plan_gap             = 1'b1;
         plan_gap_data.closed = 1'b1;
-        plan_gap_data.last   = verdict.prev_last;
+        plan_gap_data.last   = verdict_q.prev_last;
         plan_found           = 1'b1;
         plan_close           = 1'b1;
         plan_good            = 1'b1;
@@ -359,13 +374,13 @@ module rfdr_scan_ctrl
     end else if (good) begin
       plan_found = found;
       plan_good  = 1'b1;
-    end else if (verdict.all_erased) begin
+    end else if (verdict_q.all_erased) begin
       plan_end = 1'b1;
-    end else if (verdict.stale) begin
+    end else if (verdict_q.stale) begin
       plan_gap            = 1'b1;
       plan_gap_data.cause = CauseStaleEpoch;
-      plan_gap_data.block = ev_block;
-      plan_gap_data.page  = ev_page;
+      plan_gap_data.block = ev_block_q;
+      plan_gap_data.page  = ev_page_q;
       plan_next           = NextFinish;
     end else begin
       plan_pend = 1'b1;
@@ -525,7 +540,7 @@ module rfdr_scan_ctrl
         EvDecide: begin
           if (plan_gap && !drain_ok_q) begin
             ev_q           <= EvDrain;
-            drain_return_q <= EvDecide;
+            drain_return_q <= EvCheck;
           end else begin
             ev_q            <= EvGap;
             next_q          <= plan_next;
@@ -547,22 +562,22 @@ module rfdr_scan_ctrl
             stripe_o.parse       <= plan_parse;
             stripe_o.restart     <= !started_q || plan_found;
             stripe_o.gen         <= plan_found;
-            stripe_o.prev_last   <= verdict.prev_last;
-            stripe_o.last_lsn    <= verdict.last_lsn;
-            stripe_o.lanes_m1    <= verdict.lanes_m1;
-            stripe_o.valid_bytes <= verdict.valid_bytes;
-            stripe_o.first_hdr   <= verdict.first_hdr;
-            stripe_o.block       <= ev_block;
-            stripe_o.page        <= ev_page;
+            stripe_o.prev_last   <= verdict_q.prev_last;
+            stripe_o.last_lsn    <= verdict_q.last_lsn;
+            stripe_o.lanes_m1    <= verdict_q.lanes_m1;
+            stripe_o.valid_bytes <= verdict_q.valid_bytes;
+            stripe_o.first_hdr   <= verdict_q.first_hdr;
+            stripe_o.block       <= ev_block_q;
+            stripe_o.page        <= ev_page_q;
             if (pend_q) pend_q <= 1'b0;
             if (plan_pend) begin
               pend_q       <= 1'b1;
-              pend_block_q <= ev_block;
-              pend_page_q  <= ev_page;
+              pend_block_q <= ev_block_q;
+              pend_page_q  <= ev_page_q;
             end
             if (plan_end) begin
               end_phase_q <= 2'd1;
-              end_ref_block_q <= ev_block;
+              end_ref_block_q <= ev_block_q;
               end_lost_q <= 1'b0;
             end
             if (plan_end_lost) begin
@@ -573,7 +588,7 @@ module rfdr_scan_ctrl
             if (plan_good) begin
               end_phase_q <= '0;
               end_lost_q  <= 1'b0;
-              if (plan_found) ev_epoch_q <= verdict.epoch;
+              if (plan_found) ev_epoch_q <= verdict_q.epoch;
             end
           end
         end
@@ -596,12 +611,12 @@ module rfdr_scan_ctrl
             if (release_good_q) begin
               started_q <= 1'b1;
               good_valid_q <= 1'b1;
-              good_next_q <= verdict.last_lsn + 1'b1;
-              lg_n_m1_q <= verdict.lanes_m1;
+              good_next_q <= verdict_q.last_lsn + 1'b1;
+              lg_n_m1_q <= verdict_q.lanes_m1;
 
-              end_block_q   <= (ev_page == LastPage) ?
-                  ((ev_block == LastBlock) ? '0 : ev_block + 1'b1) : ev_block;
-              end_page_q <= (ev_page == LastPage) ? '0 : ev_page + 1'b1;
+              end_block_q   <= (ev_page_q == LastPage) ?
+                  ((ev_block_q == LastBlock) ? '0 : ev_block_q + 1'b1) : ev_block_q;
+              end_page_q <= (ev_page_q == LastPage) ? '0 : ev_page_q + 1'b1;
               end_epoch_q <= ev_last_pos ? ev_epoch_q + 1'b1 : ev_epoch_q;
             end
             eval_q <= eval_q + 1'b1;
@@ -689,6 +704,10 @@ module rfdr_scan_ctrl
   assert property (1'b1 ##1 (free_i) |-> rel_q != free_seq);
   assert property (1'b1 ##1 (verdict_valid) |-> !need_parser);
   assert property (1'b1 ##1 ((ev_q == EvDecide)) |-> verdict_valid);
+  assert property (1'b1 ##1 ((ev_q == EvDecide)) |-> verdict_q == verdict);
+  assert property (1'b1 ##1 ((ev_q inside {EvDecide, EvRelease})) |-> ev_block_q == ev_block &&
+                   ev_page_q == ev_page);
+  assert property (1'b1 ##1 ((ev_q == EvRelease)) |-> verdict_q == verdict);
   assert property (1'b1 ##1 ((ev_q == EvDecide)) |-> !stripe_valid_o);
 
 endmodule

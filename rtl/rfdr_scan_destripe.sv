@@ -21,55 +21,60 @@ module rfdr_scan_destripe
     output logic                 idle_o
 );
 
-  logic                                          queue_valid;
-  logic                                          queue_ready;
-  scan_stripe_t                                  queue_head;
+  localparam int unsigned GroupWords = 4 * MaxLanes;
+
+  logic                                                  queue_valid;
+  logic                                                  queue_ready;
+  scan_stripe_t                                          queue_head;
 
   // the controller never has more stripes out than slots, so the queue count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [             1:0]               queue_count;
+  logic         [             1:0]                       queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                          take;
+  logic                                                  take;
 
-  logic                                          active_q;
+  logic                                                  active_q;
 
   // the parse flag is only looked at on intake
   /* verilator lint_off UNUSEDSIGNAL */
-  scan_stripe_t                                  cur_q;
+  scan_stripe_t                                          cur_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                          carry_restart_q;
-  logic                                          carry_gen_q;
-  logic                                          skip_stripe;
-  logic                                          restart_now;
+  logic                                                  carry_restart_q;
+  logic                                                  carry_gen_q;
+  logic                                                  skip_stripe;
+  logic                                                  restart_now;
 
   // read side
-  logic         [UnitLineBits-1:0]               issue_group_q;
-  logic         [             1:0]               issue_lane_q;
-  logic         [            15:0]               issue_base_q;
-  logic                                          issue_more;
-  logic                                          issue_room;
-  logic                                          rd_fire;
-  logic         [             1:0]               ret_lane_q;
-  logic                                          ret_buf_q;
-  logic         [             1:0][  3:0][255:0] lines_q;
-  logic         [             1:0]               full_q;
+  logic         [UnitLineBits-1:0]                       issue_group_q;
+  logic         [             1:0]                       issue_lane_q;
+  logic         [            15:0]                       issue_base_q;
+  logic         [            15:0]                       issue_next_base;
+  logic                                                  issue_more_q;
+  logic         [             1:0]                       ahead_q;
+  logic                                                  issue_last_lane;
+  logic                                                  rd_fire;
+  logic         [             1:0]                       ret_lane_q;
+  logic                                                  ret_buf_q;
+  logic                                                  cap_valid_q;
+  logic         [             1:0]                       cap_lane_q;
+  logic                                                  cap_buf_q;
+  logic                                                  cap_last_q;
+  logic         [           255:0]                       cap_data_q;
+  logic         [             1:0][GroupWords-1:0][63:0] group_q;
+  logic         [             1:0]                       full_q;
 
   // output side
-  logic                                          out_buf_q;
-  logic         [UnitLineBits-1:0]               out_group_q;
-  logic         [             3:0]               out_word_q;
-  logic         [            15:0]               out_pos_q;
-  logic                                          first_word_q;
-  logic                                          load;
-  logic                                          word_ready;
-  scan_word_t                                    word;
-  logic                                          last_in_group;
-  logic                                          last_in_stripe;
-  logic         [            15:0]               bytes_left;
-  logic         [             3:0][255:0]        out_lines;
-  logic         [             7:0][  7:0]        word_bytes;
+  logic                                                  out_buf_q;
+  logic         [             3:0]                       out_word_q;
+  logic         [            15:0]                       bytes_left_q;
+  logic                                                  first_word_q;
+  logic                                                  load;
+  logic                                                  word_ready;
+  scan_word_t                                            word;
+  logic                                                  last_in_group;
+  logic                                                  last_in_stripe;
 
   if (Cfg.StagingLines < ScanSlots * MaxLanes * UnitLines) begin : gen_staging_check
     $error("the scanner needs four stripes of four units in staging");
@@ -127,46 +132,75 @@ module rfdr_scan_destripe
   end
 
   // line reads, two line groups of buffer
-  assign issue_room = (issue_group_q - out_group_q) < UnitLineBits'(2);
-  assign issue_more = active_q && (issue_base_q < cur_q.valid_bytes);
-  assign rd_valid_o = issue_more && issue_room;
-  assign rd_line_o  = {cur_q.slot, issue_lane_q, issue_group_q};
-  assign rd_fire    = rd_valid_o && rd_ready_i;
+  assign issue_last_lane = (issue_lane_q == cur_q.lanes_m1);
+  assign issue_next_base = issue_base_q + {8'd0, cur_q.lanes_m1 + 3'd1, 5'd0};
+  assign rd_valid_o      = issue_more_q && !ahead_q[1];
+  assign rd_line_o       = {cur_q.slot, issue_lane_q, issue_group_q};
+  assign rd_fire         = rd_valid_o && rd_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_group_q <= '0;
       issue_lane_q  <= '0;
       issue_base_q  <= '0;
+      issue_more_q  <= 1'b0;
+      ahead_q       <= '0;
       ret_lane_q    <= '0;
       ret_buf_q     <= 1'b0;
-      full_q        <= '0;
     end else begin
       if (take) begin
         issue_group_q <= '0;
         issue_lane_q  <= '0;
         issue_base_q  <= '0;
+        issue_more_q  <= !skip_stripe;
+        ahead_q       <= '0;
         ret_lane_q    <= '0;
         ret_buf_q     <= 1'b0;
-      end else if (rd_fire) begin
-        if (issue_lane_q == cur_q.lanes_m1) begin
-          issue_lane_q  <= '0;
-          issue_group_q <= issue_group_q + 1'b1;
-          issue_base_q  <= issue_base_q + {8'd0, cur_q.lanes_m1 + 3'd1, 5'd0};
-        end else begin
-          issue_lane_q <= issue_lane_q + 1'b1;
+      end else begin
+        if (rd_fire) begin
+          if (issue_last_lane) begin
+            issue_lane_q  <= '0;
+            issue_group_q <= issue_group_q + 1'b1;
+            issue_base_q  <= issue_next_base;
+            issue_more_q  <= (issue_next_base < cur_q.valid_bytes);
+          end else begin
+            issue_lane_q <= issue_lane_q + 1'b1;
+          end
+        end
+        case ({
+          rd_fire && issue_last_lane, load && last_in_group
+        })
+          2'b10:   ahead_q <= ahead_q + 1'b1;
+          2'b01:   ahead_q <= ahead_q - 1'b1;
+          default: ;
+        endcase
+        if (rd_rvalid_i) begin
+          if (ret_lane_q == cur_q.lanes_m1) begin
+            ret_lane_q <= '0;
+            ret_buf_q  <= !ret_buf_q;
+          end else begin
+            ret_lane_q <= ret_lane_q + 1'b1;
+          end
         end
       end
-      if (rd_rvalid_i) begin
-        if (ret_lane_q == cur_q.lanes_m1) begin
-          ret_lane_q <= '0;
-          ret_buf_q  <= !ret_buf_q;
-        end else begin
-          ret_lane_q <= ret_lane_q + 1'b1;
-        end
-      end
+    end
+  end
+
+  // returned lines are registered before they are spread over the group
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_valid_q <= 1'b0;
+      cap_lane_q  <= '0;
+      cap_buf_q   <= 1'b0;
+      cap_last_q  <= 1'b0;
+      full_q      <= '0;
+    end else begin
+      cap_valid_q <= rd_rvalid_i;
+      cap_lane_q  <= ret_lane_q;
+      cap_buf_q   <= ret_buf_q;
+      cap_last_q  <= (ret_lane_q == cur_q.lanes_m1);
       for (int b = 0; b < 2; b++) begin
-        if (rd_rvalid_i && (ret_lane_q == cur_q.lanes_m1) && (ret_buf_q == 1'(b))) begin
+        if (cap_valid_q && cap_last_q && (cap_buf_q == 1'(b))) begin
           full_q[b] <= 1'b1;
         end else if (load && last_in_group && (out_buf_q == 1'(b))) begin
           full_q[b] <= 1'b0;
@@ -176,59 +210,55 @@ module rfdr_scan_destripe
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_rvalid_i) begin
-      lines_q[ret_buf_q][ret_lane_q] <= rd_rdata_i;
-    end
+    cap_data_q <= rd_rdata_i;
   end
 
-  // stream byte j of a group is byte j div N of lane j mod N, so byte k of word w is stream byte
-  // 8w + k, selected per lane count from the few words it can come from
-  assign out_lines = lines_q[out_buf_q];
-
-  always_comb begin
-    word_bytes = '0;
-    for (int k = 0; k < 8; k++) begin
-      for (int w = 0; w < 4 * MaxLanes; w++) begin
-        if (out_word_q == 4'(w)) begin
-          case (cur_q.lanes_m1)
-            2'd0: if (w < 4) word_bytes[k] = out_lines[0][8*(8*w+k)+:8];
-            2'd1: if (w < 8) word_bytes[k] = out_lines[(8*w+k)%2][8*((8*w+k)/2)+:8];
-            2'd2: if (w < 12) word_bytes[k] = out_lines[(8*w+k)%3][8*((8*w+k)/3)+:8];
-            default: word_bytes[k] = out_lines[(8*w+k)%4][8*((8*w+k)/4)+:8];
-          endcase
+  // Stream byte j of a group is byte j div N of lane j mod N, so each group byte is written from
+  // its own lane's line. The group being sent shifts down a word per load and is read at word 0,
+  // to avoid a wide word select. A group is never written while it is being sent.
+  always_ff @(posedge clk_i) begin
+    for (int b = 0; b < 2; b++) begin
+      if (load && (out_buf_q == 1'(b))) begin
+        for (int w = 0; w < GroupWords - 1; w++) begin
+          group_q[b][w] <= group_q[b][w+1];
+        end
+      end
+      for (int j = 0; j < 8 * GroupWords; j++) begin
+        for (int n = 1; n <= MaxLanes; n++) begin
+          if ((cur_q.lanes_m1 == 2'(n - 1)) && (j < 32 * n) && cap_valid_q &&
+              (cap_buf_q == 1'(b)) && (cap_lane_q == 2'(j % n))) begin
+            group_q[b][j/8][8*(j%8)+:8] <= cap_data_q[8*(j/n)+:8];
+          end
         end
       end
     end
   end
-  assign bytes_left = cur_q.valid_bytes - out_pos_q;
-  assign last_in_stripe = (bytes_left <= 16'd8);
+
+  assign last_in_stripe = (bytes_left_q <= 16'd8);
   assign last_in_group = last_in_stripe || (out_word_q == {cur_q.lanes_m1, 2'b11});
   assign load = active_q && full_q[out_buf_q] && word_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_buf_q    <= 1'b0;
-      out_group_q  <= '0;
       out_word_q   <= '0;
-      out_pos_q    <= '0;
+      bytes_left_q <= '0;
       first_word_q <= 1'b0;
       free_o       <= 1'b0;
     end else begin
       free_o <= 1'b0;
       if (take) begin
         out_buf_q    <= 1'b0;
-        out_group_q  <= '0;
         out_word_q   <= '0;
-        out_pos_q    <= '0;
+        bytes_left_q <= queue_head.valid_bytes;
         first_word_q <= 1'b1;
         free_o       <= skip_stripe;
       end else if (load) begin
         first_word_q <= 1'b0;
-        out_pos_q    <= out_pos_q + 16'd8;
+        bytes_left_q <= bytes_left_q - 16'd8;
         if (last_in_group) begin
-          out_word_q  <= '0;
-          out_buf_q   <= !out_buf_q;
-          out_group_q <= out_group_q + 1'b1;
+          out_word_q <= '0;
+          out_buf_q  <= !out_buf_q;
         end else begin
           out_word_q <= out_word_q + 1'b1;
         end
@@ -239,8 +269,8 @@ module rfdr_scan_destripe
 
   always_comb begin
     word           = '0;
-    word.data      = word_bytes;
-    word.nbytes    = last_in_stripe ? bytes_left[3:0] : 4'd8;
+    word.data      = group_q[out_buf_q][0];
+    word.nbytes    = last_in_stripe ? bytes_left_q[3:0] : 4'd8;
     word.restart   = first_word_q && cur_q.restart;
     word.gen       = first_word_q && cur_q.gen;
     word.first     = first_word_q;
@@ -276,5 +306,6 @@ module rfdr_scan_destripe
   assert property (rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(rd_line_o));
   assert property (1'b1 ##1 (rd_rvalid_i) |-> active_q);
   assert property (1'b1 ##1 (active_q) |-> cur_q.valid_bytes != '0);
+  assert property (1'b1 ##1 (cap_valid_q) |-> !full_q[cap_buf_q]);
 
 endmodule

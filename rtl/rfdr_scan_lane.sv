@@ -74,7 +74,7 @@ module rfdr_scan_lane
   secded_dec_t                     crc_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            trl_line;
-  logic        [       31:0]       trl_crc;
+  logic                            trl_crc_beat;
   logic        [       31:0]       trl_crc_q;
   logic                            trl_pending_q;
 
@@ -167,21 +167,22 @@ module rfdr_scan_lane
   assign stg_line_o = pend_line_q;
   assign stg_data_o = fill_q;
 
-  // the status can come with the last beat, so the trailer's crc word is then taken from the line
+  // The status can come with the last beat, so the trailer's crc word is taken at the beat
+  // before, once both of its halves are in the line.
   assign crc_word = secded_decode({fill_q[5], fill_q[4]});
   assign trl_line = beat_fire && line_full && (beat_q[9:3] == TrailerLine);
-  assign trl_crc = trl_line ? crc_word.data[31:0] : trl_crc_q;
+  assign trl_crc_beat = beat_fire && (beat_q == {TrailerLine, 3'd6});
 
   // a unit is reported once its status is in and its last line is in staging
   assign done_fire = (sts_count_q != '0) && (written_q != '0);
 
   always_ff @(posedge clk_i) begin
-    if (trl_line) begin
+    if (trl_crc_beat) begin
       trl_crc_q <= crc_word.data[31:0];
     end
     if (rd_sts_valid_i) begin
       sts_q[sts_wr_q].fail   <= rd_sts_i.fail;
-      sts_q[sts_wr_q].crc_ok <= (rd_sts_i.body_crc == trl_crc);
+      sts_q[sts_wr_q].crc_ok <= (rd_sts_i.body_crc == trl_crc_q);
     end
   end
 

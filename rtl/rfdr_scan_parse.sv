@@ -80,7 +80,7 @@ module rfdr_scan_parse
   scan_stats_t             stats_q;
   addr_t                   dest_q;
   logic        [31:0]      dest_off_q;
-  lsn_t        [ 1:0]      info_last_q;
+  lsn_t        [ 1:0]      info_next_q;
   block_t      [ 1:0]      info_block_q;
   page_t       [ 1:0]      info_page_q;
   logic        [ 4:0]      split_q;
@@ -116,23 +116,27 @@ module rfdr_scan_parse
   logic        [ 3:0]      need;
   logic                    starved;
   logic        [ 3:0]      consume;
+  logic        [ 3:0]      step_bytes;
   logic                    fire;
   logic                    restart_take;
   logic                    normal_take;
   logic                    flush_beat;
   logic        [63:0]      head_bytes;
   logic        [63:0]      chunk;
-  logic        [ 3:0]      pay_bytes;
+  logic        [ 3:0]      pay_bytes_q;
   logic        [ 4:0]      cnt_after;
   logic        [15:0][7:0] buf_after;
   logic        [15:0][7:0] word_in;
 
   // header decode
-
   // a corrected header and a clean one are treated alike
   /* verilator lint_off UNUSEDSIGNAL */
   secded_dec_t             hdr_dec;
+  secded_dec_t             hdr_dec_q;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ 7:0]      hdr_syndrome;
+  logic        [ 7:0]      hdr_check_q;
+  logic                    hdr_fresh_q;
 
   logic        [ 3:0]      hdr_type;
   logic        [15:0]      hdr_len;
@@ -148,24 +152,21 @@ module rfdr_scan_parse
   logic        [31:0]      crc_stored;
   logic        [31:0]      crc_expected;
 
-  rfdr_crc32 #(
-      .Bytes(8)
-  ) u_crc (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .init_i  (crc_init),
-      .valid_i (crc_valid),
-      .data_i  (chunk),
-      .nbytes_i(crc_nbytes),
-      .crc_o   (crc_result)
-  );
-
   // window on the next eight stream bytes
   assign head_bytes = buf_q[7:0];
   assign hdr_dec = secded_decode(head_bytes);
-  assign hdr_type = hdr_dec.data[3:0];
-  assign hdr_len = hdr_dec.data[23:8];
-  assign hdr_lsn = hdr_dec.data[55:24];
+  assign hdr_syndrome = secded_check(head_bytes[55:0]) ^ head_bytes[63:56];
+
+  // The header is decoded a cycle ahead, so the header step waits until the window has held still
+  // for a cycle. The corrected check byte is the one read, unless a check bit itself flipped.
+  always_ff @(posedge clk_i) begin
+    hdr_dec_q   <= hdr_dec;
+    hdr_check_q <= head_bytes[63:56] ^ (($countones(hdr_syndrome) == 1) ? hdr_syndrome : 8'h00);
+  end
+
+  assign hdr_type = hdr_dec_q.data[3:0];
+  assign hdr_len = hdr_dec_q.data[23:8];
+  assign hdr_lsn = hdr_dec_q.data[55:24];
   assign hdr_host = (hdr_type <= 4'hB);
   assign hdr_replay = hdr_host || (hdr_type == RecAbort);
   assign hdr_size = ({1'b0, hdr_len} + 17'd15) & 17'h1FFF8;
@@ -187,12 +188,11 @@ module rfdr_scan_parse
 
   // gap entries go out one cycle after the record step that found them
   assign stage_move = stage_valid_q && (!gap_valid_o || gap_ready_i);
-  assign stage_free = !stage_valid_q || stage_move;
+  assign stage_free = !stage_valid_q;
 
   // the first missing lsn follows the last replayed record while nothing was listed since it,
   // else the last lsn field of the stripe being parsed
-  assign gap_first = (stats_q.last_valid && !listed_since_i) ? last_plus1_q :
-      info_last_q[info_sel] + 1'b1;
+  assign gap_first = (stats_q.last_valid && !listed_since_i) ? last_plus1_q : info_next_q[info_sel];
 
   always_comb begin
     gap       = '0;
@@ -219,16 +219,14 @@ module rfdr_scan_parse
     if (state_q == PsCrc) info_sel = (split_q <= 5'd3);
   end
 
-  assign crc_stored = buf_q[3:0];
+  assign crc_stored   = buf_q[3:0];
   assign crc_expected = (rec_len_q == '0) ? '0 : (crc_wait_q ? crc_result : crc_q);
 
   // how many bytes the current step takes
-  assign pay_bytes = (rem_q < 16'd8) ? rem_q[3:0] : 4'd8;
-
   always_comb begin
     case (state_q)
       PsHdr:   need = 4'd8;
-      PsPay:   need = pay_bytes;
+      PsPay:   need = pay_bytes_q;
       PsCrc:   need = 4'd4;
       PsSkip:  need = 4'd1;
       default: need = 4'd0;
@@ -241,7 +239,7 @@ module rfdr_scan_parse
     fire = 1'b0;
     if (!starved && !abandon_i) begin
       case (state_q)
-        PsHdr:   fire = cmd_ready && beat_ready && stage_free;
+        PsHdr:   fire = cmd_ready && beat_ready && stage_free && hdr_fresh_q;
         PsPay:   fire = !rec_replay_q || beat_ready;
         PsCrc:   fire = (crc_ready_q || crc_wait_q) && stage_free;
         PsSkip:  fire = 1'b1;
@@ -251,26 +249,27 @@ module rfdr_scan_parse
   end
 
   always_comb begin
-    consume = '0;
-    if (fire) begin
-      case (state_q)
-        PsHdr:   consume = 4'd8;
-        PsPay:   consume = pay_bytes;
-        PsCrc:   consume = 4'd4;
-        PsSkip: begin
-          consume = (cnt_q > 5'd8) ? 4'd8 : cnt_q[3:0];
-          if (skip_q < 16'(consume)) consume = skip_q[3:0];
-        end
-        default: consume = '0;
-      endcase
-    end
+    step_bytes = '0;
+    case (state_q)
+      PsHdr:   step_bytes = 4'd8;
+      PsPay:   step_bytes = pay_bytes_q;
+      PsCrc:   step_bytes = 4'd4;
+      PsSkip: begin
+        step_bytes = (cnt_q > 5'd8) ? 4'd8 : cnt_q[3:0];
+        if (skip_q < 16'(step_bytes)) step_bytes = skip_q[3:0];
+      end
+      default: step_bytes = '0;
+    endcase
   end
+
+  assign consume = fire ? step_bytes : '0;
 
   // a restart waits until the old stream can make no more progress
   assign restart_take = word_valid_i && word_i.restart && !abandon_i && (beats_left_q == '0) &&
       ((state_q == PsStop) || (starved && !crc_wait_q));
   assign normal_take = word_valid_i && !word_i.restart && !abandon_i &&
-      ((state_q == PsStop) || ((state_q != PsFlush) && (cnt_after <= 5'd8)));
+      ((state_q == PsStop) || ((state_q != PsFlush) && ((cnt_q <= 5'd8) ||
+      (fire && (cnt_q <= 5'd8 + 5'(step_bytes))))));
   assign word_ready_o = restart_take || normal_take;
   assign flush_beat = (state_q == PsFlush) && beat_ready;
 
@@ -287,13 +286,14 @@ module rfdr_scan_parse
   always_comb begin
     chunk = '0;
     for (int i = 0; i < 8; i++) begin
-      if (4'(i) < pay_bytes) chunk[8*i+:8] = buf_q[i];
+      if (4'(i) < pay_bytes_q) chunk[8*i+:8] = buf_q[i];
     end
   end
 
+  // payload crc
   assign crc_valid  = fire && (state_q == PsPay);
   assign crc_init   = crc_valid && first_chunk_q;
-  assign crc_nbytes = pay_bytes;
+  assign crc_nbytes = pay_bytes_q;
 
   // replay outputs
   always_comb begin
@@ -304,7 +304,7 @@ module rfdr_scan_parse
     stage_load = 1'b0;
     stage_kind = GapHeader;
     if (fire && (state_q == PsHdr)) begin
-      if (hdr_dec.uncorrectable) begin
+      if (hdr_dec_q.uncorrectable) begin
         stage_load = 1'b1;
       end else begin
         if (hdr_replay_ok) begin
@@ -312,7 +312,7 @@ module rfdr_scan_parse
           cmd.addr   = dest_q + dest_off_q;
           cmd.bytes  = hdr_size;
           beat_valid = 1'b1;
-          beat.data  = {secded_check(hdr_dec.data), hdr_dec.data};
+          beat.data  = {hdr_check_q, hdr_dec_q.data};
           beat.last  = (hdr_len == '0);
         end
       end
@@ -401,7 +401,7 @@ module rfdr_scan_parse
       field_q       <= '0;
       field_valid_q <= 1'b0;
       last_plus1_q  <= 32'd1;
-      info_last_q   <= '0;
+      info_next_q   <= '0;
       recovered_o   <= 1'b0;
       jump_first_q  <= '0;
       jump_block_q  <= '0;
@@ -443,7 +443,7 @@ module rfdr_scan_parse
       end
       if ((restart_take || normal_take) && word_i.first) begin
         info_block_q <= {word_i.block, info_block_q[1]};
-        info_last_q  <= {word_i.last_lsn, info_last_q[1]};
+        info_next_q  <= {word_i.last_lsn + 1'b1, info_next_q[1]};
         info_page_q  <= {word_i.page, info_page_q[1]};
         split_q      <= restart_take ? '0 : cnt_after;
       end else begin
@@ -487,7 +487,7 @@ module rfdr_scan_parse
             if (skip_q == 16'(consume)) state_q <= PsHdr;
           end
           PsHdr: begin
-            if (hdr_dec.uncorrectable) begin
+            if (hdr_dec_q.uncorrectable) begin
               state_q   <= PsStop;
               faulted_q <= 1'b1;
               buf_q     <= '0;
@@ -513,7 +513,7 @@ module rfdr_scan_parse
           end
           PsPay: begin
             first_chunk_q <= 1'b0;
-            rem_q         <= rem_q - 16'(pay_bytes);
+            rem_q         <= rem_q - 16'(pay_bytes_q);
             if (rec_replay_q) begin
               beats_left_q <= beats_left_q - 1'b1;
               dest_off_q   <= dest_off_q + 32'd8;
@@ -562,11 +562,53 @@ module rfdr_scan_parse
     end
   end
 
+  // The payload step size is registered with the remaining length, which changes only in the
+  // header and payload steps, to keep the length compare off the step decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pay_bytes_q <= '0;
+    end else if (fire && (state_q == PsHdr)) begin
+      pay_bytes_q <= (hdr_len < 16'd8) ? hdr_len[3:0] : 4'd8;
+    end else if (fire && (state_q == PsPay)) begin
+      pay_bytes_q <= (rem_q - 16'(pay_bytes_q) < 16'd8) ? rem_q[3:0] - pay_bytes_q : 4'd8;
+    end
+  end
+
+  // the window's first eight bytes hold when nothing is consumed and no word lands in them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_fresh_q <= 1'b0;
+    end else begin
+      hdr_fresh_q <= !fire && !restart_take && !(normal_take && (cnt_q < 5'd8)) && !start_i &&
+          !abandon_i;
+    end
+  end
+
+  rfdr_crc32 #(
+      .Bytes(8)
+  ) u_crc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .init_i  (crc_init),
+      .valid_i (crc_valid),
+      .data_i  (chunk),
+      .nbytes_i(crc_nbytes),
+      .crc_o   (crc_result)
+  );
+
+  // The blocked flag is registered. The controller takes it as drained only after three cycles
+  // in a row with the de-striper idle, and with no word coming in the parser stays blocked.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_o <= 1'b0;
+    end else begin
+      blocked_o <= !word_valid_i && ((state_q == PsStop) || (starved && !crc_wait_q)) &&
+          !stage_valid_q && !gap_valid_o;
+    end
+  end
+
   assign stats_o = stats_q;
   assign faulted_o = faulted_q;
-  assign blocked_o = !word_valid_i && ((state_q == PsStop) || (starved && !crc_wait_q)) &&
-      !stage_valid_q &&
-      !gap_valid_o;
   assign idle_o = (state_q == PsStop) && !wr_cmd_valid_o && !wr_beat_valid_o && !gap_valid_o &&
       !stage_valid_q &&
       cmd_ready && beat_ready;
@@ -583,5 +625,11 @@ module rfdr_scan_parse
   assert property (1'b1 ##1 (stage_load) |-> stage_free);
   assert property (1'b1 ##1 ((state_q == PsFlush)) |-> beats_left_q != '0);
   assert property (1'b1 ##1 (abandon_i) |-> !fire);
+  assert property ((state_q == PsPay) |-> pay_bytes_q == ((rem_q < 16'd8) ? rem_q[3:0] : 4'd8));
+  assert property (fire && (state_q == PsHdr) |-> hdr_dec_q == hdr_dec);
+  assert property (fire && (state_q == PsHdr) && !hdr_dec.uncorrectable |->
+                   hdr_check_q == secded_check(
+      hdr_dec.data
+  ));
 
 endmodule

@@ -60,93 +60,94 @@ module rfdr_scanner
     logic     destripe;
   } stg_tagged_t;
 
-  state_e                                    state_q;
-  logic                                      scan_ready_q;
-  logic                                      start;
-  logic         [               15:0]        tag_q;
-  addr_t                                     result_q;
-  logic         [               15:0]        outstanding_q;
-  logic                                      write_error_q;
-  logic                                      report_write;
+  state_e                             state_q;
+  logic                               scan_ready_q;
+  logic                               start;
+  logic         [        15:0]        tag_q;
+  addr_t                              result_q;
+  logic         [        15:0]        outstanding_q;
+  logic                               write_error_q;
+  logic                               report_write;
 
   // internal channels
-  logic         [       MaxLanes-1:0]        lane_cmd_valid;
-  logic         [       MaxLanes-1:0]        lane_cmd_ready;
-  scan_rd_t     [       MaxLanes-1:0]        lane_cmd;
-  logic         [       MaxLanes-1:0]        lane_done_valid;
-  scan_unit_t   [       MaxLanes-1:0]        lane_done;
-  logic         [       MaxLanes-1:0]        lane_idle;
-  logic         [       MaxLanes-1:0]        lane_stg_valid;
-  logic         [       MaxLanes-1:0]        lane_stg_ready;
-  scan_line_t   [       MaxLanes-1:0]        lane_stg_line;
-  logic         [       MaxLanes-1:0][255:0] lane_stg_data;
-  logic                                      trl_valid;
-  logic                                      trl_ready;
-  scan_line_t                                trl_line;
-  logic                                      trl_rvalid;
-  logic                                      stripe_valid;
-  logic                                      stripe_ready;
-  scan_stripe_t                              stripe;
-  logic                                      destripe_rd_valid;
-  logic                                      destripe_rd_ready;
-  scan_line_t                                destripe_rd_line;
-  logic                                      destripe_rvalid;
-  logic                                      free;
-  logic                                      destripe_idle;
-  logic                                      word_valid;
-  logic                                      word_ready;
-  scan_word_t                                word;
-  logic                                      abandon;
-  logic                                      close;
-  logic                                      listed_since_q;
-  logic                                      recovered;
-  logic                                      parse_blocked;
-  logic                                      parse_faulted;
-  logic                                      parse_idle;
-  scan_stats_t                               stats;
-  logic                                      parse_gap_valid;
-  logic                                      parse_gap_ready;
-  scan_gap_t                                 parse_gap;
-  logic                                      ctrl_gap_valid;
-  logic                                      ctrl_gap_ready;
-  scan_gap_t                                 ctrl_gap;
-  logic         [               15:0]        gap_count;
-  block_t                                    end_block;
-  page_t                                     end_page;
-  epoch_t                                    end_epoch;
-  logic                                      ctrl_done;
-  logic                                      report_busy;
-  logic                                      parse_cmd_valid;
-  logic                                      parse_cmd_ready;
-  wr_cmd_t                                   parse_cmd;
-  logic                                      parse_beat_valid;
-  logic                                      parse_beat_ready;
-  wr_beat_t                                  parse_beat;
-  logic                                      report_cmd_valid;
-  logic                                      report_cmd_ready;
-  wr_cmd_t                                   report_cmd;
-  logic                                      report_beat_valid;
-  logic                                      report_beat_ready;
-  wr_beat_t                                  report_beat;
-  block_t                                    start_block;
-  page_t                                     start_page;
-  epoch_t                                    start_epoch;
+  logic         [MaxLanes-1:0]        lane_cmd_valid;
+  logic         [MaxLanes-1:0]        lane_cmd_ready;
+  scan_rd_t     [MaxLanes-1:0]        lane_cmd;
+  logic         [MaxLanes-1:0]        lane_done_valid;
+  scan_unit_t   [MaxLanes-1:0]        lane_done;
+  logic         [MaxLanes-1:0]        lane_idle;
+  logic         [MaxLanes-1:0]        lane_stg_valid;
+  logic         [MaxLanes-1:0]        lane_stg_ready;
+  scan_line_t   [MaxLanes-1:0]        lane_stg_line;
+  logic         [MaxLanes-1:0][255:0] lane_stg_data;
+  logic                               trl_valid;
+  logic                               trl_ready;
+  scan_line_t                         trl_line;
+  logic                               trl_rvalid;
+  logic                               stripe_valid;
+  logic                               stripe_ready;
+  scan_stripe_t                       stripe;
+  logic                               destripe_rd_valid;
+  logic                               destripe_rd_ready;
+  scan_line_t                         destripe_rd_line;
+  logic                               destripe_rvalid;
+  logic                               free;
+  logic                               destripe_idle;
+  logic                               word_valid;
+  logic                               word_ready;
+  scan_word_t                         word;
+  logic                               abandon;
+  logic                               close;
+  logic                               listed_since_q;
+  logic                               recovered;
+  logic                               parse_blocked;
+  logic                               parse_faulted;
+  logic                               parse_idle;
+  scan_stats_t                        stats;
+  logic                               parse_gap_valid;
+  logic                               parse_gap_ready;
+  scan_gap_t                          parse_gap;
+  logic                               ctrl_gap_valid;
+  logic                               ctrl_gap_ready;
+  scan_gap_t                          ctrl_gap;
+  logic         [        15:0]        gap_count;
+  block_t                             end_block;
+  page_t                              end_page;
+  epoch_t                             end_epoch;
+  logic                               ctrl_done;
+  logic                               report_busy;
+  logic                               parse_cmd_valid;
+  logic                               parse_cmd_ready;
+  wr_cmd_t                            parse_cmd;
+  logic                               parse_beat_valid;
+  logic                               parse_beat_ready;
+  wr_beat_t                           parse_beat;
+  logic                               report_cmd_valid;
+  logic                               report_cmd_ready;
+  wr_cmd_t                            report_cmd;
+  logic                               report_beat_valid;
+  logic                               report_beat_ready;
+  wr_beat_t                           report_beat;
+  block_t                             start_block;
+  page_t                              start_page;
+  epoch_t                             start_epoch;
 
   // staging arbiter
-  logic         [        Clients-1:0]        client_valid;
-  logic         [        Clients-1:0]        client_grant;
-  stg_tagged_t  [        Clients-1:0]        client_req;
-  logic         [$clog2(Clients)-1:0]        rr_q;
-  logic         [$clog2(Clients)-1:0]        pick;
-  logic                                      pick_valid;
-  logic         [$clog2(Clients)-1:0]        chosen;
-  logic         [$clog2(Clients)-1:0]        held_q;
-  logic                                      hold_q;
-  stg_tagged_t                               out_req;
-  logic                                      ret_valid;
-  logic                                      ret_ready;
-  logic                                      ret_destripe;
-  logic         [                3:0]        ret_count;
+  logic         [ Clients-1:0]        client_valid;
+  logic         [ Clients-1:0]        client_grant;
+  stg_tagged_t  [ Clients-1:0]        client_req;
+  logic         [ Clients-1:0]        after_q;
+  logic         [ Clients-1:0]        after_valid;
+  logic         [ Clients-1:0]        pick;
+  logic                               pick_valid;
+  stg_tagged_t                        pick_req;
+  logic                               stg_accept;
+  logic                               stg_valid_q;
+  stg_tagged_t                        stg_q;
+  logic                               ret_valid;
+  logic                               ret_ready;
+  logic                               ret_destripe;
+  logic         [         3:0]        ret_count;
 
   // command and completion
   assign start        = scan_valid_i && scan_ready_o;
@@ -415,43 +416,41 @@ module rfdr_scanner
     client_req[ClientDestripe].destripe = 1'b1;
   end
 
-  // round robin, and the choice is held until staging takes it, because staging needs a stable
-  // request and every client holds its own until granted
+  // Round robin into a request register, so staging sees the request straight from flops and
+  // every client holds its own request until it is taken into the register. The pick is the
+  // lowest valid client after the last one taken, else the lowest valid one.
+  assign after_valid = client_valid & after_q;
+  assign pick = (after_valid != '0) ? (after_valid & (~after_valid + 1'b1)) :
+      (client_valid & (~client_valid + 1'b1));
+  assign pick_valid = (client_valid != '0);
+
   always_comb begin
-    pick       = rr_q;
-    pick_valid = 1'b0;
-    for (int k = Clients - 1; k >= 0; k--) begin
-      int unsigned c;
-      c = 32'(rr_q) + k;
-      if (c >= Clients) c = c - Clients;
-      if (client_valid[c]) begin
-        pick       = ($clog2(Clients))'(c);
-        pick_valid = 1'b1;
+    pick_req = '0;
+    for (int c = 0; c < Clients; c++) begin
+      if (pick[c]) pick_req = pick_req | client_req[c];
+    end
+  end
+
+  assign stg_accept   = !stg_valid_q || stg_ready_i;
+  assign stg_valid_o  = stg_valid_q;
+  assign stg_o        = stg_q.req;
+  assign client_grant = stg_accept ? pick : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_q     <= '1;
+      stg_valid_q <= 1'b0;
+    end else if (stg_accept) begin
+      stg_valid_q <= pick_valid;
+      if (pick_valid) begin
+        after_q <= ~(pick | (pick - 1'b1));
       end
     end
   end
 
-  assign chosen      = hold_q ? held_q : pick;
-  assign stg_valid_o = hold_q || pick_valid;
-  assign out_req     = client_req[chosen];
-  assign stg_o       = out_req.req;
-
-  always_comb begin
-    client_grant = '0;
-    client_grant[chosen] = stg_valid_o && stg_ready_i;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_q   <= '0;
-      held_q <= '0;
-      hold_q <= 1'b0;
-    end else begin
-      hold_q <= stg_valid_o && !stg_ready_i;
-      held_q <= chosen;
-      if (stg_valid_o && stg_ready_i) begin
-        rr_q <= (chosen == ($clog2(Clients))'(Clients - 1)) ? '0 : chosen + 1'b1;
-      end
+  always_ff @(posedge clk_i) begin
+    if (stg_accept) begin
+      stg_q <= pick_req;
     end
   end
 
@@ -467,9 +466,9 @@ module rfdr_scanner
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
-      .valid_i(stg_valid_o && stg_ready_i && !out_req.req.we),
+      .valid_i(stg_valid_o && stg_ready_i && !stg_q.req.we),
       .ready_o(ret_ready),
-      .data_i (out_req.destripe),
+      .data_i (stg_q.destripe),
       .valid_o(ret_valid),
       .ready_i(stg_rvalid_i),
       .data_o (ret_destripe),
@@ -485,8 +484,9 @@ module rfdr_scanner
   default disable iff (!rst_ni);
 
   assert property (1'b1 ##1 (stg_rvalid_i) |-> ret_valid);
-  assert property (1'b1 ##1 (stg_valid_o && stg_ready_i && !out_req.req.we) |-> ret_ready);
-  assert property (1'b1 ##1 (hold_q) |-> client_valid[held_q]);
+  assert property (1'b1 ##1 (stg_valid_o && stg_ready_i && !stg_q.req.we) |-> ret_ready);
+  assert property ($onehot0(client_grant));
+  assert property (pick_valid |-> $onehot(pick));
   assert property (1'b1 ##1 (ret_count <= 4'd8));
   assert property (cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o));
   assert property (wr_cmd_valid_o && !wr_cmd_ready_i |=> wr_cmd_valid_o && $stable(wr_cmd_o));

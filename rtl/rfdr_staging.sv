@@ -137,9 +137,11 @@ module rfdr_staging
     end
   end
 
+  // The wide fields follow the grant alone, valid or not, so no client's valid fans out to them.
+  // They only reach the macros with a row request, which does wait for the valid.
   always_ff @(posedge clk_i) begin
     for (int unsigned client = 0; client < Clients; client++) begin
-      if (transfer[client]) begin
+      if (grant_q[client]) begin
         req_we_q    <= request[client].we;
         req_addr_q  <= request[client].line[MacroAddrWidth-1:0];
         req_wdata_q <= request[client].wdata;

@@ -310,7 +310,8 @@ module rfdr_scan_ctrl
   end
 
   // The verdict is registered, and its inputs settle in the probe step, a cycle before the check
-  // reports it. A drain changes the parser state behind it, so a drain returns through the check step.
+  // reports it. A drain changes the parser state behind it, so a drain returns through the check
+  // step.
   always_ff @(posedge clk_i) begin
     verdict_q <= verdict;
   end

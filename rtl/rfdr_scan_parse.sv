@@ -62,7 +62,8 @@ module rfdr_scan_parse
   logic        [13:0]      beats_left_q;
   logic                    crc_wait_q;
   logic                    crc_ready_q;
-  logic        [31:0]      crc_q;
+  logic                    crc_fresh_q;
+  logic                    crc_match_q;
   logic        [15:0]      skip_q;
 
   // lsn order and results
@@ -220,7 +221,7 @@ module rfdr_scan_parse
   end
 
   assign crc_stored   = buf_q[3:0];
-  assign crc_expected = (rec_len_q == '0) ? '0 : (crc_wait_q ? crc_result : crc_q);
+  assign crc_expected = (rec_len_q == '0) ? '0 : crc_result;
 
   // how many bytes the current step takes
   always_comb begin
@@ -241,7 +242,7 @@ module rfdr_scan_parse
       case (state_q)
         PsHdr:   fire = cmd_ready && beat_ready && stage_free && hdr_fresh_q;
         PsPay:   fire = !rec_replay_q || beat_ready;
-        PsCrc:   fire = (crc_ready_q || crc_wait_q) && stage_free;
+        PsCrc:   fire = (crc_ready_q || crc_wait_q) && stage_free && crc_fresh_q;
         PsSkip:  fire = 1'b1;
         default: fire = 1'b0;
       endcase
@@ -290,8 +291,7 @@ module rfdr_scan_parse
     end
   end
 
-  // payload crc
-  assign crc_valid  = fire && (state_q == PsPay);
+  assign crc_valid  = (state_q == PsPay) && !starved && (!rec_replay_q || beat_ready);
   assign crc_init   = crc_valid && first_chunk_q;
   assign crc_nbytes = pay_bytes_q;
 
@@ -320,7 +320,7 @@ module rfdr_scan_parse
       beat_valid = 1'b1;
       beat.data  = chunk;
       beat.last  = (rem_q <= 16'd8);
-    end else if (fire && (state_q == PsCrc) && ((crc_stored != crc_expected) || rec_bad_q)) begin
+    end else if (fire && (state_q == PsCrc) && (!crc_match_q || rec_bad_q)) begin
       stage_load = 1'b1;
       stage_kind = GapCrc;
     end else if (fire && (state_q == PsCrc) && rec_jump_q && (rec_base_q != jump_first_q)) begin
@@ -413,7 +413,6 @@ module rfdr_scan_parse
       beats_left_q  <= '0;
       crc_wait_q    <= 1'b0;
       crc_ready_q   <= 1'b0;
-      crc_q         <= '0;
       skip_q        <= '0;
       jump_q        <= 1'b0;
       faulted_q     <= 1'b0;
@@ -426,7 +425,6 @@ module rfdr_scan_parse
       crc_wait_q  <= 1'b0;
       recovered_o <= 1'b0;
       if (crc_wait_q) begin
-        crc_q       <= crc_result;
         crc_ready_q <= 1'b1;
       end
 
@@ -441,6 +439,7 @@ module rfdr_scan_parse
         buf_q <= buf_after;
         cnt_q <= cnt_after;
       end
+      // stripe info with its first word
       if ((restart_take || normal_take) && word_i.first) begin
         info_block_q <= {word_i.block, info_block_q[1]};
         info_next_q  <= {word_i.last_lsn + 1'b1, info_next_q[1]};
@@ -450,6 +449,7 @@ module rfdr_scan_parse
         split_q <= (split_q > 5'(consume)) ? split_q - 5'(consume) : '0;
       end
 
+      // record steps
       if (start_i) begin
         state_q       <= PsStop;
         buf_q         <= '0;
@@ -526,7 +526,7 @@ module rfdr_scan_parse
           end
           PsCrc: begin
             crc_ready_q <= 1'b0;
-            if ((crc_stored == crc_expected) && !rec_bad_q) begin
+            if (crc_match_q && !rec_bad_q) begin
               state_q       <= PsHdr;
               field_q       <= rec_base_q;
               field_valid_q <= 1'b1;
@@ -574,6 +574,19 @@ module rfdr_scan_parse
     end
   end
 
+  // The crc compare is registered, and the crc step waits until the window's first four bytes
+  // have held still for a cycle. The crc result holds from the last payload step on.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_fresh_q <= 1'b0;
+      crc_match_q <= 1'b0;
+    end else begin
+      crc_fresh_q <= !fire && !restart_take && !(normal_take && (cnt_q < 5'd4)) && !start_i &&
+          !abandon_i;
+      crc_match_q <= (crc_stored == crc_expected);
+    end
+  end
+
   // the window's first eight bytes hold when nothing is consumed and no word lands in them
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -584,6 +597,8 @@ module rfdr_scan_parse
     end
   end
 
+  // The crc steps run without the abandon, because an abandoned record is dropped and the next one
+  // starts the crc again.
   rfdr_crc32 #(
       .Bytes(8)
   ) u_crc (
@@ -627,6 +642,8 @@ module rfdr_scan_parse
   assert property (1'b1 ##1 (abandon_i) |-> !fire);
   assert property ((state_q == PsPay) |-> pay_bytes_q == ((rem_q < 16'd8) ? rem_q[3:0] : 4'd8));
   assert property (fire && (state_q == PsHdr) |-> hdr_dec_q == hdr_dec);
+  assert property (fire && (state_q == PsCrc) |-> crc_match_q == (crc_stored == crc_expected));
+  assert property (!abandon_i |-> crc_valid == (fire && (state_q == PsPay)));
   assert property (fire && (state_q == PsHdr) && !hdr_dec.uncorrectable |->
                    hdr_check_q == secded_check(
       hdr_dec.data

@@ -196,7 +196,9 @@ come straight from flops and their outputs are registered before any logic,
 because the macro's clock-to-output time is most of a cycle at the slow
 corner. The address and data of the client that holds the grant are
 registered whether or not it is valid, and only the row request waits for
-the valid, so no client's valid fans out to the wide fields. A read returns
+the valid, so no client's valid fans out to the wide fields. They are
+selected by a copy of the grant, so the grant that drives the clients'
+readies keeps a small load. A read returns
 three cycles after its grant. At full rate the framer
 writes one line every four cycles and the stripe writer reads one every two,
 so the port is at most 75% busy while logging. While scanning it is under 50%
@@ -318,9 +320,12 @@ line byte by byte into one of two group buffers in stream order (byte j of a
 group of N lines is byte j div N of lane j mod N) and sends a group by
 shifting it down one word per cycle, so no wide word select lies between the
 buffer and the parser. The parser decodes each header a cycle ahead from its
-byte window and starts a header step only when the window's first eight
-bytes held still for a cycle, which costs about one cycle per record. Its
-payload step size is registered with the remaining length. The controller
+byte window, together with its LSN order and the replay address, and starts a
+header step only when the window's first eight bytes held still for a cycle.
+The CRC compare is registered in the same way, so the CRC step waits until
+the first four bytes held still for a cycle. Together these cost about two
+cycles per record. The payload step size is registered with the remaining
+length. The controller
 registers the check's verdict and the slot's position before it decides, and
 a drain of the parser during a decision returns through the check step, so
 that the registered verdict sees the drained parser state.

@@ -146,12 +146,13 @@ module rfdr_scan_parse
   logic                    hdr_replay;
   logic                    hdr_len_ok;
   logic                    hdr_order_ok;
-  logic                    hdr_in_order;
+  logic                    hdr_in_order_q;
   logic                    hdr_bad;
   logic                    hdr_replay_ok;
   logic        [16:0]      hdr_size;
   logic        [31:0]      crc_stored;
   logic        [31:0]      crc_expected;
+  addr_t                   cmd_addr_q;
 
   // window on the next eight stream bytes
   assign head_bytes = buf_q[7:0];
@@ -182,8 +183,7 @@ module rfdr_scan_parse
   end
 
   // a bad lsn, type or length is reported where the record ends, as a bad crc would be
-  assign hdr_in_order = hdr_host ? (hdr_lsn == next_lsn_q) : (hdr_lsn == field_q);
-  assign hdr_order_ok = !field_valid_q || jump_q || hdr_in_order;
+  assign hdr_order_ok = !field_valid_q || jump_q || hdr_in_order_q;
   assign hdr_bad = !hdr_len_ok || !hdr_order_ok;
   assign hdr_replay_ok = hdr_replay && !hdr_bad;
 
@@ -309,7 +309,7 @@ module rfdr_scan_parse
       end else begin
         if (hdr_replay_ok) begin
           cmd_valid  = 1'b1;
-          cmd.addr   = dest_q + dest_off_q;
+          cmd.addr   = cmd_addr_q;
           cmd.bytes  = hdr_size;
           beat_valid = 1'b1;
           beat.data  = {hdr_check_q, hdr_dec_q.data};
@@ -574,6 +574,14 @@ module rfdr_scan_parse
     end
   end
 
+  // The lsn order and the replay address are registered with the header decode. Neither changes
+  // while the window holds still.
+  always_ff @(posedge clk_i) begin
+    hdr_in_order_q <= (hdr_dec.data[3:0] <= 4'hB) ? (hdr_dec.data[55:24] == next_lsn_q) :
+        (hdr_dec.data[55:24] == field_q);
+    cmd_addr_q <= dest_q + dest_off_q;
+  end
+
   // The crc compare is registered, and the crc step waits until the window's first four bytes
   // have held still for a cycle. The crc result holds from the last payload step on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -642,6 +650,9 @@ module rfdr_scan_parse
   assert property (1'b1 ##1 (abandon_i) |-> !fire);
   assert property ((state_q == PsPay) |-> pay_bytes_q == ((rem_q < 16'd8) ? rem_q[3:0] : 4'd8));
   assert property (fire && (state_q == PsHdr) |-> hdr_dec_q == hdr_dec);
+  assert property (fire && (state_q == PsHdr) |-> hdr_in_order_q == (hdr_host ?
+                   (hdr_lsn == next_lsn_q) : (hdr_lsn == field_q)));
+  assert property (fire && (state_q == PsHdr) |-> cmd_addr_q == dest_q + dest_off_q);
   assert property (fire && (state_q == PsCrc) |-> crc_match_q == (crc_stored == crc_expected));
   assert property (!abandon_i |-> crc_valid == (fire && (state_q == PsPay)));
   assert property (fire && (state_q == PsHdr) && !hdr_dec.uncorrectable |->

@@ -47,6 +47,7 @@ module rfdr_staging
   client_mask_t                                    valid;
   client_mask_t                                    grant_q;
   client_mask_t                                    grant_d;
+  client_mask_t                                    select_q;
   client_mask_t                                    pending;
   client_mask_t                                    transfer;
   client_t                                         last_q;
@@ -137,11 +138,17 @@ module rfdr_staging
     end
   end
 
-  // The wide fields follow the grant alone, valid or not, so no client's valid fans out to them.
-  // They only reach the macros with a row request, which does wait for the valid.
+  // The wide fields follow a copy of the grant alone, valid or not, so no client's valid fans out
+  // to them and the grant that drives the readies keeps a small load. They only reach the macros
+  // with a row request, which does wait for the valid. The copy is a plain data flop, because a
+  // reset copy of the grant would be merged with it.
+  always_ff @(posedge clk_i) begin
+    select_q <= grant_d;
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned client = 0; client < Clients; client++) begin
-      if (grant_q[client]) begin
+      if (select_q[client]) begin
         req_we_q    <= request[client].we;
         req_addr_q  <= request[client].line[MacroAddrWidth-1:0];
         req_wdata_q <= request[client].wdata;
@@ -205,6 +212,7 @@ module rfdr_staging
   end
 
   assert property ($onehot0(grant_q));
+  assert property ((transfer != '0) |-> select_q == grant_q);
   assert property ($onehot0(transfer));
   assert property (!$isunknown(valid));
   assert property (framer_valid_i |-> framer_i.we);

@@ -452,3 +452,14 @@ buffers than the resizer allows. That unit stops in clock tree synthesis. A
 virtual clock for the ports, with a latency that stands for the clock tree
 of the neighbouring units, would model the ports correctly and is not in
 place.
+
+Not every unit has been through this flow. On the RTL before the placed
+timing fixes, ``rfdr_regs`` passed every check. ``rfdr_staging`` stopped in
+clock tree synthesis as described above. ``rfdr_lane_engine``,
+``rfdr_rings``, ``rfdr_replay_dma`` and ``rfdr_space_mgr`` were still in
+detailed routing when the results were collected, and the other units
+(``rfdr_fetch_dma``, ``rfdr_sequencer``, ``rfdr_barrier_tracker``,
+``rfdr_framer``, ``rfdr_stripe_writer`` and the four scanner parts) were not
+run with this flow. An earlier fetch DMA run, with a margin of 0.2 ns on
+every register and none extra at the macros, routed with no violation and
+met setup at both corners but missed hold at the slow corner by 0.114 ns.

@@ -977,6 +977,16 @@ module tb_rfdr_sequencer;
     wait_drained(400000);
     check_phase(0);
 
+    phase = "completions held";
+    // refused appends and unknown opcodes while the completion queue is full
+    cpl_ready_pct = 0;
+    for (int i = 0; i < 24; i++) post_append(0, 4'hC);
+    for (int i = 0; i < 24; i++) post(8'd9);
+    repeat (3000) @(negedge clk);
+    cpl_ready_pct = 80;
+    wait_drained(200000);
+    check_phase(0);
+
     phase = "rate";
     // rate with a framer and writer that never stall
     rec_ready_pct = 100;

@@ -60,8 +60,9 @@ memory in LSN order, with a list of the gaps it found.
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
 mutants and formal. The test command is `make test`. On a clean clone on
-8 cores it took 21.5 minutes: lint 7 s, elab 12 s, test 800 s, coverage
-11 s, mutants 360 s and formal 97 s (a `make synth` ran beside it).
+8 cores it took 34 minutes: lint 13 s, elab 17 s, test 1,333 s, coverage
+12 s, mutants 547 s and formal 135 s, with a `make synth` and three layout
+runs beside it (load average 6 to 12).
 
 ## Features
 
@@ -98,36 +99,48 @@ per figure), from `make test` of the final tree.
 
 | figure | target | measured, worst | make target |
 |---|---|---|---|
-| payload throughput, four lanes | >= 600 MB/s | 635.9 MB/s (6 seeds) | `make test` (`top_perf_throughput_4*`) |
+| payload throughput, four lanes | >= 600 MB/s | 639.4 MB/s (6 seeds) | `make test` (`top_perf_throughput_4*`) |
 | payload throughput, one lane | >= 170 MB/s | 194.5 MB/s (7 seeds) | `make test` (`top_perf_throughput_1*`) |
-| loaded barrier latency, four lanes | <= 3,932 cycles | 3,845 | `make test` (`top_perf_throughput_4*`) |
+| loaded barrier latency, four lanes | <= 3,932 cycles | 3,838 | `make test` (`top_perf_throughput_4*`) |
 | loaded barrier latency, one lane | <= 3,932 cycles | 3,751 | `make test` (`top_perf_throughput_1*`) |
-| idle barrier latency, every lane count | <= 2,062 cycles | 1,998 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
-| scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 752.1 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
-| line and branch coverage, total | >= 90% | 98.9% lines, 99.0% branches, every file >= 92% | `make coverage` |
-| setup slack at 96 MHz, slow corner, before placement | >= 0 | +1.971 ns | `make synth` |
-| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -15.830 ns, 4,620 failing endpoints | `make synth` |
-| cells, flops and macros, full size | | 160,622 cells, 33,500 flops, 11 macros | `make synth` |
+| idle barrier latency, every lane count | <= 2,062 cycles | 2,003 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
+| scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 745.9 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
+| line and branch coverage, total | >= 90% | 99.4% lines, 99.3% branches, every file >= 91% | `make coverage` |
+| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` |
+| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -2.451 ns, 560 failing endpoints (+0.006 ns after `repair_timing`, for reference) | `make synth` |
+| cells, flops and macros, full size | | 173,966 cells, 35,891 flops, 11 macros | `make synth` |
 
 `make formal` proves the sequencer and the barrier tracker by k-induction at
 depth 8 with a reset allowed in any cycle (covers to depth 16 and 24), and the
 stripe dealer at one to four lanes by k-induction at depth 2 with the lane
-count changing between stripes (covers to depth 32). `make mutants` catches
-26 of the 30 planted faults with their tests and proves M30 equivalent. The
-other three are known issues.
+count changing between stripes (covers to depth 32). The planted-fault table
+holds 27 rows (three left it when the timing changes removed their lines).
+`make mutants` catches 23 with their tests, proves M30 equivalent with eqy,
+and proves M08, M17 and M26 equivalent by k-induction at depth 1 on a miter of
+the unchanged and the mutated module that `dv/miter.py` builds at run time,
+with the registers the mutation touches related by `dv/equiv/<row>.sv`. No
+row is waived.
 
 The idle-latency test also reports three cases that need a second program
-time (see the known issues), up to 3,972 cycles.
+time (see the known issues), up to 3,974 cycles.
 
 Layout (`make pnr`) runs unit by unit at full size, because the whole block
 is about four times what one run takes, and reduced sizes would shrink the
 very tables and buffers whose timing matters. The scanner is laid out as its
-four parts. Only one unit has finished, on an earlier revision of the fetch
-DMA (before its shared reorder ring and stray-response handling):
+four parts. Three units have passed every check of `make pnr` (all nets routed,
+no router DRC violation, no negative setup or hold slack at either corner),
+all on the revision before the present timing changes:
 
-| unit | cells | area | macros | slow setup / hold | fast setup / hold | routing |
-|---|---|---|---|---|---|---|
-| `rfdr_fetch_dma` | 10,735 | 0.188 mm2 | 2 | +2.541 / -0.114 ns | +5.350 / +0.004 ns | all nets routed, 0 DRC |
+| unit | cells | area | macros | slow setup / hold | fast setup / hold | routing | wall time |
+|---|---|---|---|---|---|---|---|
+| `rfdr_regs` | 2,900 | 0.047 mm2 | 0 | +0.603 / +0.280 ns | +2.761 / +0.193 ns | 3,267 nets, 0 DRC | 0.8 h |
+| `rfdr_lane_engine` | 5,438 | 0.095 mm2 | 0 | +3.061 / +0.317 ns | +3.730 / +0.193 ns | 5,772 nets, 0 DRC | 2.0 h |
+| `rfdr_replay_dma` | 9,825 | 0.172 mm2 | 0 | +3.486 / +0.311 ns | +6.324 / +0.180 ns | 9,967 nets, 0 DRC | 4.0 h |
+
+The other units have no result from the present flow (see the known issues).
+`make gate` passed on the netlist of `make synth` of that same earlier
+revision: the reset from X in Icarus, and the top-level test
+`smoke_one_append` on seeds 1 to 4 in Verilator.
 
 ## Known issues
 
@@ -137,60 +150,68 @@ with their reasons in `dv/known_issues.list`, which CI reports without
 failing.
 
 - The barrier whose cover ends within 12 bytes of a stripe end
-  (`top_barrier_stripe_end`) takes two program times plus 36 to 49 cycles
-  against the architecture's two program times plus 30, because each stripe
-  costs about 20 cycles of turnaround (release to launch, the lane prefill,
-  status to release). The same turnaround leaves a small margin for a loaded
-  barrier whose cover is staged just after its stripe opens behind a full
-  stripe (3,954 to 3,964 cycles seen in traces, not on a registered seed).
-  Dealing the next stripe during the current one's array time would remove
-  it, which changes the lockstep rule and the dealer proof.
+  (`top_barrier_stripe_end`) takes two program times plus up to 52 cycles
+  (3,984 cycles) against the architecture's two program times plus 30,
+  because each stripe costs about 20 cycles of turnaround (release to launch,
+  the lane prefill, status to release). The same turnaround leaves a small
+  margin for a loaded barrier whose cover is staged just after its stripe
+  opens behind a full stripe. Dealing the next stripe during the current
+  one's array time would remove it, which changes the lockstep rule and the
+  dealer proof.
+- Loaded durable barriers over the 3,932-cycle target, kept in the suite as
+  failing tests: a barrier whose cover is staged within two stripes of the
+  previous barrier's commit (`top_loaded_clustered_*`, up to 4,414 cycles at
+  four lanes and 5,073 at one lane, on three of ten seeds), and at one lane a
+  barrier right behind a record of 4,041 to 4,052 payload bytes that starts
+  its stripe and leaves no room for the commit (`top_loaded_full_unit_1_*`,
+  every seed, up to 5,443 cycles). Both loads keep the requirement's rate of
+  one durable barrier per 256 KiB.
 - Idle barriers that need a second program time, measured by
   `top_perf_barrier_idle` and not held to the one-program target: a record
-  that leaves no room for its commit in its stripe (up to 3,972 cycles), a
+  that leaves no room for its commit in its stripe (up to 3,974 cycles), a
   record larger than the room left behind a partly filled stripe (up to
-  3,358), and a record larger than a stripe (up to 3,955).
-- Found by reasoning, no test: two durable barriers within two stripes of
-  each other can take up to three program times, because stripes closed by a
-  commit are counted as bytes in the staging window; and at one lane a cover
-  of 4,041 to 4,052 payload bytes that starts a stripe leaves no room for its
-  commit, so a barrier right after it under load takes about three program
-  times.
-- The scanner unit test's scan-rate check now fails: its lane model never
+  3,424), and a record larger than a stripe (up to 3,958).
+- The scanner unit test's scan-rate check fails: its lane model never
   overlaps page reads with array time, and the spare probes at the erased end
-  of the log add about 18,500 cycles, so it reads at 708.7 MB/s. The check
+  of the log add about 18,500 cycles, so it reads at 703.4 MB/s. The check
   runs as its own tests (`scanner_scan_rate*`), and the other scanner unit
   tests skip it. `top_perf_scan`, with the flash model of the
-  specification, reads at 752.1 MB/s or more.
-- Three planted faults survive without an equivalence proof: M08, M17 and
-  M26. Each is argued equivalent, but eqy with induction or PDR did not
-  close, and only two rows of the table may be waived. M30 is proved
-  equivalent by `dv/equiv/M30.eqy` within `make mutants`.
-- Four cover bins of the gap cause crossed with the closed flag are never
-  hit. Two cannot be reached by the specification's rules (a closed stale
-  epoch, an open dropped-at-media-fault entry), and two need logs that no
-  test builds.
-- Timing after a global placement of the whole design fails at 96 MHz
-  (`make synth`): -15.830 ns worst setup slack, 4,620 failing endpoints, and
-  31,660 slew, load and fanout violations that `repair_design` left. The two
-  worst paths have a single stage of 7.6 ns and 12.9 ns, nets left unbuffered
-  across the die: the stripe writer's book (`rec_aligned_q` to `stop_q`) and
-  the de-striper's line register into the staging address. Behind them come
-  the framer (-4.9 ns, packing position into the CRC state), the barrier
-  tracker (-4.5 ns, head pointer to the completion register), the APB read
-  path of the bad-block table (-6.3 ns to `apb_rsp_o`), the sequencer
-  (-2.5 ns, stripe room update) and the replay DMA (-2.0 ns). Before
-  placement the slack is +1.971 ns. The paths that a trial placement of an
-  earlier revision showed as worst (sequencer dispatch, the rings' batch
-  arithmetic, the scanner's parse-to-destripe ready, the replay DMA's write
-  address) were registered or split, and none of them is among the worst now.
-- Layout: only `rfdr_fetch_dma` has been through `make pnr` (an earlier
-  revision, one attempt). It routes with no DRC violation and meets setup
-  at both corners, but misses hold at the slow corner by 0.114 ns. The other
-  14 runs have not been made.
-- Gate level: the reset check from X in Icarus passed on the netlist of
-  `make synth`. One top-level test on the netlist has not been run to the
-  end.
+  specification, reads at 745.9 MB/s or more.
+- Two cover bins of the gap cause crossed with the closed flag cannot be
+  reached by the specification's rules (a closed stale epoch, an open
+  dropped-at-media-fault entry) and are listed.
+- Timing after a global placement of the whole design fails at 96 MHz by
+  2.451 ns with 560 failing endpoints (`make synth`, after `repair_design`).
+  The same placement after `repair_timing`, which the layout flow also runs,
+  meets timing with +0.006 ns; the check stays on the stricter figure. The
+  failing paths: the lane engines' read beat from `flash_rsp_i` into `wr_q`
+  (-2.451 ns, 10 stages behind the 3.125 ns input budget), the scanner's lane
+  queue into the issue unit's `block_q` (-1.207 ns) and the stripe dealer's
+  lane count into its line queue (-0.434 ns, 440 endpoints). `make synth`
+  now gives every tie load its own tie cell and buffers the ports before
+  placing, as the layout flow does. The earlier -15.830 ns came from one tie
+  cell driving 25,508 constant loads, whose slew was carried through every
+  gate with a tied input. The register file, rings, space manager, both
+  DMAs, framer, barrier tracker, sequencer and staging buffer now pass with
+  no failing endpoint. The scan parser's CRC step (+0.38 ns) and the stripe
+  writer (+0.96 ns) meet timing alone (`make synth TOP=<unit>`) but short of
+  the 1 ns margin kept for the whole design.
+- Layout: only `rfdr_regs`, `rfdr_lane_engine` and `rfdr_replay_dma` pass
+  `make pnr`, on the
+  revision before the present timing changes. `rfdr_staging` stops in clock
+  tree synthesis: its request inputs miss hold by up to 1.278 ns and need more
+  hold buffers than the resizer allows, because the SDC launches inputs from
+  an ideal clock while the unit's 2.7 mm core has about 1.9 ns of clock tree.
+  The ports need a virtual clock whose latency stands for the neighbouring
+  units' tree. `rfdr_rings` and `rfdr_space_mgr` were
+  still routing when these results were taken. `rfdr_fetch_dma`,
+  `rfdr_sequencer` and `rfdr_barrier_tracker` stopped in clock tree synthesis
+  at a 0.4 ns hold margin on every register, since replaced, and
+  `rfdr_framer`, `rfdr_stripe_writer` and the four scanner parts were not
+  started. The earlier fetch DMA run (slow hold -0.114 ns at
+  an SRAM macro) led to the extra hold margin on the macros' clock pins.
+  Runs take 0.8 to 2.5 hours each, mostly pin access and detailed routing, so
+  no unit has had a second run with the present RTL.
 - Stream byte positions cross 2^32 only in the unit testbenches. At the top
   level it takes 4 GiB of logging, about 690 million cycles. LSNs cross 2^32
   at the top level (`top_lsn_wrap_cut_*`).
@@ -198,11 +219,15 @@ failing.
   out before the spare pool, so `top_spare_exhausted` exhausts the table, not
   the pool. The pool is emptied in the stripe writer and lane engine tests.
 - The framer's latency from the last payload beat to the record being staged
-  is 10 to 14 cycles, not one fixed figure.
+  is not one fixed figure (10 to 14 cycles when last measured, before the
+  framer's present pipeline).
 - An abort marker is sequenced when the fetch error is known, so a durable
   barrier issued before that point does not make the marker durable. The
   specification states this. The append's READ_ERROR completion still reports
   the failure.
-- The unit testbenches repeat the port maps of their units, and the stray
-  response handling of the two DMAs is written twice. The DMA testbenches
-  share one harness.
+- The register file, rings and space manager testbenches connect their units
+  by name with `.*`. The other unit testbenches still repeat their port maps;
+  the DMA testbenches keep theirs because renaming their signals changes
+  Verilator's random stimulus and loses a rare case in `replay_dma_seed2`.
+  The stray-response handling of the two DMAs is written twice, and the DMA
+  testbenches share one harness.

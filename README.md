@@ -127,7 +127,7 @@ time (see the known issues), up to 3,974 cycles.
 Layout (`make pnr`) runs unit by unit at full size, because the whole block
 is about four times what one run takes, and reduced sizes would shrink the
 very tables and buffers whose timing matters. The scanner is laid out as its
-four parts. Three units have passed every check of `make pnr` (all nets routed,
+four parts. Four units have passed every check of `make pnr` (all nets routed,
 no router DRC violation, no negative setup or hold slack at either corner),
 all on the revision before the present timing changes:
 
@@ -136,6 +136,7 @@ all on the revision before the present timing changes:
 | `rfdr_regs` | 2,900 | 0.047 mm2 | 0 | +0.603 / +0.280 ns | +2.761 / +0.193 ns | 3,267 nets, 0 DRC | 0.8 h |
 | `rfdr_lane_engine` | 5,438 | 0.095 mm2 | 0 | +3.061 / +0.317 ns | +3.730 / +0.193 ns | 5,772 nets, 0 DRC | 2.0 h |
 | `rfdr_replay_dma` | 9,825 | 0.172 mm2 | 0 | +3.486 / +0.311 ns | +6.324 / +0.180 ns | 9,967 nets, 0 DRC | 4.0 h |
+| `rfdr_rings` | 14,682 | 0.281 mm2 | 0 | +2.010 / +0.450 ns | +5.250 / +0.193 ns | 15,214 nets, 0 DRC | 4.1 h |
 
 The other units have no result from the present flow (see the known issues).
 `make gate` passed on the netlist of `make synth` of that same earlier
@@ -196,15 +197,15 @@ failing.
   no failing endpoint. The scan parser's CRC step (+0.38 ns) and the stripe
   writer (+0.96 ns) meet timing alone (`make synth TOP=<unit>`) but short of
   the 1 ns margin kept for the whole design.
-- Layout: only `rfdr_regs`, `rfdr_lane_engine` and `rfdr_replay_dma` pass
-  `make pnr`, on the
+- Layout: only `rfdr_regs`, `rfdr_lane_engine`, `rfdr_replay_dma` and
+  `rfdr_rings` pass `make pnr`, on the
   revision before the present timing changes. `rfdr_staging` stops in clock
   tree synthesis: its request inputs miss hold by up to 1.278 ns and need more
   hold buffers than the resizer allows, because the SDC launches inputs from
   an ideal clock while the unit's 2.7 mm core has about 1.9 ns of clock tree.
   The ports need a virtual clock whose latency stands for the neighbouring
-  units' tree. `rfdr_rings` and `rfdr_space_mgr` were
-  still routing when these results were taken. `rfdr_fetch_dma`,
+  units' tree. `rfdr_space_mgr` was still
+  routing when these results were taken. `rfdr_fetch_dma`,
   `rfdr_sequencer` and `rfdr_barrier_tracker` stopped in clock tree synthesis
   at a 0.4 ns hold margin on every register, since replaced, and
   `rfdr_framer`, `rfdr_stripe_writer` and the four scanner parts were not

@@ -198,21 +198,20 @@ failing.
   writer (+0.96 ns) meet timing alone (`make synth TOP=<unit>`) but short of
   the 1 ns margin kept for the whole design.
 - Layout: only `rfdr_regs`, `rfdr_lane_engine`, `rfdr_replay_dma` and
-  `rfdr_rings` pass `make pnr`, on the
-  revision before the present timing changes. `rfdr_staging` stops in clock
-  tree synthesis: its request inputs miss hold by up to 1.278 ns and need more
-  hold buffers than the resizer allows, because the SDC launches inputs from
-  an ideal clock while the unit's 2.7 mm core has about 1.9 ns of clock tree.
-  The ports need a virtual clock whose latency stands for the neighbouring
-  units' tree. `rfdr_space_mgr` was still
-  routing when these results were taken. `rfdr_fetch_dma`,
-  `rfdr_sequencer` and `rfdr_barrier_tracker` stopped in clock tree synthesis
-  at a 0.4 ns hold margin on every register, since replaced, and
-  `rfdr_framer`, `rfdr_stripe_writer` and the four scanner parts were not
-  started. The earlier fetch DMA run (slow hold -0.114 ns at
-  an SRAM macro) led to the extra hold margin on the macros' clock pins.
-  Runs take 0.8 to 2.5 hours each, mostly pin access and detailed routing, so
-  no unit has had a second run with the present RTL.
+  `rfdr_rings` pass `make pnr`, on the revision before the present timing
+  changes. `rfdr_staging` stops in clock tree synthesis: its request inputs
+  miss hold by up to 1.278 ns and need more hold buffers than the resizer
+  allows, because the SDC launches inputs from an ideal clock while the
+  unit's 2.7 mm core has about 1.9 ns of clock tree. The ports need a virtual
+  clock whose latency stands for the neighbouring units' tree.
+  `rfdr_space_mgr` was still routing when these results were taken.
+  `rfdr_fetch_dma`, `rfdr_sequencer` and `rfdr_barrier_tracker` stopped in
+  clock tree synthesis at a 0.4 ns hold margin on every register, since
+  replaced by extra margin on the SRAM macros' clock pins alone (an earlier
+  fetch DMA run missed hold by 0.114 ns at a macro). `rfdr_framer`,
+  `rfdr_stripe_writer` and the four scanner parts were not started. Runs
+  take 0.8 to 4.1 hours each on a loaded machine, mostly pin access and
+  detailed routing, so no unit has had a run with the present RTL.
 - Stream byte positions cross 2^32 only in the unit testbenches. At the top
   level it takes 4 GiB of logging, about 690 million cycles. LSNs cross 2^32
   at the top level (`top_lsn_wrap_cut_*`).

@@ -8,6 +8,9 @@ from pathlib import Path
 CORNERS = ("slow", "fast")
 SIGNOFF_FIELDS = {
     **{f"corner {corner} {check}": float for corner in CORNERS for check in ("setup", "hold")},
+    "clock tree latency fast earliest": float,
+    "clock tree latency slow latest": float,
+    **{f"io reference latency {corner}": float for corner in CORNERS},
     "cells": int,
     "cell area": float,
     "macros": int,
@@ -86,6 +89,9 @@ def main():
             f"macros {figures['macros']}  "
             + "  ".join(f"{corner} setup {figures[f'corner {corner} setup']:.3f} "
                         f"hold {figures[f'corner {corner} hold']:.3f}" for corner in CORNERS)
+            + f"  io clock {figures['io reference latency fast']:.2f}/"
+            f"{figures['io reference latency slow']:.2f} tree "
+            f"{figures['clock tree latency fast earliest']:.2f}..{figures['clock tree latency slow latest']:.2f}"
             + f"  routed {figures['routed nets']}  unrouted {figures['unrouted nets']}"
             f"  drc {violations}  wall {wall / 3600:.2f} h")
     verdict = f"FAIL {args.unit}: {', '.join(problems)}" if problems else f"PASS {args.unit}"

@@ -12,6 +12,24 @@ foreach corner $::env(CORNERS) {
   puts $report [format "corner %s hold %.3f" $corner [worst_slack -corner $corner -min]]
 }
 
+# the ports are timed against the clock at one register (see the sdc), so the spread of the tree
+# around that register is the error of the port constraints; the written sdc names the pin, and it
+# is found here again as the sdc chose it. With two corners the latest arrivals are the slow
+# corner's and the earliest the fast corner's.
+set io_reference {}
+set tree_earliest 1e9
+set tree_latest -1e9
+foreach pin [all_registers -clock_pins] {
+  lappend io_reference [get_full_name $pin]
+  set tree_earliest [expr {min($tree_earliest, [get_property $pin arrival_min_rise])}]
+  set tree_latest [expr {max($tree_latest, [get_property $pin arrival_max_rise])}]
+}
+set io_reference_pin [get_pins [lindex [lsort $io_reference] 0]]
+puts $report [format "clock tree latency fast earliest %.3f" $tree_earliest]
+puts $report [format "clock tree latency slow latest %.3f" $tree_latest]
+puts $report [format "io reference latency fast %.3f" [get_property $io_reference_pin arrival_min_rise]]
+puts $report [format "io reference latency slow %.3f" [get_property $io_reference_pin arrival_max_rise]]
+
 # cells by kind, fill and decap cells counted apart
 set cells 0
 set macros 0

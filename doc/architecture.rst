@@ -480,8 +480,17 @@ alone leaves to weak drivers. The target is checked on the slack after
 
 The clock is 10.417 ns (96 MHz). Every input and output carries a maximum
 delay of 3.125 ns and a minimum delay of 0.5 ns (inputs) or 0 ns (outputs),
-as set in ``syn/rfdr.sdc``. The only timing exception is ``rst_ni``, which is
-false from the port because it is released through ``rfdr_reset_sync``.
+as set in ``syn/rfdr.sdc``. The delays are referred to the clock as it
+arrives at one of the unit's own registers (the first by name), not at the
+clock port, because the logic on the other side of a port is clocked by the
+same balanced tree. Before clock tree synthesis that pin has no latency, so
+the figures of ``make synth`` are as with an ideal clock. After it, an ideal
+launch at the port would turn every input into a hold path as long as the
+whole tree and shorten every output's setup by the same amount. The error
+left is the unit's own skew around the reference register, and the layout
+report gives that register's latency beside the tree's earliest and latest
+arrival. The only timing exception is ``rst_ni``, which is false from the
+port because it is released through ``rfdr_reset_sync``.
 
 ``make pnr`` takes the units through the stock OpenROAD flow on SG13G2 with
 its SRAM macros, one unit at a time and each at its full configuration, from
@@ -520,16 +529,10 @@ The two-port 256x32 macro is 703 um wide, which is more than the side of the
 square core that 30% gives ``rfdr_scan_report``, so that unit is placed in a
 core sized for 20%.
 
-The input ports are constrained against the ideal clock, with a minimum
-input delay of 0.5 ns, while after clock tree synthesis the unit's own
-registers sit behind its clock tree. In a unit with a small core this costs
-a few hundred hold buffers on the input paths. ``rfdr_staging`` has a core of
-2.7 mm for its eight 1024x64 macros and a register clock tree of about
-1.9 ns, so its request inputs miss hold by up to 1.28 ns and need more hold
-buffers than the resizer allows. That unit stops in clock tree synthesis. A
-virtual clock for the ports, with a latency that stands for the clock tree
-of the neighbouring units, would model the ports correctly and is not in
-place.
+With the ports constrained against the ideal clock, ``rfdr_staging``, whose
+2.7 mm core gives its registers about 1.9 ns of clock tree, missed hold on its
+request inputs by up to 1.28 ns and needed more hold buffers than the resizer
+allows. The reference register above replaced that constraint.
 
 Not every unit has been through this flow. On the RTL before the placed
 timing fixes, ``rfdr_regs`` passed every check. ``rfdr_staging`` stopped in

@@ -76,7 +76,8 @@ module rfdr_lane_engine
   logic                              cmd_load_erase;
   logic                              cmd_load_read;
   logic                              sts_ready_q;
-  logic                              sts_fire;
+  logic                              sts_valid_q;
+  fl_sts_t                           sts_q;
   logic                              sts_prog;
   logic                              sts_erase;
   logic                              sts_read;
@@ -105,8 +106,12 @@ module rfdr_lane_engine
   logic        [          3:0][63:0] trailer_q;
   trl_fields_t                       trailer_source;
   logic        [          3:0][55:0] trailer_words;
-  logic                              wr_valid_q;
-  fl_beat_t                          wr_q;
+  logic                              unit_fed_q;
+  fl_beat_t                          beat_next;
+  logic                              wr_room;
+  logic                              wr_valid;
+  fl_beat_t                          wr_beat;
+  logic        [          1:0]       wr_count;
   logic                              wr_fire;
   logic                              from_wdata;
   logic                              load_slot;
@@ -199,11 +204,20 @@ module rfdr_lane_engine
     end
   end
 
-  // status routing by operation
-  assign sts_fire  = flash_rsp_i.sts_valid && sts_ready_q;
-  assign sts_prog  = sts_fire && flash_rsp_i.sts.op == FlProgram;
-  assign sts_erase = sts_fire && flash_rsp_i.sts.op == FlErase;
-  assign sts_read  = sts_fire && flash_rsp_i.sts.op == FlRead;
+  // status taken at the port and decoded a cycle later
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sts_valid_q <= 1'b0;
+      sts_q       <= '0;
+    end else begin
+      sts_valid_q <= flash_rsp_i.sts_valid && sts_ready_q;
+      sts_q       <= flash_rsp_i.sts;
+    end
+  end
+
+  assign sts_prog  = sts_valid_q && sts_q.op == FlProgram;
+  assign sts_erase = sts_valid_q && sts_q.op == FlErase;
+  assign sts_read  = sts_valid_q && sts_q.op == FlRead;
 
   // map port, program first
   assign map_busy  = map_req_valid_q || map_wait_q;
@@ -236,9 +250,9 @@ module rfdr_lane_engine
 
   // program sequence
   assign prog_fire = prog_valid_i && prog_ready_q;
-  assign wr_fire = wr_valid_q && flash_rsp_i.wr_ready;
+  assign wr_fire = wr_valid && flash_rsp_i.wr_ready;
   assign from_wdata = {1'b0, beat_q} < {1'b0, body_beats_q};
-  assign load_slot = (pg_state_q == PgData) && (!wr_valid_q || flash_rsp_i.wr_ready);
+  assign load_slot = (pg_state_q == PgData) && !unit_fed_q && wr_room;
   assign load = load_slot && (!from_wdata || wdata_valid_i);
   assign wdata_ready_o = load_slot && from_wdata;
 
@@ -274,7 +288,7 @@ module rfdr_lane_engine
       spares_used_q     <= '0;
       beat_q            <= '0;
       sent_q            <= '0;
-      wr_valid_q        <= 1'b0;
+      unit_fed_q        <= 1'b0;
       done_valid_q      <= 1'b0;
       done_fail_q       <= 1'b0;
       replay_q          <= 1'b0;
@@ -293,12 +307,11 @@ module rfdr_lane_engine
       prog_ready_q      <= 1'b0;
 
       if (wr_fire) begin
-        wr_valid_q <= 1'b0;
-        sent_q     <= sent_q + 1'b1;
+        sent_q <= sent_q + 1'b1;
       end
       if (load) begin
-        wr_valid_q <= 1'b1;
         beat_q     <= beat_q + 1'b1;
+        unit_fed_q <= beat_q == LastBeat;
       end
 
       case (pg_state_q)
@@ -323,23 +336,24 @@ module rfdr_lane_engine
         PgStart: begin
           if (cmd_load_prog) begin
             pg_state_q <= PgCmd;
+            beat_q     <= '0;
+            sent_q     <= '0;
+            unit_fed_q <= 1'b0;
           end
         end
         PgCmd: begin
           if (cmd_fire) begin
             pg_state_q <= PgData;
-            beat_q     <= '0;
-            sent_q     <= '0;
           end
         end
         PgData: begin
-          if (wr_fire && wr_q.last) begin
+          if (unit_fed_q && !wr_valid) begin
             pg_state_q <= PgStatus;
           end
         end
         PgStatus: begin
           if (sts_prog) begin
-            if (!flash_rsp_i.sts.fail) begin
+            if (!sts_q.fail) begin
               pg_state_q   <= PgIdle;
               prog_ready_q <= 1'b1;
               done_valid_q <= 1'b1;
@@ -394,11 +408,27 @@ module rfdr_lane_engine
     if (pg_state_q == PgSpare && spare_rsp_valid_i && spare_rsp_i.ok) begin
       prog_block_q <= spare_rsp_i.spare;
     end
-    if (load) begin
-      wr_q.data <= beat_data;
-      wr_q.last <= beat_q == LastBeat;
-    end
   end
+
+  // The channel's wr_ready is a late input with a long route, so it drives only the pointer and
+  // count of this two-entry queue, whose own ready is registered.
+  assign beat_next = '{data: beat_data, last: beat_q == LastBeat};
+
+  rfdr_fifo #(
+      .data_t(fl_beat_t),
+      .Depth (2)
+  ) u_wr_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(load),
+      .ready_o(wr_room),
+      .data_i (beat_next),
+      .valid_o(wr_valid),
+      .ready_i(flash_rsp_i.wr_ready),
+      .data_o (wr_beat),
+      .count_o(wr_count)
+  );
 
   // erase beside a program or read
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -421,7 +451,7 @@ module rfdr_lane_engine
       if (sts_erase) begin
         erase_busy_q       <= 1'b0;
         erase_done_valid_q <= 1'b1;
-        erase_fail_q       <= flash_rsp_i.sts.fail;
+        erase_fail_q       <= sts_q.fail;
       end
       erase_ready_q <= !(erase_valid_i && erase_ready_q) && !erase_held_q && !erase_busy_q &&
           !cmd_load_erase;
@@ -539,7 +569,7 @@ module rfdr_lane_engine
       .flush_i(1'b0),
       .valid_i(sts_read),
       .ready_o(rd_fail_ready),
-      .data_i (flash_rsp_i.sts.fail),
+      .data_i (sts_q.fail),
       .valid_o(rd_fail_valid),
       .ready_i(rd_fail_pop),
       .data_o (rd_fail_head),
@@ -588,8 +618,8 @@ module rfdr_lane_engine
     flash_req_o           = '0;
     flash_req_o.cmd_valid = cmd_valid_q;
     flash_req_o.cmd       = cmd_q;
-    flash_req_o.wr_valid  = wr_valid_q;
-    flash_req_o.wr        = wr_q;
+    flash_req_o.wr_valid  = wr_valid;
+    flash_req_o.wr        = wr_beat;
     flash_req_o.rd_ready  = rd_in_ready;
     flash_req_o.sts_ready = sts_ready_q;
   end
@@ -599,7 +629,7 @@ module rfdr_lane_engine
       idle_q <= 1'b1;
     end else begin
       idle_q <= (pg_state_q == PgIdle) && (rd_state_q == RdIdle) && (rd_out_q == '0) &&
-          !erase_held_q && !erase_busy_q && !cmd_valid_q && !wr_valid_q && !rd_valid_o &&
+          !erase_held_q && !erase_busy_q && !cmd_valid_q && !wr_valid && !rd_valid_o &&
           !rd_last_out_q && !rd_sts_valid_q && !done_valid_q;
     end
   end
@@ -627,7 +657,7 @@ module rfdr_lane_engine
 
   // channel handshakes
   assert property (cmd_valid_q && !flash_rsp_i.cmd_ready |=> cmd_valid_q && $stable(cmd_q));
-  assert property (wr_valid_q && !flash_rsp_i.wr_ready |=> wr_valid_q && $stable(wr_q));
+  assert property (wr_valid && !flash_rsp_i.wr_ready |=> wr_valid && $stable(wr_beat));
   assert property (cmd_valid_q |-> !cmd_load_prog && !cmd_load_erase && !cmd_load_read);
   assert property (prog_fire |-> prog_i.trailer.lane == 2'(Lane));
   assert property (prog_fire |-> prog_i.body_bytes <= 13'(UnitBodyBytes));
@@ -638,10 +668,11 @@ module rfdr_lane_engine
 
   // exactly one unit of beats per program and per read
   assert property (wr_fire |-> pg_state_q == PgData && sent_q < (BeatWidth + 1)'(UnitBeats));
-  assert property (wr_fire |-> wr_q.last == (sent_q == (BeatWidth + 1)'(UnitBeats - 1)));
-  assert property (load |-> wr_valid_q == 1'b0 || wr_fire);
+  assert property (wr_fire |-> wr_beat.last == (sent_q == (BeatWidth + 1)'(UnitBeats - 1)));
+  assert property (wr_count != '0 |-> pg_state_q == PgData);
+  assert property (unit_fed_q && pg_state_q == PgData |-> beat_q == '0 && !load);
   assert property (sts_prog |-> pg_state_q == PgStatus && sent_q == (BeatWidth + 1)'(UnitBeats));
-  assert property (pg_state_q == PgStatus |-> beat_q == '0 && !wr_valid_q);
+  assert property (pg_state_q == PgStatus |-> beat_q == '0 && unit_fed_q && !wr_valid);
   assert property (rd_in_fire |-> flash_rsp_i.rd.last == (rd_in_beat_q == LastBeat));
   assert property (rd_in_fire |-> rd_out_q != '0 && pg_state_q == PgIdle);
   assert property (rd_out_fire |-> rd_o.last == (rd_beat_q == LastBeat));

@@ -10,6 +10,8 @@ module tb_rfdr_lane_engine;
 
   flash_req_t  flash_req;
   flash_rsp_t  flash_rsp;
+  flash_req_t  model_req;
+  flash_rsp_t  model_rsp;
   logic        prog_valid;
   logic        prog_ready;
   prog_cmd_t   prog;
@@ -46,6 +48,12 @@ module tb_rfdr_lane_engine;
   int unsigned units;
   int unsigned seed;
   bit          do_reset;
+  bit          do_stall;
+  logic [3:0]  stall;
+  logic        rd_offered;
+  logic        sts_offered;
+  int unsigned stalled_cycles;
+  int unsigned stall_run;
   longint      cycle;
   int          errors;
 
@@ -119,12 +127,51 @@ module tb_rfdr_lane_engine;
   ) u_flash (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .req_i         (flash_req),
-      .rsp_o         (flash_rsp),
+      .req_i         (model_req),
+      .rsp_o         (model_rsp),
       .program_tail_i(942),
       .read_time_i   (ProgramCycles),
       .erase_time_i  (3000)
   );
+
+  // With +stall, each stream of the channel (command, write, read, status) is held back at random
+  // in a quarter of the cycles. The lane's own streams lose their ready, and the model's streams
+  // are delayed before they are offered, because an offered read beat or status stays valid.
+  always @(posedge clk) begin
+    stall       <= do_stall ? 4'($urandom) & 4'($urandom) : '0;
+    rd_offered  <= flash_rsp.rd_valid && !flash_req.rd_ready;
+    sts_offered <= flash_rsp.sts_valid && !flash_req.sts_ready;
+  end
+
+  always_comb begin
+    flash_rsp           = model_rsp;
+    flash_rsp.cmd_ready = model_rsp.cmd_ready && !stall[0];
+    flash_rsp.wr_ready  = model_rsp.wr_ready && !stall[1];
+    flash_rsp.rd_valid  = model_rsp.rd_valid && (!stall[2] || rd_offered);
+    flash_rsp.sts_valid = model_rsp.sts_valid && (!stall[3] || sts_offered);
+  end
+
+  always_comb begin
+    model_req           = flash_req;
+    model_req.cmd_valid = flash_req.cmd_valid && !stall[0];
+    model_req.wr_valid  = flash_req.wr_valid && !stall[1];
+    model_req.rd_ready  = flash_req.rd_ready && (!stall[2] || rd_offered);
+    model_req.sts_ready = flash_req.sts_ready && (!stall[3] || sts_offered);
+  end
+
+  // write stalls between two beats of a unit, which the model counts as gaps
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stall_run = 0;
+    end else if (model_rsp.wr_ready && u_flash.prog_beats != 0) begin
+      if (model_req.wr_valid) begin
+        stalled_cycles += stall_run;
+        stall_run = 0;
+      end else if (stall[1]) begin
+        stall_run++;
+      end
+    end
+  end
 
   function automatic void fail(string message);
     $display("ERROR at cycle %0d: %s", cycle, message);
@@ -427,6 +474,8 @@ module tb_rfdr_lane_engine;
     if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
     if (!$value$plusargs("units=%d", units)) units = 60;
     do_reset = $test$plusargs("reset");
+    do_stall = $test$plusargs("stall");
+    stalled_cycles = 0;
     void'($urandom(seed));
     cycle        = 0;
     errors       = 0;
@@ -457,9 +506,13 @@ module tb_rfdr_lane_engine;
     end
     repeat (20000) @(posedge clk);
 
-    $display("%0d units, %0d replays, %0d spares, %0d reads, %0d erases, %0d resets",
-             units, replays, spares_taken, reads_done, erases_done, cuts);
-    if (gap_cycles[Lane] != 0) fail("the lane left the channel without a beat inside a unit");
+    $display("%0d units, %0d replays, %0d spares, %0d reads, %0d erases, %0d resets, %0d stalls",
+             units, replays, spares_taken, reads_done, erases_done, cuts, stalled_cycles);
+    if (gap_cycles[Lane] != stalled_cycles) begin
+      fail($sformatf("%0d cycles without a beat inside a unit, %0d of them stalled by the channel",
+                     gap_cycles[Lane], stalled_cycles));
+    end
+    if (do_stall && stalled_cycles == 0) fail("no write beat was stalled");
     if (replays == 0) fail("no replay happened");
     if (erases_done == 0) fail("no erase ran");
     if (reads_done == 0) fail("no read ran");

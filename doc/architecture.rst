@@ -251,10 +251,18 @@ registered before the rounding sum, so sizing takes a second cycle there. The
 stripe is launched once its data is staged, its location is offered and its
 lanes are ready. The data and lane checks are registered from their ports, and
 the dealer starts its pass in the cycle after the launch, so that the location
-offer does not reach the dealer. The lane
-engine registers each beat before the body CRC, so the CRC runs a cycle behind
-the beats, and it packs the trailer from the command in the cycle after taking
-it.
+offer does not reach the dealer.
+
+The lane engine puts each beat into a two-entry queue ahead of the flash
+channel and registers the same beat for the body CRC, so the CRC runs a cycle
+behind the beats. It packs the trailer from the command in the cycle after
+taking it. The queue's ready is registered, and the channel's ``wr_ready``
+drives only the queue's pointer and count, because the channel ports can be
+placed far from the lane engine. The engine's ``wdata_ready`` therefore does
+not depend on the channel. While the channel is ready, the queue passes one
+beat a cycle. The channel status is registered at the port and
+decoded in the next cycle, which adds a cycle to every program, erase and read
+status.
 
 The dealer keeps the lines it has asked for in a queue of five 256-bit lines
 in flops ahead of its two-line window. A line holds its place from the read

@@ -185,6 +185,11 @@ Features and cases
        spares failed, an empty pool, read-back by logical and physical
        address, erases beside programs, reset in mid-unit
      - ``lane_engine_units*``
+   * - lane engine alone with every flash channel stream held back at
+       random in a quarter of the cycles, with and without reset in
+       mid-unit: no write beat lost, repeated or changed while stalled, and
+       no cycle without a beat inside a unit other than the stalled ones
+     - ``lane_engine_stall*``
    * - erase fail: the block remapped whole to a spare that is erased
        before use, BAD_BLOCK, the table entry read back over APB
      - ``top_erase_fail_*``, ``space_mgr_ring*``

@@ -266,6 +266,16 @@ queue fell below four beats there. Two-port macros do not pay for storage this
 small: a 256-bit line needs eight RM_IHPSG13_2P_256x32 side by side, each of
 about 0.096 mm², against about 0.1 mm² for the whole flop queue.
 
+Read data goes into the window directly only when the queue is empty and the
+second window line is free at the start of the cycle. Otherwise it enters the
+queue, even when the window shifts in that cycle, so the queue's write enable
+depends on registers and the read valid alone. The dealer takes a group when
+the first window line is held, the second one is held or not needed, and
+every lane of the pass has room. Whether a group needs the second line and
+whether it ends the first one depend on its starting word and the lane count.
+Both are registered with the group's position, from masks that are set when
+the pass starts, and the last group is flagged a cycle ahead in the same way.
+
 Barriers
 --------
 

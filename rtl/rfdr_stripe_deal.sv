@@ -78,12 +78,14 @@ module rfdr_stripe_deal
   logic  [     LineWords-1:0]                     word_hot_next;
 
   // extraction
-  logic  [     LineWords-1:0]                     need_mask;
-  logic  [     LineWords-1:0]                     shift_mask;
-  logic                                           need_b;
-  logic                                           shift;
+  logic  [     LineWords-1:0]                     need_mask_start;
+  logic  [     LineWords-1:0]                     shift_mask_start;
+  logic  [     LineWords-1:0]                     need_mask_q;
+  logic  [     LineWords-1:0]                     shift_mask_q;
+  logic                                           need_b_q;
+  logic                                           shift_q;
+  logic                                           last_group_q;
   logic                                           extract;
-  logic                                           last_group;
   logic  [      MaxLanes-1:0]                     lane_ready;
   logic  [      MaxLanes-1:0][LaneCountWidth-1:0] lane_count;
   logic  [      MaxLanes-1:0]                     lane_valid;
@@ -162,17 +164,19 @@ module rfdr_stripe_deal
 
   // Group position in the window, one-hot by first word. A group that starts at word w needs the
   // second line when w + N > 8, and the window shifts once w + N reaches 8.
-  always_comb begin
+  function automatic logic [LineWords-1:0] reach_mask(logic [2:0] lanes, logic [3:0] limit);
     for (int unsigned w = 0; w < LineWords; w++) begin
-      need_mask[w]  = 4'(w) + 4'(lanes_q) > 4'(LineWords);
-      shift_mask[w] = 4'(w) + 4'(lanes_q) >= 4'(LineWords);
+      reach_mask[w] = 4'(w) + 4'(lanes) >= limit;
     end
-  end
+  endfunction
 
-  assign need_b = (word_hot_q & need_mask) != '0;
-  assign shift = (word_hot_q & shift_mask) != '0;
-  assign last_group = groups_left_q == 10'd1;
-  assign extract = active_q && (groups_left_q != '0) && a_valid_q && (!need_b || b_valid_q) &&
+  // The masks are set per pass and the controls of each group are registered with its position,
+  // to keep the compare on the lane count out of the extract, which enables the window and the
+  // lane queues.
+  assign need_mask_start = reach_mask(lanes_i, 4'(LineWords + 1));
+  assign shift_mask_start = reach_mask(lanes_i, 4'(LineWords));
+
+  assign extract = active_q && a_valid_q && (!need_b_q || b_valid_q) &&
       ((lane_ready | ~mask_q) == '1);
 
   // gather one group of 4N stream bytes, pad bytes past the valid count
@@ -228,6 +232,11 @@ module rfdr_stripe_deal
       a_valid_q     <= 1'b0;
       b_valid_q     <= 1'b0;
       word_hot_q    <= LineWords'(1);
+      need_mask_q   <= '0;
+      shift_mask_q  <= '0;
+      need_b_q      <= 1'b0;
+      shift_q       <= 1'b0;
+      last_group_q  <= 1'b0;
     end else begin
       if (start_i) begin
         active_q      <= groups_i != '0;
@@ -236,19 +245,27 @@ module rfdr_stripe_deal
         groups_left_q <= groups_i;
         remain_q      <= valid_bytes_i;
         word_hot_q    <= LineWords'(1);
+        need_mask_q   <= need_mask_start;
+        shift_mask_q  <= shift_mask_start;
+        need_b_q      <= need_mask_start[0];
+        shift_q       <= shift_mask_start[0];
+        last_group_q  <= groups_i == 10'd1;
       end else if (extract) begin
         groups_left_q <= groups_left_q - 1'b1;
         remain_q      <= (remain_q > 16'(group_size)) ? remain_q - 16'(group_size) : '0;
         word_hot_q    <= word_hot_next;
-        if (last_group) begin
+        need_b_q      <= (word_hot_next & need_mask_q) != '0;
+        shift_q       <= (word_hot_next & shift_mask_q) != '0;
+        last_group_q  <= groups_left_q == 10'd2;
+        if (last_group_q) begin
           active_q <= 1'b0;
         end
       end
 
-      if (start_i || (extract && last_group)) begin
+      if (start_i || (extract && last_group_q)) begin
         a_valid_q <= 1'b0;
         b_valid_q <= 1'b0;
-      end else if (extract && shift) begin
+      end else if (extract && shift_q) begin
         a_valid_q <= b_valid_q || fill_valid;
         b_valid_q <= b_valid_q && fill_valid;
       end else if (fill_take) begin
@@ -258,16 +275,17 @@ module rfdr_stripe_deal
     end
   end
 
-  // read data skips the line queue when the queue is empty and the window has room
-  assign fill_valid = line_valid || stg_rvalid_i;
+  // Read data skips the line queue only when the queue is empty and the second window line is
+  // free, not when a shift frees it, so the queue's write enable does not wait for the extract.
+  assign fill_valid = line_valid || (stg_rvalid_i && !b_valid_q);
   assign fill_data  = line_valid ? line_head : stg_rdata_i;
   assign line_pop   = fill_take && line_valid;
-  assign line_push  = stg_rvalid_i && !(fill_take && !line_valid);
+  assign line_push  = stg_rvalid_i && (line_valid || b_valid_q);
 
   always_comb begin
     fill_take = 1'b0;
-    if (active_q && !(extract && last_group)) begin
-      if (extract && shift) begin
+    if (active_q && !(extract && last_group_q)) begin
+      if (extract && shift_q) begin
         fill_take = fill_valid;
       end else begin
         fill_take = fill_valid && !b_valid_q;
@@ -276,7 +294,7 @@ module rfdr_stripe_deal
   end
 
   always_ff @(posedge clk_i) begin
-    if (extract && shift) begin
+    if (extract && shift_q) begin
       win_a_q <= b_valid_q ? win_b_q : fill_data;
       if (b_valid_q) begin
         win_b_q <= fill_data;
@@ -314,7 +332,7 @@ module rfdr_stripe_deal
       end else if (start_i && mask_i[l]) begin
         gate_q[l] <= 1'b0;
       end else if (lane_count[l] + LaneCountWidth'(extract && mask_q[l]) >=
-                   LaneCountWidth'(Prefill) || (extract && last_group) ||
+                   LaneCountWidth'(Prefill) || (extract && last_group_q) ||
                    !(active_q && mask_q[l])) begin
         gate_q[l] <= 1'b1;
       end
@@ -340,6 +358,7 @@ module rfdr_stripe_deal
 
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_o));
   assert property (line_push |-> line_ready);
+  assert property (stg_rvalid_i && !line_push |-> fill_take && !line_valid);
   if (LineDepth + 1 != 2 ** OwedWidth) begin : gen_owed_range
     assert property (owed_q <= OwedWidth'(LineDepth));
   end
@@ -350,7 +369,12 @@ module rfdr_stripe_deal
   assert property (start_i |-> (mask_i & ~((MaxLanes)'((1 << lanes_i) - 1))) == '0);
   assert property (extract |-> (lane_ready | ~mask_q) == '1);
   assert property ($onehot(word_hot_q));
-  assert property (extract && last_group |-> line_count == '0 && !fill_take && owed_q == '0 &&
+  assert property (active_q |-> groups_left_q != '0 && last_group_q == (groups_left_q == 10'd1));
+  assert property (active_q |-> need_mask_q == reach_mask(lanes_q, 4'(LineWords + 1)));
+  assert property (active_q |-> shift_mask_q == reach_mask(lanes_q, 4'(LineWords)));
+  assert property (active_q |-> need_b_q == ((word_hot_q & need_mask_q) != '0));
+  assert property (active_q |-> shift_q == ((word_hot_q & shift_mask_q) != '0));
+  assert property (extract && last_group_q |-> line_count == '0 && !fill_take && owed_q == '0 &&
                    lines_left_q == '0 && !stg_rvalid_i);
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
     assert property (start_i && mask_i[l] |-> !lane_valid[l]);

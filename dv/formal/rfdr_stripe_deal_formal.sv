@@ -320,7 +320,7 @@ module rfdr_stripe_deal_formal
       assert (32'(dut.owed_q) <= LineDepth);
       assert (dut.tokens_q <= 4'd8);
       if (start_i) assert (!dut.active_q && dut.owed_q == '0 && !dut.stg_valid_q);
-      if (dut.extract && dut.last_group) begin
+      if (dut.extract && dut.last_group_q) begin
         assert (dut.line_count == '0 && !dut.fill_take && dut.owed_q == '0);
         assert (dut.lines_left_q == '0 && !stg_rvalid);
       end
@@ -337,6 +337,13 @@ module rfdr_stripe_deal_formal
       end
     end
   end
+
+  // window positions w of a line of eight words at which w + N reaches the limit
+  function automatic logic [7:0] reach_mask(logic [2:0] lanes, int unsigned limit);
+    for (int unsigned w = 0; w < 8; w++) begin
+      reach_mask[w] = w + 32'(lanes) >= limit;
+    end
+  endfunction
 
   // induction strengthening: reads, returns and takes follow the pass's lines in order
   count_t raised;
@@ -395,6 +402,11 @@ module rfdr_stripe_deal_formal
         assert (taken_q >= count_t'(dut.a_valid_q) + count_t'(dut.b_valid_q));
         assert (32'(consumed) == (32'(pass_lanes_q) * 32'(done_groups)) >> 3);
         assert (32'(dut.word_hot_q) == 32'(1) << ((32'(pass_lanes_q) * 32'(done_groups)) & 7));
+        assert (dut.need_mask_q == reach_mask(pass_lanes_q, 9));
+        assert (dut.shift_mask_q == reach_mask(pass_lanes_q, 8));
+        assert (dut.need_b_q == ((dut.word_hot_q & dut.need_mask_q) != '0));
+        assert (dut.shift_q == ((dut.word_hot_q & dut.shift_mask_q) != '0));
+        assert (dut.last_group_q == (dut.groups_left_q == 10'd1));
         if (32'(pass_bytes_q) > group_bytes * 32'(done_groups)) begin
           assert (32'(dut.remain_q) == 32'(pass_bytes_q) - group_bytes * 32'(done_groups));
         end else begin

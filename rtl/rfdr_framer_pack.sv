@@ -39,10 +39,12 @@ module rfdr_framer_pack
   line_t                        placed_line_q;
   pos_t                         placed_line_end_q;
   logic                         placed_end_q;
+  logic                         completes_q;
   logic                         placed_take;
   logic     [    WordBytes-1:0] count_mask;
   logic     [8*PlacedBytes-1:0] rotated_data;
   logic     [  PlacedBytes-1:0] rotated_mask;
+  logic     [    LineBytes-1:0] seg_line_mask;
 
   // line buffer
   logic     [     LineBits-1:0] line_data_q;
@@ -56,8 +58,8 @@ module rfdr_framer_pack
   logic     [    LineBytes-1:0] merged_mask;
   logic     [  8*WordBytes-1:0] overflow_data;
   logic     [    WordBytes-1:0] overflow_mask;
-  logic                         gap;
-  logic                         completes;
+  logic                         gap_q;
+  logic                         gap_next;
 
   // staging write register
   logic                         write_valid_q;
@@ -79,10 +81,11 @@ module rfdr_framer_pack
     end
   end
 
-  assign rotated_data = {64'd0, seg_data_i} << (8 * seg_pos_i[2:0]);
-  assign rotated_mask = {8'd0, count_mask} << seg_pos_i[2:0];
-  assign placed_take  = !placed_valid_q || (!gap && (!completes || write_free));
-  assign seg_ready_o  = placed_take;
+  assign rotated_data  = {64'd0, seg_data_i} << (8 * seg_pos_i[2:0]);
+  assign rotated_mask  = {8'd0, count_mask} << seg_pos_i[2:0];
+  assign seg_line_mask = {16'd0, rotated_mask} << (8 * seg_pos_i[4:3]);
+  assign placed_take   = !placed_valid_q || (!gap_q && (!completes_q || write_free));
+  assign seg_ready_o   = placed_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,6 +107,21 @@ module rfdr_framer_pack
         seg_pos_i[$bits(pos_t)-1:OffsetWidth] + line_number_t'(1), OffsetWidth'(0)
       };
       placed_end_q <= seg_end_i;
+      completes_q <= seg_line_mask[LineBytes-1];
+    end
+  end
+
+  // The gap and the line completion are found a cycle ahead, the gap against the fill point
+  // that the same edge leaves behind, so the wide line loads start from flops.
+  assign gap_next = seg_pos_i != (placed_valid_q ? placed_next_q : fill_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_q <= 1'b0;
+    end else if (placed_take) begin
+      gap_q <= seg_valid_i && gap_next;
+    end else if (gap_q && (line_mask_q == '0 || write_free)) begin
+      gap_q <= 1'b0;
     end
   end
 
@@ -112,8 +130,6 @@ module rfdr_framer_pack
   assign shifted_mask  = {16'd0, placed_mask_q} << (8 * placed_word_q);
   assign overflow_data = (placed_word_q == 2'd3) ? placed_data_q[127:64] : '0;
   assign overflow_mask = (placed_word_q == 2'd3) ? placed_mask_q[15:8] : '0;
-  assign completes     = shifted_mask[LineBytes-1];
-  assign gap           = placed_valid_q && placed_pos_q != fill_q;
 
   // A line goes only into an empty write register, so placement never waits on the staging
   // grant in the same cycle. Lines complete at most every fourth cycle, so no rate is lost.
@@ -138,14 +154,14 @@ module rfdr_framer_pack
     emit_end  = fill_q;
     jump      = 1'b0;
     if (placed_valid_q) begin
-      if (gap) begin
+      if (gap_q) begin
         if (line_mask_q != '0) begin
           emit     = write_free;
           emit_end = placed_pos_q;
         end else begin
           jump = 1'b1;
         end
-      end else if (completes && write_free) begin
+      end else if (completes_q && write_free) begin
         emit      = 1'b1;
         emit_data = merged_data;
         emit_mask = merged_mask;
@@ -163,13 +179,13 @@ module rfdr_framer_pack
       line_rec_end_q <= 1'b0;
       fill_q         <= '0;
     end else begin
-      if (gap) begin
+      if (gap_q) begin
         if (line_mask_q == '0 || write_free) begin
           line_mask_q <= '0;
           fill_q      <= placed_pos_q;
         end
       end else if (placed_valid_q && placed_take) begin
-        line_mask_q    <= completes ? {24'd0, overflow_mask} : merged_mask;
+        line_mask_q    <= completes_q ? {24'd0, overflow_mask} : merged_mask;
         line_rec_end_q <= placed_end_q;
         fill_q         <= placed_next_q;
       end else if (emit) begin
@@ -179,9 +195,9 @@ module rfdr_framer_pack
   end
 
   always_ff @(posedge clk_i) begin
-    if (placed_valid_q && !gap && placed_take) begin
-      line_data_q   <= completes ? {192'd0, overflow_data} : merged_data;
-      line_number_q <= completes ? placed_line_q + line_t'(1) : placed_line_q;
+    if (placed_valid_q && !gap_q && placed_take) begin
+      line_data_q   <= completes_q ? {192'd0, overflow_data} : merged_data;
+      line_number_q <= completes_q ? placed_line_q + line_t'(1) : placed_line_q;
     end
   end
 
@@ -235,10 +251,12 @@ module rfdr_framer_pack
   end
 
   assert property (seg_valid_i |-> seg_count_i >= 1 && seg_count_i <= CountWidth'(WordBytes));
-  assert property (placed_valid_q && !gap && line_mask_q != '0 |-> line_number_q == placed_line_q);
-  assert property (placed_valid_q && !gap |-> (line_mask_q & shifted_mask) == '0);
+  assert property (gap_q == (placed_valid_q && placed_pos_q != fill_q));
+  assert property (placed_valid_q |-> completes_q == shifted_mask[LineBytes-1]);
+  assert property (placed_valid_q && !gap_q && line_mask_q != '0 |-> line_number_q == placed_line_q);
+  assert property (placed_valid_q && !gap_q |-> (line_mask_q & shifted_mask) == '0);
   assert property (emit |-> emit_mask != '0);
-  assert property (gap |-> $signed(placed_pos_q - fill_q) > 0);
+  assert property (gap_q |-> $signed(placed_pos_q - fill_q) > 0);
   assert property ($signed(wr_pos_q - $past(wr_pos_q)) >= 0);
   assert property ($signed(fill_q - wr_pos_q) >= 0);
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_o));

@@ -200,17 +200,18 @@ The segments of a record (header, payload words, CRC) pass a two-entry skid
 buffer ahead of the line packer, so the segment mux and the CRC stage never
 see the packer's ready in the same cycle. A line goes to staging only from an
 empty write register, so the packer never waits on the staging grant in the
-same cycle either. Lines
-complete at most every fourth cycle, so the empty register costs no rate.
-The packer decides whether a segment leaves a gap behind the fill point
-(after an end-of-burst record) and whether it completes its line as it takes
-the segment, and keeps both in flops, so the line and write registers never
-wait on a position compare. The
-record report and the completion compare the head of their queue with
-``wr_pos`` a cycle ahead and leave only into an empty output register, which
-adds a cycle to each and no rate, because records leave at most every other
-cycle. The admission limits are compared with ``admit_pos`` as it stood a
-cycle earlier.
+same cycle either. Lines complete at most every fourth cycle, so the empty
+register costs no rate. The packer decides whether a segment leaves a gap
+behind the fill point (after an end-of-burst record) and whether it completes
+its line as it takes the segment, and keeps both in flops, so the line and
+write registers never wait on a position compare. In the same way the word
+builder works out on entry whether a payload reaches past its first host beat,
+and compares the bytes left a word ahead, so the payload handshake waits on no
+length compare. The record report and the completion compare the head of their
+queue with ``wr_pos`` a cycle ahead and leave only into an empty output
+register, which adds a cycle to each and no rate, because records leave at
+most every other cycle. The admission limits are compared with ``admit_pos``
+as it stood a cycle earlier.
 
 Staging
 -------

@@ -31,6 +31,7 @@ module rfdr_framer_words
 
   typedef struct packed {
     logic        marker;
+    logic        spills;
     logic [15:0] len;
     logic [2:0]  addr_lo;
     logic [31:0] aux;
@@ -53,8 +54,10 @@ module rfdr_framer_words
   logic      [63:0] held_q;
   logic             started_q;
   logic      [15:0] remain_q;
+  logic             more_q;
   logic             err_q;
   logic      [15:0] remain;
+  logic      [15:0] next_remain;
   logic      [ 2:0] shift;
   logic             need_beat;
   logic             fits_first;
@@ -87,7 +90,15 @@ module rfdr_framer_words
   // queue occupancy is not needed
   /* verilator lint_off PINCONNECTEMPTY */
 
-  assign cmd = '{marker: cmd_marker_i, len: cmd_len_i, addr_lo: cmd_addr_lo_i, aux: cmd_aux_i};
+  // whether the payload reaches past its first beat is worked out on entry, so the beat
+  // handshake does not wait on a length compare
+  assign cmd = '{
+          marker: cmd_marker_i,
+          spills: cmd_len_i > 16'(WordBytes - cmd_addr_lo_i),
+          len: cmd_len_i,
+          addr_lo: cmd_addr_lo_i,
+          aux: cmd_aux_i
+      };
 
   rfdr_fifo #(
       .data_t(word_cmd_t),
@@ -127,8 +138,9 @@ module rfdr_framer_words
   assign beat_data = beat.err ? '0 : beat.data;
   assign remain = started_q ? remain_q : cmd_head.len;
   assign shift = cmd_head.addr_lo;
-  assign need_beat = !held_valid_q || (remain > 16'(WordBytes - shift));
-  assign fits_first = cmd_head.len <= 16'(WordBytes - shift);
+  assign next_remain = remain - 16'(WordBytes);
+  assign need_beat = !held_valid_q || (started_q ? more_q : cmd_head.spills);
+  assign fits_first = !cmd_head.spills;
   assign from_beat = held_valid_q || shift == '0 || fits_first;
   assign low_beat = held_valid_q ? held_q : beat_data;
   assign aligned = 64'({beat_data, low_beat} >> (8 * shift));
@@ -162,6 +174,7 @@ module rfdr_framer_words
       held_valid_q <= 1'b0;
       started_q    <= 1'b0;
       remain_q     <= '0;
+      more_q       <= 1'b0;
       err_q        <= 1'b0;
     end else begin
       if (cmd_pop) begin
@@ -175,7 +188,8 @@ module rfdr_framer_words
         end
         if (built_valid) begin
           started_q <= 1'b1;
-          remain_q  <= remain - 16'(WordBytes);
+          remain_q  <= next_remain;
+          more_q    <= next_remain > 16'(WordBytes - shift);
         end
       end
     end
@@ -254,6 +268,8 @@ module rfdr_framer_words
   default disable iff (!rst_ni);
 
   assert property (beat_take |-> beat.last == beat_final);
+  assert property (cmd_valid |-> cmd_head.spills == (cmd_head.len > 16'(WordBytes - shift)));
+  assert property (started_q |-> more_q == (remain_q > 16'(WordBytes - shift)));
   assert property (word_ready_i |-> word_valid_o);
   assert property (word_valid_o && !word_ready_i |=> word_valid_o && $stable(
       {word_data_o, word_count_o, word_last_o, word_err_o}

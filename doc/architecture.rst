@@ -378,10 +378,19 @@ header step only when the window's first eight bytes held still for a cycle.
 The CRC compare is registered in the same way, so the CRC step waits until
 the first four bytes held still for a cycle. Together these cost about two
 cycles per record. The payload step size is registered with the remaining
-length. The controller
+length, also as a thermometer, and each step compares its own byte count with
+the window. The replay command and beat follow the parser state, so a step
+decision drives only the valids and the window's final select. The controller
 registers the check's verdict and the slot's position before it decides, and
 a drain of the parser during a decision returns through the check step, so
 that the registered verdict sees the drained parser state.
+
+The scanner's parts start one cycle after the scan command is taken, from
+registers. The issue unit registers the lane queues' ready flags, and any read
+offered clears them for a cycle, so stripe reads go out at most every other
+cycle. The controller's jump to the next segment and the end of the scan wait
+on a registered flag that the lanes are idle and the stripe pipeline is
+drained, so each of them takes one cycle more than the lanes need.
 
 The replay DMA has a splitter per client, and the write address goes to the
 client that has a burst and room for its response, alternating when both

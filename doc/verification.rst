@@ -464,17 +464,12 @@ with one.
      - miter, ``cur_end_q`` related
      - ``cur_end_q`` is loaded as a stripe leaves the idle state and is read
        only while the stripe waits to start its program
-   * - M26
-     - the replay command defaults to all ones
-     - miter, no register related
-     - the command skid buffer loads data only with a valid command, and
-       every field of a valid command is assigned
    * - M30
      - port A read enable of the two-port RAM tied high
      - eqy, depth 2
      - port A only writes, and its read data is left open
 
-``make mutants`` prints each proof's time. The three miters took 16 to 25
+``make mutants`` prints each proof's time. The miters took 16 to 25
 seconds each in a run at two jobs, and every row of the table passed.
 The M08 and M17 miters were also run with their relations replaced by a
 constant true, and the same machinery was run on the killed rows M02, M11, M18

@@ -226,6 +226,7 @@ module rfdr_scan_check
       fin_stale_q   <= '0;
       fin_erased_q  <= '0;
       push_q        <= '0;
+      push_cmd_q    <= '0;
       probed_q      <= 1'b0;
       adopt_valid_o <= '0;
       adopt_index_o <= '0;

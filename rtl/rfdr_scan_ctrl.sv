@@ -146,6 +146,7 @@ module rfdr_scan_ctrl
   logic                              cap_last_valid_q;
   logic                              cap_faulted_q;
   logic                              drained;
+  logic                              quiet_q;
 
   // plan of one decision
   logic                              plan_gap;
@@ -398,15 +399,20 @@ module rfdr_scan_ctrl
       ((ev_q == EvWait) && (eval_q == alloc_seq) && !lap_room);
   assign issue_limit = (ev_q == EvDecide) && plan_end && !(plan_gap && !drain_ok_q);
   assign issue_unlimit = (ev_q == EvDecide) && plan_good && !(plan_gap && !drain_ok_q);
-  assign issue_jump = (ev_q == EvJump) && (&lane_idle_i[Lanes-1:0]) && drained &&
-      (drained_q == 2'b11) && (jump_step_q == 3'd4) && (jump_rest_q > 0);
+  assign issue_jump = (ev_q == EvJump) && quiet_q && (jump_step_q == 3'd4) && (jump_rest_q > 0);
   assign check_clear = start_i || ((ev_q == EvRelease) && (!stripe_valid_o || stripe_ready_i));
 
+  // The jump and the finish wait on a registered quiet flag, which keeps the lane idle flags off
+  // the jump into the issue unit. A read offered in a cycle clears the flag for the next, and no
+  // read or stripe starts in the jump and finish steps, so the flag never runs ahead.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drained_q <= '0;
+      quiet_q   <= 1'b0;
     end else begin
       drained_q <= {drained_q[0], drained};
+      quiet_q   <= (&lane_idle_i[Lanes-1:0]) && (lane_cmd_valid_o[Lanes-1:0] == '0) && drained &&
+          (drained_q == 2'b11);
     end
   end
 
@@ -655,8 +661,7 @@ module rfdr_scan_ctrl
           jump_left_q <= lap_left_q + lap_t'(inflight);
           jump_rest_q <= jump_left_q - jump_skip_q;
           if (jump_step_q != 3'd4) jump_step_q <= jump_step_q + 1'b1;
-          if ((&lane_idle_i[Lanes-1:0]) && drained && (drained_q == 2'b11) &&
-              (jump_step_q == 3'd4)) begin
+          if (quiet_q && (jump_step_q == 3'd4)) begin
             if (issue_jump) begin
               ev_q        <= EvWait;
               eval_q      <= '0;
@@ -672,7 +677,7 @@ module rfdr_scan_ctrl
         end
 
         EvFinish: begin
-          if ((&lane_idle_i[Lanes-1:0]) && drained && (drained_q == 2'b11)) begin
+          if (quiet_q) begin
             abandon_o <= 1'b1;
             ev_q      <= EvAbandon;
           end
@@ -710,5 +715,7 @@ module rfdr_scan_ctrl
                    ev_page_q == ev_page);
   assert property (1'b1 ##1 ((ev_q == EvRelease)) |-> verdict_q == verdict);
   assert property (1'b1 ##1 ((ev_q == EvDecide)) |-> !stripe_valid_o);
+  assert property (1'b1 ##1 (quiet_q && (ev_q inside {EvJump, EvFinish})) |->
+                   (&lane_idle_i[Lanes-1:0]) && drained);
 
 endmodule

@@ -60,6 +60,7 @@ module rfdr_scan_issue
   logic                       probing;
   logic                       can_alloc;
   logic                       past_stop;
+  logic                       lanes_ready_q;
   logic   [MaxLanes-1:0][1:0] alloc_phys;
   block_t [MaxLanes-1:0]      alloc_block;
   logic   [MaxLanes-1:0][1:0] remap_valid_q;
@@ -93,8 +94,18 @@ module rfdr_scan_issue
   // ahead, and a limit holds from its stop position on, wherever the reads ahead already are
   assign past_stop = limited_q && ((alloc_q - stop_seq_q) < seq_t'(ScanSlots));
   assign can_alloc = issuing_q && !probing && !probe_wait_i &&
-      ((alloc_q - free_q) < seq_t'(ScanSlots)) && lap_room_i && (&lane_cmd_ready_i[Lanes-1:0]) &&
-      !past_stop;
+      ((alloc_q - free_q) < seq_t'(ScanSlots)) && lap_room_i && lanes_ready_q && !past_stop;
+
+  // The lane queues' readiness is registered, so no lane ready reaches a lane valid. A queue that
+  // had room and took nothing still has room, and any command offered clears the flag for a
+  // cycle, so a stripe read goes out at most every other cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_ready_q <= 1'b0;
+    end else begin
+      lanes_ready_q <= (&lane_cmd_ready_i[Lanes-1:0]) && (lane_cmd_valid_o[Lanes-1:0] == '0);
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
@@ -219,6 +230,7 @@ module rfdr_scan_issue
   assert property (1'b1 ##1 ((alloc_q - free_q) <= seq_t'(ScanSlots)));
   assert property (1'b1 ##1 (free_i) |-> alloc_q != free_q);
   assert property (1'b1 ##1 (!(start_i && jump_i)));
+  assert property (1'b1 ##1 (can_alloc) |-> (&lane_cmd_ready_i[Lanes-1:0]));
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
     assert property (lane_cmd_valid_o[l] && !lane_cmd_ready_i[l] |=> lane_cmd_valid_o[l] && $stable(
         lane_cmd_o[l]

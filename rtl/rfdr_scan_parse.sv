@@ -81,7 +81,8 @@ module rfdr_scan_parse
   scan_stats_t             stats_q;
   addr_t                   dest_q;
   logic        [31:0]      dest_off_q;
-  lsn_t        [ 1:0]      info_next_q;
+  lsn_t        [ 1:0]      info_last_q;
+  lsn_t        [ 1:0]      info_next;
   block_t      [ 1:0]      info_block_q;
   page_t       [ 1:0]      info_page_q;
   logic        [ 4:0]      split_q;
@@ -114,10 +115,17 @@ module rfdr_scan_parse
   logic        [31:0]      crc_result;
 
   // step decision
-  logic        [ 3:0]      need;
+  logic                    hdr_short;
+  logic                    pay_short;
+  logic                    crc_short;
+  logic                    skip_short;
   logic                    starved;
-  logic        [ 3:0]      consume;
   logic        [ 3:0]      step_bytes;
+  logic                    hdr_step;
+  logic                    pay_step;
+  logic                    crc_step;
+  logic                    skip_step;
+  logic                    step;
   logic                    fire;
   logic                    restart_take;
   logic                    normal_take;
@@ -125,9 +133,15 @@ module rfdr_scan_parse
   logic        [63:0]      head_bytes;
   logic        [63:0]      chunk;
   logic        [ 3:0]      pay_bytes_q;
+  logic        [ 3:0]      pay_bytes_d;
+  logic        [ 7:0]      pay_above_q;
+  logic        [ 4:0]      cnt_step;
   logic        [ 4:0]      cnt_after;
   logic        [15:0][7:0] buf_after;
   logic        [15:0][7:0] word_in;
+  logic        [15:0][7:0] word_at_step;
+  logic        [15:0][7:0] word_at_hold;
+  logic        [ 4:0]      split_step;
 
   // header decode
   // a corrected header and a clean one are treated alike
@@ -193,7 +207,9 @@ module rfdr_scan_parse
 
   // the first missing lsn follows the last replayed record while nothing was listed since it,
   // else the last lsn field of the stripe being parsed
-  assign gap_first = (stats_q.last_valid && !listed_since_i) ? last_plus1_q : info_next_q[info_sel];
+  assign info_next[0] = info_last_q[0] + 1'b1;
+  assign info_next[1] = info_last_q[1] + 1'b1;
+  assign gap_first = (stats_q.last_valid && !listed_since_i) ? last_plus1_q : info_next[info_sel];
 
   always_comb begin
     gap       = '0;
@@ -220,34 +236,37 @@ module rfdr_scan_parse
     if (state_q == PsCrc) info_sel = (split_q <= 5'd3);
   end
 
-  assign crc_stored   = buf_q[3:0];
+  assign crc_stored = buf_q[3:0];
   assign crc_expected = (rec_len_q == '0) ? '0 : crc_result;
 
-  // how many bytes the current step takes
+  // Each step compares its own byte count, so the payload count stays off the header and crc
+  // steps and their replay outputs.
+  assign hdr_short = (cnt_q < 5'd8);
+  assign pay_short = (cnt_q < 5'd8) && pay_above_q[cnt_q[2:0]];
+  assign crc_short = (cnt_q < 5'd4);
+  assign skip_short = (cnt_q == '0);
+
   always_comb begin
     case (state_q)
-      PsHdr:   need = 4'd8;
-      PsPay:   need = pay_bytes_q;
-      PsCrc:   need = 4'd4;
-      PsSkip:  need = 4'd1;
-      default: need = 4'd0;
+      PsHdr:   starved = hdr_short;
+      PsPay:   starved = pay_short;
+      PsCrc:   starved = crc_short;
+      PsSkip:  starved = skip_short;
+      default: starved = 1'b0;
     endcase
   end
 
-  assign starved = (state_q inside {PsHdr, PsPay, PsCrc, PsSkip}) && ({1'b0, need} > cnt_q);
+  assign hdr_step = (state_q == PsHdr) && !hdr_short && cmd_ready && beat_ready && stage_free &&
+      hdr_fresh_q;
+  assign pay_step = (state_q == PsPay) && !pay_short && (!rec_replay_q || beat_ready);
+  assign crc_step = (state_q == PsCrc) && !crc_short && (crc_ready_q || crc_wait_q) && stage_free &&
+      crc_fresh_q;
+  assign skip_step = (state_q == PsSkip) && !skip_short;
+  assign step = hdr_step || pay_step || crc_step || skip_step;
 
-  always_comb begin
-    fire = 1'b0;
-    if (!starved && !abandon_i) begin
-      case (state_q)
-        PsHdr:   fire = cmd_ready && beat_ready && stage_free && hdr_fresh_q;
-        PsPay:   fire = !rec_replay_q || beat_ready;
-        PsCrc:   fire = (crc_ready_q || crc_wait_q) && stage_free && crc_fresh_q;
-        PsSkip:  fire = 1'b1;
-        default: fire = 1'b0;
-      endcase
-    end
-  end
+  // The abandon is applied to the valids alone. The byte window, the record state and the step
+  // sizes take the step without it, because the abandon clears or overrides all of them.
+  assign fire = step && !abandon_i;
 
   always_comb begin
     step_bytes = '0;
@@ -263,14 +282,12 @@ module rfdr_scan_parse
     endcase
   end
 
-  assign consume = fire ? step_bytes : '0;
-
   // a restart waits until the old stream can make no more progress
   assign restart_take = word_valid_i && word_i.restart && !abandon_i && (beats_left_q == '0) &&
       ((state_q == PsStop) || (starved && !crc_wait_q));
   assign normal_take = word_valid_i && !word_i.restart && !abandon_i &&
       ((state_q == PsStop) || ((state_q != PsFlush) && ((cnt_q <= 5'd8) ||
-      (fire && (cnt_q <= 5'd8 + 5'(step_bytes))))));
+      (step && (cnt_step <= 5'd8)))));
   assign word_ready_o = restart_take || normal_take;
   assign flush_beat = (state_q == PsFlush) && beat_ready;
 
@@ -281,56 +298,51 @@ module rfdr_scan_parse
     end
   end
 
-  assign cnt_after = cnt_q - {1'b0, consume};
-  assign buf_after = buf_q >> (8 * consume);
+  // both shifts are formed ahead of the step decision, which then only selects
+  assign cnt_step     = cnt_q - {1'b0, step_bytes};
+  assign cnt_after    = step ? cnt_step : cnt_q;
+  assign buf_after    = step ? (buf_q >> (8 * step_bytes)) : buf_q;
+  assign word_at_step = word_in << (8 * cnt_step);
+  assign word_at_hold = word_in << (8 * cnt_q);
+  assign split_step   = (split_q > 5'(step_bytes)) ? split_q - 5'(step_bytes) : '0;
 
   always_comb begin
     chunk = '0;
     for (int i = 0; i < 8; i++) begin
-      if (4'(i) < pay_bytes_q) chunk[8*i+:8] = buf_q[i];
+      if (pay_above_q[i]) chunk[8*i+:8] = buf_q[i];
     end
   end
 
-  assign crc_valid  = (state_q == PsPay) && !starved && (!rec_replay_q || beat_ready);
+  assign crc_valid  = (state_q == PsPay) && !pay_short && (!rec_replay_q || beat_ready);
   assign crc_init   = crc_valid && first_chunk_q;
   assign crc_nbytes = pay_bytes_q;
 
-  // replay outputs
+  // Replay data follows the state alone, and the step decision drives only the valids, because
+  // the skid buffers take data only with a valid.
   always_comb begin
-    cmd_valid  = 1'b0;
-    cmd        = '0;
-    beat_valid = 1'b0;
-    beat       = '0;
-    stage_load = 1'b0;
-    stage_kind = GapHeader;
-    if (fire && (state_q == PsHdr)) begin
-      if (hdr_dec_q.uncorrectable) begin
-        stage_load = 1'b1;
-      end else begin
-        if (hdr_replay_ok) begin
-          cmd_valid  = 1'b1;
-          cmd.addr   = cmd_addr_q;
-          cmd.bytes  = hdr_size;
-          beat_valid = 1'b1;
-          beat.data  = {hdr_check_q, hdr_dec_q.data};
-          beat.last  = (hdr_len == '0);
-        end
+    cmd.addr  = cmd_addr_q;
+    cmd.bytes = hdr_size;
+    beat      = '0;
+    case (state_q)
+      PsHdr: begin
+        beat.data = {hdr_check_q, hdr_dec_q.data};
+        beat.last = (hdr_len == '0);
       end
-    end else if (fire && (state_q == PsPay) && rec_replay_q) begin
-      beat_valid = 1'b1;
-      beat.data  = chunk;
-      beat.last  = (rem_q <= 16'd8);
-    end else if (fire && (state_q == PsCrc) && (!crc_match_q || rec_bad_q)) begin
-      stage_load = 1'b1;
-      stage_kind = GapCrc;
-    end else if (fire && (state_q == PsCrc) && rec_jump_q && (rec_base_q != jump_first_q)) begin
-      stage_load = 1'b1;
-      stage_kind = GapDropped;
-    end else if (flush_beat) begin
-      beat_valid = 1'b1;
-      beat.last  = (beats_left_q == 14'd1);
-    end
+      PsPay: begin
+        beat.data = chunk;
+        beat.last = (rem_q <= 16'd8);
+      end
+      default: beat.last = (beats_left_q == 14'd1);
+    endcase
+    stage_kind = GapHeader;
+    if (state_q == PsCrc) stage_kind = (!crc_match_q || rec_bad_q) ? GapCrc : GapDropped;
   end
+
+  assign cmd_valid = hdr_step && !abandon_i && !hdr_dec_q.uncorrectable && hdr_replay_ok;
+  assign beat_valid = cmd_valid || (pay_step && !abandon_i && rec_replay_q) || flush_beat;
+  assign stage_load = !abandon_i && ((hdr_step && hdr_dec_q.uncorrectable) ||
+      (crc_step && (!crc_match_q || rec_bad_q)) ||
+      (crc_step && rec_jump_q && (rec_base_q != jump_first_q)));
 
   rfdr_skid #(
       .data_t(wr_cmd_t)
@@ -401,7 +413,7 @@ module rfdr_scan_parse
       field_q       <= '0;
       field_valid_q <= 1'b0;
       last_plus1_q  <= 32'd1;
-      info_next_q   <= '0;
+      info_last_q   <= '0;
       recovered_o   <= 1'b0;
       jump_first_q  <= '0;
       jump_block_q  <= '0;
@@ -433,7 +445,7 @@ module rfdr_scan_parse
         buf_q <= word_in;
         cnt_q <= {1'b0, word_i.nbytes};
       end else if (normal_take && (state_q != PsStop)) begin
-        buf_q <= buf_after | (word_in << (8 * cnt_after));
+        buf_q <= buf_after | (step ? word_at_step : word_at_hold);
         cnt_q <= cnt_after + {1'b0, word_i.nbytes};
       end else begin
         buf_q <= buf_after;
@@ -442,11 +454,11 @@ module rfdr_scan_parse
       // stripe info with its first word
       if ((restart_take || normal_take) && word_i.first) begin
         info_block_q <= {word_i.block, info_block_q[1]};
-        info_next_q  <= {word_i.last_lsn + 1'b1, info_next_q[1]};
+        info_last_q  <= {word_i.last_lsn, info_last_q[1]};
         info_page_q  <= {word_i.page, info_page_q[1]};
         split_q      <= restart_take ? '0 : cnt_after;
       end else begin
-        split_q <= (split_q > 5'(consume)) ? split_q - 5'(consume) : '0;
+        split_q <= fire ? split_step : split_q;
       end
 
       // record steps
@@ -480,11 +492,11 @@ module rfdr_scan_parse
         dest_off_q   <= stats_q.bytes;
       end else if (word_valid_i && word_i.restart && starved && (beats_left_q != '0)) begin
         state_q <= PsFlush;
-      end else if (fire) begin
+      end else if (step) begin
         case (state_q)
           PsSkip: begin
-            skip_q <= skip_q - 16'(consume);
-            if (skip_q == 16'(consume)) state_q <= PsHdr;
+            skip_q <= skip_q - 16'(step_bytes);
+            if (skip_q == 16'(step_bytes)) state_q <= PsHdr;
           end
           PsHdr: begin
             if (hdr_dec_q.uncorrectable) begin
@@ -563,14 +575,24 @@ module rfdr_scan_parse
   end
 
   // The payload step size is registered with the remaining length, which changes only in the
-  // header and payload steps, to keep the length compare off the step decision.
+  // header and payload steps, to keep the length compare off the step decision. Every payload
+  // step but the last takes eight bytes, so the next size comes from the remaining length alone.
+  // The size is also kept as a thermometer, which gives the byte mask and the starved compare
+  // without an adder.
+  always_comb begin
+    if (hdr_step) pay_bytes_d = (hdr_len < 16'd8) ? hdr_len[3:0] : 4'd8;
+    else pay_bytes_d = (rem_q < 16'd16) ? {1'b0, rem_q[2:0]} : 4'd8;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pay_bytes_q <= '0;
-    end else if (fire && (state_q == PsHdr)) begin
-      pay_bytes_q <= (hdr_len < 16'd8) ? hdr_len[3:0] : 4'd8;
-    end else if (fire && (state_q == PsPay)) begin
-      pay_bytes_q <= (rem_q - 16'(pay_bytes_q) < 16'd8) ? rem_q[3:0] - pay_bytes_q : 4'd8;
+      pay_above_q <= '0;
+    end else if (hdr_step || pay_step) begin
+      pay_bytes_q <= pay_bytes_d;
+      for (int k = 0; k < 8; k++) begin
+        pay_above_q[k] <= (pay_bytes_d > 4'(k));
+      end
     end
   end
 
@@ -589,7 +611,7 @@ module rfdr_scan_parse
       crc_fresh_q <= 1'b0;
       crc_match_q <= 1'b0;
     end else begin
-      crc_fresh_q <= !fire && !restart_take && !(normal_take && (cnt_q < 5'd4)) && !start_i &&
+      crc_fresh_q <= !step && !restart_take && !(normal_take && (cnt_q < 5'd4)) && !start_i &&
           !abandon_i;
       crc_match_q <= (crc_stored == crc_expected);
     end
@@ -600,13 +622,14 @@ module rfdr_scan_parse
     if (!rst_ni) begin
       hdr_fresh_q <= 1'b0;
     end else begin
-      hdr_fresh_q <= !fire && !restart_take && !(normal_take && (cnt_q < 5'd8)) && !start_i &&
+      hdr_fresh_q <= !step && !restart_take && !(normal_take && (cnt_q < 5'd8)) && !start_i &&
           !abandon_i;
     end
   end
 
   // The crc steps run without the abandon, because an abandoned record is dropped and the next one
-  // starts the crc again.
+  // starts the crc again. The crc takes the window unmasked, because its byte count already leaves
+  // out the bytes past the count.
   rfdr_crc32 #(
       .Bytes(8)
   ) u_crc (
@@ -614,7 +637,7 @@ module rfdr_scan_parse
       .rst_ni  (rst_ni),
       .init_i  (crc_init),
       .valid_i (crc_valid),
-      .data_i  (chunk),
+      .data_i  (head_bytes),
       .nbytes_i(crc_nbytes),
       .crc_o   (crc_result)
   );
@@ -647,8 +670,11 @@ module rfdr_scan_parse
   assert property (1'b1 ##1 (beat_valid) |-> beat_ready);
   assert property (1'b1 ##1 (stage_load) |-> stage_free);
   assert property (1'b1 ##1 ((state_q == PsFlush)) |-> beats_left_q != '0);
-  assert property (1'b1 ##1 (abandon_i) |-> !fire);
+  assert property (1'b1 ##1 (abandon_i && !start_i) |=> state_q inside {PsStop, PsFlush});
   assert property ((state_q == PsPay) |-> pay_bytes_q == ((rem_q < 16'd8) ? rem_q[3:0] : 4'd8));
+  for (genvar k = 0; k < 8; k++) begin : g_pay_checks
+    assert property (pay_above_q[k] == (pay_bytes_q > 4'(k)));
+  end
   assert property (fire && (state_q == PsHdr) |-> hdr_dec_q == hdr_dec);
   assert property (fire && (state_q == PsHdr) |-> hdr_in_order_q == (hdr_host ?
                    (hdr_lsn == next_lsn_q) : (hdr_lsn == field_q)));

@@ -62,7 +62,8 @@ module rfdr_scanner
 
   state_e                             state_q;
   logic                               scan_ready_q;
-  logic                               start;
+  logic                               accept;
+  logic                               start_q;
   logic         [        15:0]        tag_q;
   addr_t                              result_q;
   logic         [        15:0]        outstanding_q;
@@ -128,9 +129,10 @@ module rfdr_scanner
   logic                               report_beat_valid;
   logic                               report_beat_ready;
   wr_beat_t                           report_beat;
-  block_t                             start_block;
-  page_t                              start_page;
-  epoch_t                             start_epoch;
+  block_t                             start_block_q;
+  page_t                              start_page_q;
+  epoch_t                             start_epoch_q;
+  addr_t                              dest_q;
 
   // staging arbiter
   logic         [ Clients-1:0]        client_valid;
@@ -150,12 +152,20 @@ module rfdr_scanner
   logic         [         3:0]        ret_count;
 
   // command and completion
-  assign start        = scan_valid_i && scan_ready_o;
+  assign accept       = scan_valid_i && scan_ready_o;
   assign scan_ready_o = scan_ready_q;
   assign idle_o       = (state_q == ScIdle);
-  assign start_block  = scan_i.from_position ? scan_i.block : ckpt_i.block;
-  assign start_page   = scan_i.from_position ? scan_i.page : '0;
-  assign start_epoch  = scan_i.from_position ? scan_i.epoch : ckpt_i.epoch;
+
+  // The parts start a cycle after the command is taken, from registers, so the command port
+  // does not reach their wide start loads.
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      start_block_q <= scan_i.from_position ? scan_i.block : ckpt_i.block;
+      start_page_q  <= scan_i.from_position ? scan_i.page : '0;
+      start_epoch_q <= scan_i.from_position ? scan_i.epoch : ckpt_i.epoch;
+      dest_q        <= scan_i.dest;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,15 +177,17 @@ module rfdr_scanner
       cpl_valid_o   <= 1'b0;
       cpl_o         <= '0;
       scan_ready_q  <= 1'b0;
+      start_q       <= 1'b0;
     end else begin
-      scan_ready_q  <= ((state_q == ScIdle) && !start) || ((state_q == ScComplete) && cpl_ready_i);
+      start_q       <= accept;
+      scan_ready_q  <= ((state_q == ScIdle) && !accept) || ((state_q == ScComplete) && cpl_ready_i);
       outstanding_q <= outstanding_q + 16'(wr_cmd_valid_o && wr_cmd_ready_i) - 16'(wr_rsp_valid_i);
       if (wr_rsp_valid_i && wr_rsp_i.err) begin
         write_error_q <= 1'b1;
       end
       case (state_q)
         ScIdle: begin
-          if (start) begin
+          if (accept) begin
             state_q       <= ScRun;
             tag_q         <= scan_i.tag;
             result_q      <= scan_i.result;
@@ -217,7 +229,7 @@ module rfdr_scanner
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       listed_since_q <= 1'b0;
-    end else if (start || recovered) begin
+    end else if (start_q || recovered) begin
       listed_since_q <= 1'b0;
     end else if ((parse_gap_valid && parse_gap_ready && (parse_gap.cause != CauseFaultDrop)) ||
                  (ctrl_gap_valid && ctrl_gap_ready)) begin
@@ -230,10 +242,10 @@ module rfdr_scanner
   ) u_ctrl (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .start_i           (start),
-      .start_block_i     (start_block),
-      .start_page_i      (start_page),
-      .start_epoch_i     (start_epoch),
+      .start_i           (start_q),
+      .start_block_i     (start_block_q),
+      .start_page_i      (start_page_q),
+      .start_epoch_i     (start_epoch_q),
       .done_o            (ctrl_done),
       .spare_next_i      (spare_next_i),
       .spare_next_valid_i(spare_next_valid_i),
@@ -334,8 +346,8 @@ module rfdr_scanner
   ) u_parse (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .start_i        (start),
-      .dest_i         (scan_i.dest),
+      .start_i        (start_q),
+      .dest_i         (dest_q),
       .abandon_i      (abandon),
       .listed_since_i (listed_since_q),
       .recovered_o    (recovered),
@@ -362,7 +374,7 @@ module rfdr_scanner
   ) u_report (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .start_i          (start),
+      .start_i          (start_q),
       .parse_gap_valid_i(parse_gap_valid),
       .parse_gap_ready_o(parse_gap_ready),
       .parse_gap_i      (parse_gap),

@@ -165,15 +165,19 @@ and the payload command to the fetch DMA on separate channels. Both consume in
 sequence order.
 
 The sequencer decides each dispatch from registers and carries it out in the
-next cycle, so the wide loads behind it start from a register. The
+next cycle from one flag per action, so the wide loads behind it start from a
+flop and need no decode. The
 comparisons of the head against the open stripe and ``fetch_pos`` are
 registered one cycle before the decision, so a dispatch waits one cycle after
 anything that moves the head or the open stripe. Nothing a decision reads can
 move before it is carried out, because only a dispatch moves the head or the
 open stripe, and the sequencer places at most one item every three cycles.
 Every record end and the room it leaves are summed from registers a cycle
-ahead, so carrying out a dispatch only selects among the sums. No dispatch is
-decided in the cycle a NEXT_LSN write arrives.
+ahead, so carrying out a dispatch only selects among the sums, and the cover
+and commit ends are loaded from their own sums. The idle flag waits for a
+decision through the dispatch flags of the next cycle, so no input reaches it
+through the decision. No dispatch is decided in the cycle a NEXT_LSN write
+arrives.
 
 The fetch DMA splits a payload into bursts of 32 beats from its first beat,
 cut short only at a 4 KiB boundary or at the payload's end, and issues up to

@@ -112,7 +112,8 @@ module rfdr_sequencer
   logic has_cover_q;
   pos_t cover_end_q;
   pos_t seq_pos;
-  pos_t record_end;
+  pos_t append_end;
+  pos_t commit_end;
   pos_t admit_pos;
   pos_t fetch_pos;
   logic durable_open_q;
@@ -124,6 +125,7 @@ module rfdr_sequencer
   logic append_waiting_q;
   logic stripe_tight_q;
   logic idle_q;
+  logic idle;
 
   // output registers and queues
   logic barrier_valid_q;
@@ -146,9 +148,8 @@ module rfdr_sequencer
   abort_req_t abort_req;
 
   // dispatch
-  action_e action;
+  dispatch_t dispatch;
   logic [7:0] complete_status;
-  logic dispatch_pending;
   logic catching_up;
   logic settled;
   logic tight;
@@ -220,7 +221,7 @@ module rfdr_sequencer
       .media_fault_i  (media_fault_i),
       .quiesced_i     (quiesced_i),
       .writer_idle_i  (writer_idle_i),
-      .idle_i         (idle_q),
+      .idle_i         (idle),
       .scan_valid_i   (scan_valid),
       .rec_space_i    (rec_space),
       .pay_space_i    (pay_space),
@@ -231,32 +232,33 @@ module rfdr_sequencer
       .idle_close_i   (idle_close),
       .commit_close_i (commit_close),
       .header_ok_i    (header_admitted),
-      .action_o       (action),
-      .status_o       (complete_status),
-      .pending_o      (dispatch_pending)
+      .dispatch_o     (dispatch),
+      .status_o       (complete_status)
   );
 
   assign host_append = head_q.kind == KindAppend && !head_q.reserved && !media_fault_i;
 
-  assign head_consume = action inside {ActAppend, ActBarrier, ActComplete, ActMode, ActScan};
-  assign abort_pop = action == ActAbort;
+  assign head_consume = dispatch.append || dispatch.barrier || dispatch.complete || dispatch.mode ||
+      dispatch.scan;
+  assign abort_pop = dispatch.abort_marker;
 
   // stream position, open stripe and admission
   rfdr_sequencer_stream u_stream (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .put_append_i  (action == ActAppend),
-      .put_commit_i  (action == ActCommit),
-      .put_abort_i   (action == ActAbort),
-      .put_eob_i     (action == ActEob),
+      .put_append_i  (dispatch.append),
+      .put_commit_i  (dispatch.commit),
+      .put_abort_i   (dispatch.abort_marker),
+      .put_eob_i     (dispatch.eob),
       .eob_commit_i  (eob_owed_q),
-      .put_mode_i    (action == ActMode),
+      .put_mode_i    (dispatch.mode),
       .mode_lanes_i  (head_q.desc.w1[2:0]),
       .head_size_i   (head_q.size),
       .head_need_i   (head_q.need),
       .prog_pos_i    (prog_pos_i),
       .seq_pos_o     (seq_pos),
-      .record_end_o  (record_end),
+      .append_end_o  (append_end),
+      .commit_end_o  (commit_end),
       .admit_pos_o   (admit_pos),
       .fetch_pos_o   (fetch_pos),
       .stepping_o    (catching_up),
@@ -272,28 +274,28 @@ module rfdr_sequencer
     rec_push_data = '0;
     rec_push_data.pos = seq_pos;
     rec_push_data.lsn = last_lsn_q;
-    case (action)
-      ActCommit: rec_push_data.rtype = RecCommit;
-      ActAbort: begin
-        rec_push_data.rtype = RecAbort;
-        rec_push_data.stream = abort_req.stream;
-        rec_push_data.len = 16'(AbortBytes - RecOverhead);
-        rec_push_data.aux = abort_req.lsn;
-      end
-      ActAppend: begin
-        rec_push_data.rtype = head_q.desc.ident[3:0];
-        rec_push_data.stream = head_q.desc.ident[7:4];
-        rec_push_data.len = head_q.desc.w1[15:0];
-        rec_push_data.lsn = next_lsn_q;
-        rec_push_data.addr_lo = head_q.desc.w2[2:0];
-        rec_push_data.tag = head_q.desc.tag;
-      end
-      default:   rec_push_data.rtype = RecEob;
-    endcase
+    rec_push_data.rtype = RecEob;
+    if (dispatch.commit) begin
+      rec_push_data.rtype = RecCommit;
+    end
+    if (dispatch.abort_marker) begin
+      rec_push_data.rtype = RecAbort;
+      rec_push_data.stream = abort_req.stream;
+      rec_push_data.len = 16'(AbortBytes - RecOverhead);
+      rec_push_data.aux = abort_req.lsn;
+    end
+    if (dispatch.append) begin
+      rec_push_data.rtype = head_q.desc.ident[3:0];
+      rec_push_data.stream = head_q.desc.ident[7:4];
+      rec_push_data.len = head_q.desc.w1[15:0];
+      rec_push_data.lsn = next_lsn_q;
+      rec_push_data.addr_lo = head_q.desc.w2[2:0];
+      rec_push_data.tag = head_q.desc.tag;
+    end
   end
 
-  assign rec_push = action inside {ActEob, ActCommit, ActAbort, ActAppend};
-  assign pay_push = action == ActAppend && head_q.desc.w1[15:0] != '0;
+  assign rec_push = dispatch.eob || dispatch.commit || dispatch.abort_marker || dispatch.append;
+  assign pay_push = dispatch.append && head_q.desc.w1[15:0] != '0;
   assign pay_push_data = '{
           addr: head_q.desc.w2,
           len: head_q.desc.w1[15:0],
@@ -306,14 +308,14 @@ module rfdr_sequencer
     cpl_push_data.opcode = head_q.desc.opcode[3:0];
     cpl_push_data.status = complete_status;
     cpl_push_data.tag    = head_q.desc.tag;
-    if (action == ActMode) begin
+    if (dispatch.mode) begin
       cpl_push_data.result = {mode_i.segment_kib, 13'd0, mode_i.lanes};
       cpl_push_data.w2     = mode_i.group_commit;
       cpl_push_data.w3     = {16'd0, mode_i.epoch};
     end
   end
 
-  assign cpl_push = action inside {ActComplete, ActMode};
+  assign cpl_push = dispatch.complete || dispatch.mode;
 
   rfdr_fifo #(
       .data_t(rec_cmd_t),
@@ -387,11 +389,11 @@ module rfdr_sequencer
       next_lsn_q  <= lsn_wdata_i;
       last_lsn_q  <= lsn_wdata_i - 1'b1;
       has_cover_q <= 1'b0;
-    end else if (action == ActAppend) begin
+    end else if (dispatch.append) begin
       next_lsn_q  <= next_lsn_q + 1'b1;
       last_lsn_q  <= next_lsn_q;
       has_cover_q <= 1'b1;
-      cover_end_q <= record_end;
+      cover_end_q <= append_end;
     end
   end
 
@@ -404,26 +406,26 @@ module rfdr_sequencer
       commit_end_q   <= '0;
       durable_open_q <= 1'b0;
     end else begin
-      commit_done_q <= action == ActCommit;
+      commit_done_q <= dispatch.commit;
       // an abort marker after the last commit would otherwise wait in the open stripe for more
       // traffic, so the stripe is closed once the input runs dry
-      if (action == ActAbort) begin
+      if (dispatch.abort_marker) begin
         marker_open_q <= 1'b1;
-      end else if (action == ActEob) begin
+      end else if (dispatch.eob) begin
         marker_open_q <= 1'b0;
       end
-      if (action == ActCommit) begin
+      if (dispatch.commit) begin
         eob_owed_q   <= 1'b1;
-        commit_end_q <= record_end;
-      end else if (action == ActEob) begin
+        commit_end_q <= commit_end;
+      end else if (dispatch.eob) begin
         eob_owed_q <= 1'b0;
       end
       // a durable barrier still waiting for the tracker misses this commit and needs the next
-      if (media_fault_i || action == ActMode) begin
+      if (media_fault_i || dispatch.mode) begin
         durable_open_q <= 1'b0;
-      end else if (action == ActBarrier && head_q.kind == KindDurable) begin
+      end else if (dispatch.barrier && head_q.kind == KindDurable) begin
         durable_open_q <= 1'b1;
-      end else if (action == ActCommit) begin
+      end else if (dispatch.commit) begin
         durable_open_q <= barrier_valid_q && !barrier_ready_i && barrier_q.durable &&
             !barrier_q.media_error;
       end
@@ -434,7 +436,7 @@ module rfdr_sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       barrier_valid_q <= 1'b0;
-    end else if (action == ActBarrier) begin
+    end else if (dispatch.barrier) begin
       barrier_valid_q <= 1'b1;
     end else if (barrier_ready_i) begin
       barrier_valid_q <= 1'b0;
@@ -442,7 +444,7 @@ module rfdr_sequencer
   end
 
   always_ff @(posedge clk_i) begin
-    if (action == ActBarrier) begin
+    if (dispatch.barrier) begin
       barrier_q <= '{
           tag: head_q.desc.tag,
           durable: head_q.kind == KindDurable,
@@ -458,9 +460,9 @@ module rfdr_sequencer
   rfdr_sequencer_command u_command (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .dispatch_i  (action != ActNone),
-      .mode_go_i   (action == ActMode),
-      .scan_go_i   (action == ActScan),
+      .dispatch_i  (dispatch != '0),
+      .mode_go_i   (dispatch.mode),
+      .scan_go_i   (dispatch.scan),
       .desc_i      (head_q.desc),
       .settled_o   (settled),
       .scan_wait_o (scan_wait),
@@ -473,13 +475,15 @@ module rfdr_sequencer
   );
 
   // status to the tracker and the register file
+  // A decision is not waited for in idle_q but in the dispatch flags it sets a cycle later, which
+  // gives the same idle flag without a path from the inputs through the decision.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stripe_tight_q <= 1'b0;
       idle_q         <= 1'b0;
     end else begin
       stripe_tight_q <= head_valid_q && host_append && !catching_up && durable_open_q && tight;
-      idle_q <= action == ActNone && !dispatch_pending && !rec_valid_o && !pay_cmd_valid_o && !barrier_valid_q &&
+      idle_q <= dispatch == '0 && !rec_valid_o && !pay_cmd_valid_o && !barrier_valid_q &&
           !scan_valid && !abort_valid && !eob_owed_q && !commit_done_q && !mode_set_o &&
           !scan_wait && seq_pos == prog_pos_i;
     end
@@ -496,7 +500,8 @@ module rfdr_sequencer
   assign stripe_tight_o   = stripe_tight_q;
   assign admit_pos_o      = admit_pos;
   assign fetch_pos_o      = fetch_pos;
-  assign idle_o           = idle_q;
+  assign idle             = idle_q && dispatch == '0;
+  assign idle_o           = idle;
 
   // assertions
   // yosys defines SYNTHESIS for the proofs too, so the checker state is kept under FORMAL
@@ -558,10 +563,10 @@ module rfdr_sequencer
   assert property (commit_done_o |=> !commit_done_o);
 
   // lsns are issued consecutively, each once, to host types only
-  assert property (action == ActAppend && !lsn_wr_i |=> next_lsn_q == $past(next_lsn_q) + 1'b1);
-  assert property (action != ActAppend && !lsn_wr_i |=> $stable(next_lsn_q));
+  assert property (dispatch.append && !lsn_wr_i |=> next_lsn_q == $past(next_lsn_q) + 1'b1);
+  assert property (!dispatch.append && !lsn_wr_i |=> $stable(next_lsn_q));
   assert property (last_lsn_q == next_lsn_q - 1'b1);
-  assert property (action == ActAppend |-> head_q.desc.ident[3:0] < RecCommit);
+  assert property (dispatch.append |-> head_q.desc.ident[3:0] < RecCommit);
   assert property (rec_take && rec_host |-> rec_o.lsn == check_lsn_q);
   assert property (rec_take && !rec_host |-> rec_o.lsn == check_lsn_q - 1'b1);
   assert property (rec_take |-> rec_o.rtype != RecReserved);
@@ -574,8 +579,8 @@ module rfdr_sequencer
   assert property (rec_take && check_eob_q |-> rec_o.rtype == RecEob);
   assert property (rec_take && rec_o.rtype == RecCommit |->
                    check_commit_end == rec_o.pos + pos_t'(RecOverhead));
-  assert property (action == ActCommit |=> eob_owed_q);
-  assert property (eob_owed_q |-> action inside {ActNone, ActEob});
+  assert property (dispatch.commit |=> eob_owed_q);
+  assert property (eob_owed_q |-> dispatch == '0 || dispatch.eob);
 
   // the open stripe follows the mode
   assert property (mode_set_o |->
@@ -583,12 +588,12 @@ module rfdr_sequencer
   assert property (!mode_set_o |-> 32'(u_stream.capacity_q) == 32'(mode_i.lanes) * UnitBodyBytes);
 
   // commit room is kept while a durable barrier waits, and headers stay inside admission
-  assert property (action == ActAppend && durable_open_q |-> u_stream.room_q >= head_q.need);
+  assert property (dispatch.append && durable_open_q |-> u_stream.room_q >= head_q.need);
   // an append is decided a cycle before it is carried out, with its header inside admission
-  assert property (action == ActAppend |-> $past(header_admitted));
+  assert property (dispatch.append |-> $past(header_admitted));
 
   // dispatch only on flags taken from the state as it stands
-  assert property (action != ActNone |-> $past(action) == ActNone);
+  assert property (dispatch != '0 |-> $past(dispatch) == '0);
 
   assert property (32'(input_count) <= InputDepth);
   assert property (head_valid_q |-> head_q == decode_head(head_q.desc));
@@ -599,7 +604,7 @@ module rfdr_sequencer
   always_comb begin
     if (rst_ni) begin
       assert (last_lsn_q == next_lsn_q - 1'b1);
-      if (action == ActAppend) assert (head_q.desc.ident[3:0] < RecCommit);
+      if (dispatch.append) assert (head_q.desc.ident[3:0] < RecCommit);
       if (rec_take && rec_host) assert (rec_o.lsn == check_lsn_q);
       if (rec_take && !rec_host) assert (rec_o.lsn == check_lsn_q - 1'b1);
       if (rec_take) assert (rec_o.rtype != RecReserved);
@@ -609,8 +614,8 @@ module rfdr_sequencer
       if (rec_take && rec_o.rtype == RecCommit) begin
         assert (check_commit_end == rec_o.pos + pos_t'(RecOverhead));
       end
-      if (eob_owed_q) assert (action == ActNone || action == ActEob);
-      if (action == ActAppend && durable_open_q) assert (u_stream.room_q >= head_q.need);
+      if (eob_owed_q) assert (dispatch == '0 || dispatch.eob);
+      if (dispatch.append && durable_open_q) assert (u_stream.room_q >= head_q.need);
       if (head_valid_q) assert (head_q == decode_head(head_q.desc));
       assert (32'(rec_count) <= OutputDepth);
       assert (32'(pay_count) <= OutputDepth);
@@ -621,10 +626,10 @@ module rfdr_sequencer
   // consecutive lsns at the issue point
   always_ff @(posedge clk_i) begin
     if (rst_ni && $past(rst_ni)) begin
-      if ($past(action == ActAppend && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q) + 1'b1);
-      if ($past(action != ActAppend && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q));
-      if ($past(action == ActCommit)) assert (eob_owed_q);
-      if (action == ActAppend) assert ($past(header_admitted));
+      if ($past(dispatch.append && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q) + 1'b1);
+      if ($past(!dispatch.append && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q));
+      if ($past(dispatch.commit)) assert (eob_owed_q);
+      if (dispatch.append) assert ($past(header_admitted));
     end
   end
 `endif

@@ -2,57 +2,73 @@ module rfdr_sequencer_dispatch
   import rfdr_pkg::*;
   import rfdr_sequencer_pkg::*;
 (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  logic           lsn_wr_i,
-    input  logic           head_valid_i,
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            lsn_wr_i,
+    input  logic            head_valid_i,
     // only the kind, flags and payload length of the head are used here
     // verilator lint_off UNUSEDSIGNAL
-    input  decoded_t       head_i,
+    input  decoded_t        head_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic           head_load_i,
-    input  logic           next_durable_i,
-    input  logic           stepping_i,
-    input  logic           scan_wait_i,
-    input  logic           settled_i,
-    input  logic           eob_owed_i,
-    input  logic           marker_open_i,
-    input  logic           durable_open_i,
-    input  logic           commit_req_i,
-    input  logic           commit_done_i,
-    input  logic           abort_valid_i,
-    input  logic           media_fault_i,
-    input  logic           quiesced_i,
-    input  logic           writer_idle_i,
-    input  logic           idle_i,
-    input  logic           scan_valid_i,
-    input  logic           rec_space_i,
-    input  logic           pay_space_i,
-    input  logic           cpl_space_i,
-    input  logic           flush_space_i,
-    input  logic           barrier_space_i,
-    input  logic           tight_i,
-    input  logic           idle_close_i,
-    input  logic           commit_close_i,
-    input  logic           header_ok_i,
-    output action_e        action_o,
-    output logic     [7:0] status_o,
-    output logic           pending_o
+    input  logic            head_load_i,
+    input  logic            next_durable_i,
+    input  logic            stepping_i,
+    input  logic            scan_wait_i,
+    input  logic            settled_i,
+    input  logic            eob_owed_i,
+    input  logic            marker_open_i,
+    input  logic            durable_open_i,
+    input  logic            commit_req_i,
+    input  logic            commit_done_i,
+    input  logic            abort_valid_i,
+    input  logic            media_fault_i,
+    input  logic            quiesced_i,
+    input  logic            writer_idle_i,
+    input  logic            idle_i,
+    input  logic            scan_valid_i,
+    input  logic            rec_space_i,
+    input  logic            pay_space_i,
+    input  logic            cpl_space_i,
+    input  logic            flush_space_i,
+    input  logic            barrier_space_i,
+    input  logic            tight_i,
+    input  logic            idle_close_i,
+    input  logic            commit_close_i,
+    input  logic            header_ok_i,
+    output dispatch_t       dispatch_o,
+    output logic      [7:0] status_o
 );
 
-  action_e       decision;
-  logic    [7:0] decision_status;
-  action_e       action_q;
-  logic    [7:0] status_q;
-  logic          fresh_q;
-  logic          cover_next_q;
-  logic          closes_stripe;
+  action_e         decision;
+  logic      [7:0] decision_status;
+  dispatch_t       dispatch_q;
+  logic      [7:0] status_q;
+  logic            fresh_q;
+  logic            cover_next_q;
+  logic            closes_stripe;
 
   // The stripe is closed before a record that does not fit in it on an idle log, or when a
   // durable barrier follows the record, because a cover that spills a few bytes into the next
   // stripe holds back the stripe before it. It is also closed before a record that would end
   // where its commit cannot follow.
   assign closes_stripe = (writer_idle_i || cover_next_q) && idle_close_i || commit_close_i;
+
+  function automatic dispatch_t dispatch_of(input action_e action);
+    dispatch_t flags;
+    flags = '0;
+    case (action)
+      ActEob: flags.eob = 1'b1;
+      ActCommit: flags.commit = 1'b1;
+      ActAbort: flags.abort_marker = 1'b1;
+      ActAppend: flags.append = 1'b1;
+      ActBarrier: flags.barrier = 1'b1;
+      ActComplete: flags.complete = 1'b1;
+      ActMode: flags.mode = 1'b1;
+      ActScan: flags.scan = 1'b1;
+      default: flags = '0;
+    endcase
+    return flags;
+  endfunction
 
   // decision
   always_comb begin
@@ -124,28 +140,27 @@ module rfdr_sequencer_dispatch
   end
 
   // A dispatch is decided from the state as it stood for a whole cycle and carried out in the
-  // next, so the wide loads behind it start from a register. Nothing it was decided on can move
-  // in between, because only a dispatch moves the state. A next-lsn write comes only while the
-  // log is quiesced, when no dispatch waits to be carried out, and no dispatch is decided in the
-  // cycle it arrives, so no record carries a field from either side of the write.
+  // next, one flag per action, so the wide loads behind it start from a flop and need no decode.
+  // Nothing it was decided on can move in between, because only a dispatch moves the state. A
+  // next-lsn write comes only while the log is quiesced, when no dispatch waits to be carried
+  // out, and no dispatch is decided in the cycle it arrives, so no record carries a field from
+  // either side of the write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      action_q     <= ActNone;
+      dispatch_q   <= '0;
       status_q     <= StsOk;
       fresh_q      <= 1'b0;
       cover_next_q <= 1'b0;
     end else begin
-      action_q <= decision;
+      dispatch_q <= dispatch_of(decision);
       status_q <= decision_status;
-      fresh_q      <= action_o == ActNone && decision == ActNone && !head_load_i && !stepping_i &&
-          !lsn_wr_i;
+      fresh_q <= dispatch_q == '0 && decision == ActNone && !head_load_i && !stepping_i && !lsn_wr_i;
       cover_next_q <= next_durable_i;
     end
   end
 
-  assign action_o  = action_q;
-  assign status_o  = status_q;
-  assign pending_o = decision != ActNone;
+  assign dispatch_o = dispatch_q;
+  assign status_o   = status_q;
 
   // assertions
 `ifndef FORMAL
@@ -153,9 +168,10 @@ module rfdr_sequencer_dispatch
   endclocking
   default disable iff (!rst_ni);
 
-  assert property (decision != ActNone |-> action_q == ActNone);
-  assert property (action_q != ActNone |-> $past(fresh_q));
-  assert property (action_q == ActAppend |-> $past(rec_space_i && header_ok_i) && rec_space_i);
+  assert property ($onehot0(dispatch_q));
+  assert property (decision != ActNone |-> dispatch_q == '0);
+  assert property (dispatch_q != '0 |-> $past(fresh_q));
+  assert property (dispatch_q.append |-> $past(rec_space_i && header_ok_i) && rec_space_i);
 `endif
 
 endmodule

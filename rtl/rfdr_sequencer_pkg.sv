@@ -29,6 +29,18 @@ package rfdr_sequencer_pkg;
     ActScan
   } action_e;
 
+  // a dispatch as carried out, one flag per action
+  typedef struct packed {
+    logic eob;
+    logic commit;
+    logic abort_marker;
+    logic append;
+    logic barrier;
+    logic complete;
+    logic mode;
+    logic scan;
+  } dispatch_t;
+
   // descriptor decoded on its way into the head register
   typedef struct packed {
     desc_t desc;

@@ -17,7 +17,8 @@ module rfdr_sequencer_stream
     input  logic signed [RoomWidth-1:0] head_need_i,
     input  pos_t                        prog_pos_i,
     output pos_t                        seq_pos_o,
-    output pos_t                        record_end_o,
+    output pos_t                        append_end_o,
+    output pos_t                        commit_end_o,
     output pos_t                        admit_pos_o,
     output pos_t                        fetch_pos_o,
     output logic                        stepping_o,
@@ -34,9 +35,13 @@ module rfdr_sequencer_stream
   localparam int unsigned FlushCountWidth = $clog2(FlushDepth + 1);
   localparam int unsigned FlushPtrWidth = $clog2(FlushDepth);
   localparam int unsigned WideWidth = RoomWidth + 2;
+  localparam int unsigned CapacityWidth = $clog2(MaxLanes * UnitBodyBytes + 1);
+  localparam int unsigned SpanWidth = CapacityWidth + 1;
+  localparam int unsigned HighWidth = $bits(pos_t) - SpanWidth;
 
   typedef logic signed [RoomWidth-1:0] room_t;
   typedef logic signed [WideWidth-1:0] wide_t;
+  typedef logic [CapacityWidth-1:0] capacity_t;
 
   function automatic room_t capacity_of(input logic [2:0] lanes);
     room_t capacity;
@@ -51,6 +56,20 @@ module rfdr_sequencer_stream
 
   function automatic pos_t align_line(input pos_t pos);
     return pos & ~pos_t'(LineBytes - 1);
+  endfunction
+
+  // prog_pos comes late in the cycle, so the upper bits are incremented beside the low sum and
+  // picked by its carry
+  function automatic pos_t add_span(input pos_t pos, input logic [SpanWidth-1:0] span);
+    logic [  SpanWidth:0] low;
+    logic [HighWidth-1:0] high;
+    logic [HighWidth-1:0] high_next;
+    low  = {1'b0, pos[SpanWidth-1:0]} + {1'b0, span};
+    high = pos[$bits(pos_t)-1:SpanWidth];
+    for (int unsigned k = 0; k < HighWidth; k++) begin
+      high_next[k] = high[k] ^ (&(high | ~HighWidth'((1 << k) - 1)));
+    end
+    return {low[SpanWidth] ? high_next : high, low[SpanWidth-1:0]};
   endfunction
 
   function automatic logic reached(input pos_t pos, input pos_t target);
@@ -70,7 +89,8 @@ module rfdr_sequencer_stream
   room_t room_q;
   room_t room_d;
   room_t capacity_q;
-  pos_t capacity_pos_q;
+  // held unsigned and narrow, so the sums with a position carry into the upper bits only
+  capacity_t capacity_pos_q;
   logic stepping_q;
   logic put_record;
 
@@ -146,17 +166,9 @@ module rfdr_sequencer_stream
     end
   end
 
-  assign put_record = put_append_i || put_commit_i || put_abort_i;
-
-  always_comb begin
-    if (put_append_i) begin
-      record_end_o = append_end_q;
-    end else if (put_abort_i) begin
-      record_end_o = abort_end_q;
-    end else begin
-      record_end_o = fixed_end_q;
-    end
-  end
+  assign put_record   = put_append_i || put_commit_i || put_abort_i;
+  assign append_end_o = append_end_q;
+  assign commit_end_o = fixed_end_q;
 
   // open stripe
   always_comb begin
@@ -182,7 +194,7 @@ module rfdr_sequencer_stream
       room_d         = mode_capacity_q;
     end else if (stepping_q) begin
       // a full stripe closes and the next one opens C bytes on
-      stripe_start_d = stripe_start_q + capacity_pos_q;
+      stripe_start_d = stripe_start_q + pos_t'(capacity_pos_q);
       room_d         = room_q + capacity_q;
     end
   end
@@ -194,7 +206,7 @@ module rfdr_sequencer_stream
       room_q         <= capacity_of(3'd1);
       stepping_q     <= 1'b0;
       capacity_q     <= capacity_of(3'd1);
-      capacity_pos_q <= pos_t'(UnitBodyBytes);
+      capacity_pos_q <= capacity_t'(UnitBodyBytes);
     end else begin
       seq_pos_q      <= seq_pos_d;
       stripe_start_q <= stripe_start_d;
@@ -202,7 +214,7 @@ module rfdr_sequencer_stream
       stepping_q     <= room_d <= 0;
       if (put_mode_i) begin
         capacity_q     <= mode_capacity_q;
-        capacity_pos_q <= pos_t'(mode_capacity_q);
+        capacity_pos_q <= capacity_t'(mode_capacity_q);
       end
     end
   end
@@ -267,11 +279,11 @@ module rfdr_sequencer_stream
       admit_pos_q    <= '0;
     end else begin
       restart_q      <= {restart_q[0], put_mode_i};
-      fetch_pos_q    <= prog_pos_i + (capacity_pos_q << 1);
-      one_ahead_q    <= prog_pos_i + capacity_pos_q;
+      fetch_pos_q    <= add_span(prog_pos_i, {capacity_pos_q, 1'b0});
+      one_ahead_q    <= add_span(prog_pos_i, SpanWidth'(capacity_pos_q));
       first_flush_q  <= flush_end_q[0];
       second_flush_q <= flush_end_q[1];
-      after_first_q  <= flush_end_q[0] + capacity_pos_q;
+      after_first_q  <= flush_end_q[0] + pos_t'(capacity_pos_q);
       first_valid_q  <= flush_count_q != '0;
       second_valid_q <= flush_count_q > FlushCountWidth'(1);
       // the pipeline still holds the old capacity for two cycles after a mode
@@ -352,7 +364,7 @@ module rfdr_sequencer_stream
   room_t check_room;
   logic  sums_current;
 
-  assign check_room = room_t'(stripe_start_q + capacity_pos_q - seq_pos_q);
+  assign check_room = room_t'(stripe_start_q + pos_t'(capacity_pos_q) - seq_pos_q);
 
   // the sums registered a cycle ahead match the state that a put reads them in
   always_comb begin
@@ -397,7 +409,7 @@ module rfdr_sequencer_stream
   assert property (room_q <= capacity_q);
   assert property (room_q > -room_t'(MaxPayload + RecOverhead));
   assert property (check_room == room_q);
-  assert property (capacity_pos_q == pos_t'(capacity_q));
+  assert property (pos_t'(capacity_pos_q) == pos_t'(capacity_q));
   assert property (capacity_q == capacity_of(
       3'd1
   ) || capacity_q == capacity_of(
@@ -407,6 +419,10 @@ module rfdr_sequencer_stream
   ) || capacity_q == capacity_of(
       3'd4
   ));
+
+  // the split sums against plain ones
+  assert property (1'b1 |=> fetch_pos_q == $past(prog_pos_i + (pos_t'(capacity_pos_q) << 1)));
+  assert property (1'b1 |=> one_ahead_q == $past(prog_pos_i + pos_t'(capacity_pos_q)));
 
   // staging never reaches past the fetch limit, two stripes on from the oldest unprogrammed one
   assert property (reached(fetch_pos_q, admit_pos_q));
@@ -425,7 +441,7 @@ module rfdr_sequencer_stream
       assert (room_q <= capacity_q);
       assert (room_q > -room_t'(MaxPayload + RecOverhead));
       assert (check_room == room_q);
-      assert (capacity_pos_q == pos_t'(capacity_q));
+      assert (pos_t'(capacity_pos_q) == pos_t'(capacity_q));
       assert (capacity_q == capacity_of(
           3'd1
       ) || capacity_q == capacity_of(

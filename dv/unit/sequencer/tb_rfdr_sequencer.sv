@@ -593,9 +593,9 @@ module tb_rfdr_sequencer;
         end
         $display("  stripe start %0h, desc valid %0d ready %0d pending %0d", stripe_start,
                  desc_valid, desc_ready, pending_desc.size());
-        $display("  head %0d kind %0d tag %0d, durable open %0d, tight %0d, room %0d, action %0d",
+        $display("  head %0d kind %0d tag %0d, durable open %0d, tight %0d, room %0d, dispatch %b",
                  u_seq.head_valid_q, u_seq.head_q.kind, u_seq.head_q.desc.tag,
-                 u_seq.durable_open_q, u_seq.tight, u_seq.u_stream.room_q, u_seq.action);
+                 u_seq.durable_open_q, u_seq.tight, u_seq.u_stream.room_q, u_seq.dispatch);
         for (int i = sent.size() - 4; i < sent.size(); i++) begin
           $display("  descriptor %0d opcode %0d tag %0d ident %0h", i, sent[i].desc.opcode,
                    sent[i].desc.tag, sent[i].desc.ident);

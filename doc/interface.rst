@@ -107,7 +107,9 @@ Flash channel
 ~~~~~~~~~~~~~
 
 Each lane has four ready/valid streams. A transfer takes place on a clock edge
-at which both valid and ready are high.
+at which both valid and ready are high. Once valid is raised, in either
+direction, it stays high with its fields unchanged until the transfer, and
+valid never waits for ready.
 
 .. list-table::
    :header-rows: 1

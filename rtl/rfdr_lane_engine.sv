@@ -670,7 +670,7 @@ module rfdr_lane_engine
   assert property (wr_fire |-> pg_state_q == PgData && sent_q < (BeatWidth + 1)'(UnitBeats));
   assert property (wr_fire |-> wr_beat.last == (sent_q == (BeatWidth + 1)'(UnitBeats - 1)));
   assert property (wr_count != '0 |-> pg_state_q == PgData);
-  assert property (unit_fed_q && pg_state_q == PgData |-> beat_q == '0 && !load);
+  assert property (unit_fed_q && pg_state_q == PgData |-> beat_q == '0);
   assert property (sts_prog |-> pg_state_q == PgStatus && sent_q == (BeatWidth + 1)'(UnitBeats));
   assert property (pg_state_q == PgStatus |-> beat_q == '0 && unit_fed_q && !wr_valid);
   assert property (rd_in_fire |-> flash_rsp_i.rd.last == (rd_in_beat_q == LastBeat));

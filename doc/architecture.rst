@@ -378,8 +378,9 @@ header step only when the window's first eight bytes held still for a cycle.
 The CRC compare is registered in the same way, so the CRC step waits until
 the first four bytes held still for a cycle. Together these cost about two
 cycles per record. The payload step size is registered with the remaining
-length, also as a thermometer, and each step compares its own byte count with
-the window. The replay command and beat follow the parser state, so a step
+length, also as a thermometer. Whether the window is short of bytes for each
+kind of step is registered with the byte count, so the step decision starts
+from flops. The replay command and beat follow the parser state, so a step
 decision drives only the valids and the window's final select. The controller
 registers the check's verdict and the slot's position before it decides, and
 a drain of the parser during a decision returns through the check step, so

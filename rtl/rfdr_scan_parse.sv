@@ -115,11 +115,15 @@ module rfdr_scan_parse
   logic        [31:0]      crc_result;
 
   // step decision
-  logic                    hdr_short;
-  logic                    pay_short;
-  logic                    crc_short;
-  logic                    skip_short;
+  logic                    hdr_short_q;
+  logic                    pay_short_q;
+  logic                    crc_short_q;
+  logic                    skip_short_q;
+  logic                    drop;
+  logic        [ 4:0]      cnt_d;
+  logic        [ 7:0]      pay_above_d;
   logic                    starved;
+  logic                    room;
   logic        [ 3:0]      step_bytes;
   logic                    hdr_step;
   logic                    pay_step;
@@ -236,32 +240,25 @@ module rfdr_scan_parse
     if (state_q == PsCrc) info_sel = (split_q <= 5'd3);
   end
 
-  assign crc_stored = buf_q[3:0];
+  assign crc_stored   = buf_q[3:0];
   assign crc_expected = (rec_len_q == '0) ? '0 : crc_result;
-
-  // Each step compares its own byte count, so the payload count stays off the header and crc
-  // steps and their replay outputs.
-  assign hdr_short = (cnt_q < 5'd8);
-  assign pay_short = (cnt_q < 5'd8) && pay_above_q[cnt_q[2:0]];
-  assign crc_short = (cnt_q < 5'd4);
-  assign skip_short = (cnt_q == '0);
 
   always_comb begin
     case (state_q)
-      PsHdr:   starved = hdr_short;
-      PsPay:   starved = pay_short;
-      PsCrc:   starved = crc_short;
-      PsSkip:  starved = skip_short;
+      PsHdr:   starved = hdr_short_q;
+      PsPay:   starved = pay_short_q;
+      PsCrc:   starved = crc_short_q;
+      PsSkip:  starved = skip_short_q;
       default: starved = 1'b0;
     endcase
   end
 
-  assign hdr_step = (state_q == PsHdr) && !hdr_short && cmd_ready && beat_ready && stage_free &&
+  assign hdr_step = (state_q == PsHdr) && !hdr_short_q && cmd_ready && beat_ready && stage_free &&
       hdr_fresh_q;
-  assign pay_step = (state_q == PsPay) && !pay_short && (!rec_replay_q || beat_ready);
-  assign crc_step = (state_q == PsCrc) && !crc_short && (crc_ready_q || crc_wait_q) && stage_free &&
-      crc_fresh_q;
-  assign skip_step = (state_q == PsSkip) && !skip_short;
+  assign pay_step = (state_q == PsPay) && !pay_short_q && (!rec_replay_q || beat_ready);
+  assign crc_step = (state_q == PsCrc) && !crc_short_q && (crc_ready_q || crc_wait_q) &&
+      stage_free && crc_fresh_q;
+  assign skip_step = (state_q == PsSkip) && !skip_short_q;
   assign step = hdr_step || pay_step || crc_step || skip_step;
 
   // The abandon is applied to the valids alone. The byte window, the record state and the step
@@ -282,12 +279,23 @@ module rfdr_scan_parse
     endcase
   end
 
+  // Room for a word once the step has taken its bytes, worked out per step from registers so
+  // that no byte count subtraction lies before the word ready.
+  always_comb begin
+    case (state_q)
+      PsPay:   room = (cnt_q <= 5'd8) || pay_above_q[cnt_q[2:0]-3'd1];
+      PsCrc:   room = (cnt_q <= 5'd12);
+      PsSkip:  room = (cnt_q <= 5'd8) || (skip_q >= 16'(cnt_q - 5'd8));
+      default: room = 1'b1;
+    endcase
+  end
+
   // a restart waits until the old stream can make no more progress
   assign restart_take = word_valid_i && word_i.restart && !abandon_i && (beats_left_q == '0) &&
       ((state_q == PsStop) || (starved && !crc_wait_q));
   assign normal_take = word_valid_i && !word_i.restart && !abandon_i &&
       ((state_q == PsStop) || ((state_q != PsFlush) && ((cnt_q <= 5'd8) ||
-      (step && (cnt_step <= 5'd8)))));
+      (step && room))));
   assign word_ready_o = restart_take || normal_take;
   assign flush_beat = (state_q == PsFlush) && beat_ready;
 
@@ -313,7 +321,7 @@ module rfdr_scan_parse
     end
   end
 
-  assign crc_valid  = (state_q == PsPay) && !pay_short && (!rec_replay_q || beat_ready);
+  assign crc_valid  = (state_q == PsPay) && !pay_short_q && (!rec_replay_q || beat_ready);
   assign crc_init   = crc_valid && first_chunk_q;
   assign crc_nbytes = pay_bytes_q;
 
@@ -441,15 +449,13 @@ module rfdr_scan_parse
       end
 
       // bytes in and out
+      cnt_q <= cnt_d;
       if (restart_take) begin
         buf_q <= word_in;
-        cnt_q <= {1'b0, word_i.nbytes};
       end else if (normal_take && (state_q != PsStop)) begin
         buf_q <= buf_after | (step ? word_at_step : word_at_hold);
-        cnt_q <= cnt_after + {1'b0, word_i.nbytes};
       end else begin
         buf_q <= buf_after;
-        cnt_q <= cnt_after;
       end
       // stripe info with its first word
       if ((restart_take || normal_take) && word_i.first) begin
@@ -465,7 +471,6 @@ module rfdr_scan_parse
       if (start_i) begin
         state_q       <= PsStop;
         buf_q         <= '0;
-        cnt_q         <= '0;
         beats_left_q  <= '0;
         jump_q        <= 1'b0;
         faulted_q     <= 1'b0;
@@ -478,7 +483,6 @@ module rfdr_scan_parse
       end else if (abandon_i) begin
         state_q    <= (beats_left_q != '0) ? PsFlush : PsStop;
         buf_q      <= '0;
-        cnt_q      <= '0;
         dest_off_q <= stats_q.bytes;
       end else if (restart_take) begin
         state_q      <= (word_i.skip == '0) ? PsHdr : PsSkip;
@@ -503,7 +507,6 @@ module rfdr_scan_parse
               state_q   <= PsStop;
               faulted_q <= 1'b1;
               buf_q     <= '0;
-              cnt_q     <= '0;
             end else begin
               state_q       <= (hdr_len == '0) ? PsCrc : PsPay;
               rec_type_q    <= hdr_type;
@@ -561,7 +564,6 @@ module rfdr_scan_parse
               state_q    <= PsStop;
               faulted_q  <= 1'b1;
               buf_q      <= '0;
-              cnt_q      <= '0;
               dest_off_q <= stats_q.bytes;
             end
           end
@@ -571,6 +573,33 @@ module rfdr_scan_parse
         beats_left_q <= beats_left_q - 1'b1;
         if (beats_left_q == 14'd1) state_q <= PsStop;
       end
+    end
+  end
+
+  // The byte count is formed ahead of its register, so that each step's shortage is registered
+  // with it and the step decision starts from flops. A start, an abandon or a record fault empties
+  // the window.
+  assign drop = start_i || abandon_i || (hdr_step && hdr_dec_q.uncorrectable) ||
+      (crc_step && (!crc_match_q || rec_bad_q));
+
+  always_comb begin
+    if (drop) cnt_d = '0;
+    else if (restart_take) cnt_d = {1'b0, word_i.nbytes};
+    else if (normal_take && (state_q != PsStop)) cnt_d = cnt_after + {1'b0, word_i.nbytes};
+    else cnt_d = cnt_after;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_short_q  <= 1'b1;
+      pay_short_q  <= 1'b0;
+      crc_short_q  <= 1'b1;
+      skip_short_q <= 1'b1;
+    end else begin
+      hdr_short_q  <= (cnt_d < 5'd8);
+      pay_short_q  <= (cnt_d < 5'd8) && pay_above_d[cnt_d[2:0]];
+      crc_short_q  <= (cnt_d < 5'd4);
+      skip_short_q <= (cnt_d == '0);
     end
   end
 
@@ -584,15 +613,22 @@ module rfdr_scan_parse
     else pay_bytes_d = (rem_q < 16'd16) ? {1'b0, rem_q[2:0]} : 4'd8;
   end
 
+  always_comb begin
+    pay_above_d = pay_above_q;
+    if (hdr_step || pay_step) begin
+      for (int k = 0; k < 8; k++) begin
+        pay_above_d[k] = (pay_bytes_d > 4'(k));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pay_bytes_q <= '0;
       pay_above_q <= '0;
-    end else if (hdr_step || pay_step) begin
-      pay_bytes_q <= pay_bytes_d;
-      for (int k = 0; k < 8; k++) begin
-        pay_above_q[k] <= (pay_bytes_d > 4'(k));
-      end
+    end else begin
+      if (hdr_step || pay_step) pay_bytes_q <= pay_bytes_d;
+      pay_above_q <= pay_above_d;
     end
   end
 
@@ -665,6 +701,11 @@ module rfdr_scan_parse
   default disable iff (!rst_ni);
 
   assert property (1'b1 ##1 (cnt_q <= 5'd16));
+  assert property (1'b1 ##1 (step) |-> room == (cnt_step <= 5'd8));
+  assert property (1'b1 ##1 (hdr_short_q == (cnt_q < 5'd8)));
+  assert property (1'b1 ##1 (pay_short_q == ({1'b0, pay_bytes_q} > cnt_q)));
+  assert property (1'b1 ##1 (crc_short_q == (cnt_q < 5'd4)));
+  assert property (1'b1 ##1 (skip_short_q == (cnt_q == '0)));
   assert property (gap_valid_o && !gap_ready_i |=> gap_valid_o && $stable(gap_o));
   assert property (1'b1 ##1 (cmd_valid) |-> cmd_ready);
   assert property (1'b1 ##1 (beat_valid) |-> beat_ready);
@@ -673,7 +714,7 @@ module rfdr_scan_parse
   assert property (1'b1 ##1 (abandon_i && !start_i) |=> state_q inside {PsStop, PsFlush});
   assert property ((state_q == PsPay) |-> pay_bytes_q == ((rem_q < 16'd8) ? rem_q[3:0] : 4'd8));
   for (genvar k = 0; k < 8; k++) begin : g_pay_checks
-    assert property (pay_above_q[k] == (pay_bytes_q > 4'(k)));
+    assert property (1'b1 ##1 (pay_above_q[k] == (pay_bytes_q > 4'(k))));
   end
   assert property (fire && (state_q == PsHdr) |-> hdr_dec_q == hdr_dec);
   assert property (fire && (state_q == PsHdr) |-> hdr_in_order_q == (hdr_host ?

@@ -81,8 +81,7 @@ module rfdr_scan_parse
   scan_stats_t             stats_q;
   addr_t                   dest_q;
   logic        [31:0]      dest_off_q;
-  lsn_t        [ 1:0]      info_last_q;
-  lsn_t        [ 1:0]      info_next;
+  lsn_t        [ 1:0]      info_next_q;
   block_t      [ 1:0]      info_block_q;
   page_t       [ 1:0]      info_page_q;
   logic        [ 4:0]      split_q;
@@ -211,9 +210,7 @@ module rfdr_scan_parse
 
   // the first missing lsn follows the last replayed record while nothing was listed since it,
   // else the last lsn field of the stripe being parsed
-  assign info_next[0] = info_last_q[0] + 1'b1;
-  assign info_next[1] = info_last_q[1] + 1'b1;
-  assign gap_first = (stats_q.last_valid && !listed_since_i) ? last_plus1_q : info_next[info_sel];
+  assign gap_first = (stats_q.last_valid && !listed_since_i) ? last_plus1_q : info_next_q[info_sel];
 
   always_comb begin
     gap       = '0;
@@ -421,7 +418,7 @@ module rfdr_scan_parse
       field_q       <= '0;
       field_valid_q <= 1'b0;
       last_plus1_q  <= 32'd1;
-      info_last_q   <= '0;
+      info_next_q   <= '0;
       recovered_o   <= 1'b0;
       jump_first_q  <= '0;
       jump_block_q  <= '0;
@@ -460,7 +457,7 @@ module rfdr_scan_parse
       // stripe info with its first word
       if ((restart_take || normal_take) && word_i.first) begin
         info_block_q <= {word_i.block, info_block_q[1]};
-        info_last_q  <= {word_i.last_lsn, info_last_q[1]};
+        info_next_q  <= {word_i.last_lsn + 1'b1, info_next_q[1]};
         info_page_q  <= {word_i.page, info_page_q[1]};
         split_q      <= restart_take ? '0 : cnt_after;
       end else begin

@@ -177,7 +177,10 @@ ahead, so carrying out a dispatch only selects among the sums, and the cover
 and commit ends are loaded from their own sums. The idle flag waits for a
 decision through the dispatch flags of the next cycle, so no input reaches it
 through the decision. No dispatch is decided in the cycle a NEXT_LSN write
-arrives.
+arrives. An append decided in the cycle before the block enters media fault
+is dropped when the fault arrives and decided again, so it completes with
+MEDIA_ERROR and takes no LSN. The record and payload queues write their free
+slot in every cycle, so the fault reaches only their pointers.
 
 The fetch DMA splits a payload into bursts of 32 beats from its first beat,
 cut short only at a 4 KiB boundary or at the payload's end, and issues up to

@@ -1,6 +1,7 @@
 module rfdr_fifo #(
     parameter type data_t = logic,
     parameter int unsigned Depth = 4,
+    parameter bit WriteAhead = 1'b0,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic                   clk_i,
@@ -71,8 +72,10 @@ module rfdr_fifo #(
   end
 
   // storage
+  // With WriteAhead the free slot takes data_i in every cycle with room, so valid_i, which may
+  // come late, gates only the pointers and the count.
   always_ff @(posedge clk_i) begin
-    if (push) begin
+    if (WriteAhead ? ready_q : push) begin
       storage_q[write_ptr_q] <= data_i;
     end
   end

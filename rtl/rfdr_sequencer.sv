@@ -69,6 +69,15 @@ module rfdr_sequencer
     return ok;
   endfunction
 
+  // lsn_wdata_i arrives late in the cycle, so each bit's borrow is a reduction of its own
+  function automatic lsn_t minus_one(input lsn_t value);
+    lsn_t result;
+    for (int unsigned k = 0; k < $bits(lsn_t); k++) begin
+      result[k] = value[k] ^ ~|(value & lsn_t'((64'd1 << k) - 64'd1));
+    end
+    return result;
+  endfunction
+
   function automatic pos_t align_line(input pos_t pos);
     return pos & ~pos_t'(LineBytes - 1);
   endfunction
@@ -148,6 +157,7 @@ module rfdr_sequencer
   abort_req_t abort_req;
 
   // dispatch
+  dispatch_t decided;
   dispatch_t dispatch;
   logic [7:0] complete_status;
   logic catching_up;
@@ -232,11 +242,19 @@ module rfdr_sequencer
       .idle_close_i   (idle_close),
       .commit_close_i (commit_close),
       .header_ok_i    (header_admitted),
-      .dispatch_o     (dispatch),
+      .dispatch_o     (decided),
       .status_o       (complete_status)
   );
 
   assign host_append = head_q.kind == KindAppend && !head_q.reserved && !media_fault_i;
+
+  // An append decided in the cycle before a media fault is dropped when the fault arrives and is
+  // decided again, as a MEDIA_ERROR completion, because no append takes an LSN in media fault.
+  // The record queues write their free slot ahead, so the fault reaches only their pointers.
+  always_comb begin
+    dispatch        = decided;
+    dispatch.append = decided.append && !media_fault_i;
+  end
 
   assign head_consume = dispatch.append || dispatch.barrier || dispatch.complete || dispatch.mode ||
       dispatch.scan;
@@ -246,7 +264,8 @@ module rfdr_sequencer
   rfdr_sequencer_stream u_stream (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .put_append_i  (dispatch.append),
+      .put_append_i  (decided.append),
+      .drop_append_i (media_fault_i),
       .put_commit_i  (dispatch.commit),
       .put_abort_i   (dispatch.abort_marker),
       .put_eob_i     (dispatch.eob),
@@ -275,16 +294,16 @@ module rfdr_sequencer
     rec_push_data.pos = seq_pos;
     rec_push_data.lsn = last_lsn_q;
     rec_push_data.rtype = RecEob;
-    if (dispatch.commit) begin
+    if (decided.commit) begin
       rec_push_data.rtype = RecCommit;
     end
-    if (dispatch.abort_marker) begin
+    if (decided.abort_marker) begin
       rec_push_data.rtype = RecAbort;
       rec_push_data.stream = abort_req.stream;
       rec_push_data.len = 16'(AbortBytes - RecOverhead);
       rec_push_data.aux = abort_req.lsn;
     end
-    if (dispatch.append) begin
+    if (decided.append) begin
       rec_push_data.rtype = head_q.desc.ident[3:0];
       rec_push_data.stream = head_q.desc.ident[7:4];
       rec_push_data.len = head_q.desc.w1[15:0];
@@ -318,8 +337,9 @@ module rfdr_sequencer
   assign cpl_push = dispatch.complete || dispatch.mode;
 
   rfdr_fifo #(
-      .data_t(rec_cmd_t),
-      .Depth (OutputDepth)
+      .data_t    (rec_cmd_t),
+      .Depth     (OutputDepth),
+      .WriteAhead(1'b1)
   ) u_rec (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -334,8 +354,9 @@ module rfdr_sequencer
   );
 
   rfdr_fifo #(
-      .data_t(pay_cmd_t),
-      .Depth (OutputDepth)
+      .data_t    (pay_cmd_t),
+      .Depth     (OutputDepth),
+      .WriteAhead(1'b1)
   ) u_pay (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -387,7 +408,7 @@ module rfdr_sequencer
       cover_end_q <= '0;
     end else if (lsn_wr_i) begin
       next_lsn_q  <= lsn_wdata_i;
-      last_lsn_q  <= lsn_wdata_i - 1'b1;
+      last_lsn_q  <= minus_one(lsn_wdata_i);
       has_cover_q <= 1'b0;
     end else if (dispatch.append) begin
       next_lsn_q  <= next_lsn_q + 1'b1;
@@ -483,7 +504,7 @@ module rfdr_sequencer
       idle_q         <= 1'b0;
     end else begin
       stripe_tight_q <= head_valid_q && host_append && !catching_up && durable_open_q && tight;
-      idle_q <= dispatch == '0 && !rec_valid_o && !pay_cmd_valid_o && !barrier_valid_q &&
+      idle_q <= decided == '0 && !rec_valid_o && !pay_cmd_valid_o && !barrier_valid_q &&
           !scan_valid && !abort_valid && !eob_owed_q && !commit_done_q && !mode_set_o &&
           !scan_wait && seq_pos == prog_pos_i;
     end
@@ -500,7 +521,7 @@ module rfdr_sequencer
   assign stripe_tight_o   = stripe_tight_q;
   assign admit_pos_o      = admit_pos;
   assign fetch_pos_o      = fetch_pos;
-  assign idle             = idle_q && dispatch == '0;
+  assign idle             = idle_q && decided == '0;
   assign idle_o           = idle;
 
   // assertions

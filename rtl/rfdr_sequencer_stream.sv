@@ -7,6 +7,7 @@ module rfdr_sequencer_stream
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        put_append_i,
+    input  logic                        drop_append_i,
     input  logic                        put_commit_i,
     input  logic                        put_abort_i,
     input  logic                        put_eob_i,
@@ -92,6 +93,7 @@ module rfdr_sequencer_stream
   // held unsigned and narrow, so the sums with a position carry into the upper bits only
   capacity_t capacity_pos_q;
   logic stepping_q;
+  logic put_append;
   logic put_record;
 
   // next positions and rooms, from the state of the cycle before
@@ -166,7 +168,9 @@ module rfdr_sequencer_stream
     end
   end
 
-  assign put_record   = put_append_i || put_commit_i || put_abort_i;
+  // the drop comes late in the cycle and is applied here, so it drives only this unit's loads
+  assign put_append   = put_append_i && !drop_append_i;
+  assign put_record   = put_append || put_commit_i || put_abort_i;
   assign append_end_o = append_end_q;
   assign commit_end_o = fixed_end_q;
 
@@ -175,13 +179,14 @@ module rfdr_sequencer_stream
     seq_pos_d      = seq_pos_q;
     stripe_start_d = stripe_start_q;
     room_d         = room_q;
-    if (put_eob_i) begin
+    // the puts are one-hot, and an append comes first because it can be dropped late in the cycle
+    if (put_append) begin
+      seq_pos_d = append_end_q;
+      room_d    = append_room_q;
+    end else if (put_eob_i) begin
       seq_pos_d      = eob_next_q;
       stripe_start_d = eob_next_q;
       room_d         = capacity_q;
-    end else if (put_append_i) begin
-      seq_pos_d = append_end_q;
-      room_d    = append_room_q;
     end else if (put_abort_i) begin
       seq_pos_d = abort_end_q;
       room_d    = abort_room_q;
@@ -369,7 +374,7 @@ module rfdr_sequencer_stream
   // the sums registered a cycle ahead match the state that a put reads them in
   always_comb begin
     sums_current = 1'b1;
-    if (put_append_i) begin
+    if (put_append) begin
       sums_current = append_end_q == seq_pos_q + pos_t'(head_size_i) &&
           append_room_q == room_q - room_t'(head_size_i);
     end
@@ -395,13 +400,13 @@ module rfdr_sequencer_stream
   endclocking
   default disable iff (!rst_ni);
 
-  assert property ($onehot0({put_append_i, put_commit_i, put_abort_i, put_eob_i, put_mode_i}));
+  assert property ($onehot0({put_append, put_commit_i, put_abort_i, put_eob_i, put_mode_i}));
   assert property (put_record |-> !stepping_q);
   assert property (stepping_q == (room_q <= 0));
   assert property (sums_current);
   assert property (flush_push |-> flush_count_q < FlushCountWidth'(FlushDepth));
   assert property (flush_pop |-> flush_count_q != '0);
-  assert property (put_append_i |-> !short_end || room_q == capacity_q || short_fresh);
+  assert property (put_append |-> !short_end || room_q == capacity_q || short_fresh);
   assert property (flush_count_q <= FlushCountWidth'(FlushDepth));
 
   // open stripe bookkeeping
@@ -435,7 +440,7 @@ module rfdr_sequencer_stream
       assert (sums_current);
       if (flush_push) assert (flush_count_q < FlushCountWidth'(FlushDepth));
       if (flush_pop) assert (flush_count_q != '0);
-      if (put_append_i) assert (!short_end || room_q == capacity_q || short_fresh);
+      if (put_append) assert (!short_end || room_q == capacity_q || short_fresh);
       assert (flush_count_q <= FlushCountWidth'(FlushDepth));
       assert (stripe_start_q[4:0] == '0);
       assert (room_q <= capacity_q);

@@ -307,6 +307,12 @@ before the tracker saw the pulse. A barrier that is still in the channel
 register when a commit passes binds to the next commit, which its own request
 places.
 
+With a group-commit window of 0 bytes the request is also raised from a
+durable barrier taken in the same cycle, so the sequencer sees it in the cycle
+after the arrival. A request that waited for the barrier to enter the table
+reached the sequencer after it had decided on the next append, which then
+landed between the cover and its commit.
+
 Protocol models
 ---------------
 

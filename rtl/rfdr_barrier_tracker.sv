@@ -61,6 +61,7 @@ module rfdr_barrier_tracker
   pos_t window_start_d;
   pos_t window_fill_q;
   logic window_moved_q;
+  logic window_zero_q;
   logic commit_req_q;
 
   // completion
@@ -235,7 +236,8 @@ module rfdr_barrier_tracker
 
   // group commit
   // The fill is summed from registers, so it lags a cycle and is ignored for the cycle after the
-  // window moves.
+  // window moves. With a window of 0 bytes the request is raised from the arrival itself, because
+  // a request that waited for the table would let the sequencer place the next append first.
   assign window_start_d = (arrive_durable && (!pending || commit_done_i)) ?
       seq_pos_i : window_start_q;
 
@@ -245,15 +247,18 @@ module rfdr_barrier_tracker
       window_start_q <= '0;
       window_fill_q  <= '0;
       window_moved_q <= 1'b0;
+      window_zero_q  <= 1'b0;
       commit_req_q   <= 1'b0;
     end else begin
       seq_pos_q <= seq_pos_i;
       window_start_q <= window_start_d;
       window_fill_q <= seq_pos_q - window_start_q;
       window_moved_q <= arrive_durable && (!pending || commit_done_i);
-      commit_req_q   <= pending && !commit_done_i && !media_fault_i &&
-          (window_fill_q >= mode_i.group_commit && !window_moved_q || !append_waiting_i ||
-           stripe_tight_i);
+      window_zero_q <= mode_i.group_commit == '0;
+      commit_req_q <= !commit_done_i && !media_fault_i &&
+          (pending && (window_fill_q >= mode_i.group_commit && !window_moved_q ||
+                       !append_waiting_i || stripe_tight_i) ||
+           (pending || arrive_durable) && window_zero_q);
     end
   end
 

@@ -269,7 +269,6 @@ module rfdr_sequencer
       .put_commit_i  (dispatch.commit),
       .put_abort_i   (dispatch.abort_marker),
       .put_eob_i     (dispatch.eob),
-      .eob_commit_i  (eob_owed_q),
       .put_mode_i    (dispatch.mode),
       .mode_lanes_i  (head_q.desc.w1[2:0]),
       .head_size_i   (head_q.size),
@@ -636,6 +635,7 @@ module rfdr_sequencer
         assert (check_commit_end == rec_o.pos + pos_t'(RecOverhead));
       end
       if (eob_owed_q) assert (dispatch == '0 || dispatch.eob);
+      if (eob_owed_q || dispatch.commit) assert (flush_space);
       if (dispatch.append && durable_open_q) assert (u_stream.room_q >= head_q.need);
       if (head_valid_q) assert (head_q == decode_head(head_q.desc));
       assert (32'(rec_count) <= OutputDepth);

@@ -81,7 +81,7 @@ module rfdr_sequencer_dispatch
     end else if (scan_wait_i || stepping_i) begin
       decision = ActNone;
     end else if (commit_req_i && !commit_done_i) begin
-      if (rec_space_i) decision = ActCommit;
+      if (rec_space_i && flush_space_i) decision = ActCommit;
     end else if (abort_valid_i) begin
       if (rec_space_i) decision = ActAbort;
     end else if (marker_open_i && (!head_valid_i || head_i.kind inside {KindMode, KindScan})) begin

@@ -11,7 +11,6 @@ module rfdr_sequencer_stream
     input  logic                        put_commit_i,
     input  logic                        put_abort_i,
     input  logic                        put_eob_i,
-    input  logic                        eob_commit_i,
     input  logic                        put_mode_i,
     input  logic        [          2:0] mode_lanes_i,
     input  logic        [SizeWidth-1:0] head_size_i,
@@ -225,7 +224,7 @@ module rfdr_sequencer_stream
   end
 
   // flushed stripe ends
-  assign flush_push = put_eob_i && !eob_commit_i;
+  assign flush_push = put_eob_i;
   assign flush_pop  = flush_reached_q;
 
   // the oldest end is compared a cycle ahead, and not across a pop or a mode change
@@ -267,9 +266,8 @@ module rfdr_sequencer_stream
 
   // Staging ends at the second unprogrammed stripe's end, so a record is staged only while at
   // most one stripe waits before its own. Counting bytes instead let a short flushed stripe
-  // bring a third stripe into the window. Stripes closed by a commit are left out and counted
-  // as bytes, because staging would otherwise stall behind every barrier, and under load the
-  // next barrier is far away. Placement and fetch keep the plain two-stripe byte count, so
+  // bring a third stripe into the window. Stripes closed by a commit count as stripes too, so
+  // a cover is never staged behind two programs and a commit stripe. Placement and fetch keep the plain two-stripe byte count, so
   // payload for the next stripe is in flight when staging opens.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

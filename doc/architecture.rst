@@ -128,14 +128,12 @@ stripes ahead of ``prog_pos`` and forms ``admit_pos`` from the first two, in
 two register stages. An end-of-burst record that closes a stripe early waits
 while all four are taken.
 
-Stripes closed by a commit are the exception. They are left out of the queue
-and counted as bytes, because staging would otherwise stop behind every
-durable barrier until the stripe before the commit is programmed, which cost
-about 1.5% of the four-lane throughput. A record staged next to a commit
-stripe can therefore wait behind three stripes. Under the throughput load the
-next barrier is 256 KiB away, so no cover is staged there, but a durable
-barrier issued within two stripes of the previous one can take up to three
-program times.
+Stripes closed by a commit are queued like any other, and a commit is placed
+only while the queue has room. Counted as bytes, they let a record staged next
+to a commit stripe wait behind three stripes, so that a durable barrier issued
+within two stripes of the previous one took up to three program times. Staging
+now stops behind a commit until the stripe ahead of it is programmed, which
+costs about 2% of the four-lane throughput.
 
 Placement and fetch still run on the byte count, so payload for the next
 stripe is already in flight, held in the reorder buffer, when staging opens.

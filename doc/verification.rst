@@ -38,7 +38,8 @@ Environment
      - channel protocol and timing contract, sparse pages, page-order and
        reprogram checks, program and erase failures, a failed program that
        keeps its trailer over a damaged body, read bit flips, power cut that
-       tears in-flight programs and erases
+       tears in-flight programs and erases, and optionally response timing
+       away from the contract (see below)
    * - drivers
      - ``dv/tb/rfdr_apb_driver.svh``, ``dv/tb/rfdr_ring_driver.svh``
      - APB4 accesses and the firmware calls ``fdr_mode``, ``fdr_append``,
@@ -263,6 +264,24 @@ Features and cases
    * - FIFO, skid buffer and RAM wrappers, also against the PDK's macro
        models
      - ``common_*``
+   * - flash responses away from the lane model's timing on every lane, at
+       each lane count, while logging and in the scan that follows
+     - ``top_flash_timing_l1`` to ``top_flash_timing_l4``
+   * - replay writes held back so hard that read data waits on the lanes
+       (at least 1,024 cycles a lane), at one and four lanes
+     - ``top_scan_backpressure_l1``, ``top_scan_backpressure_l4``
+   * - a generation at each lane count in random order and a fifth at
+       another, each with bursts whose stripes end at every residue of 32
+       bytes (96 at three lanes), read back by one scan
+     - ``top_lane_change_lines_*``
+   * - the same bursts posted without waiting for their barriers, and with a
+       group-commit window of 0 bytes no host record between a durable
+       barrier's cover and its commit
+     - ``top_lane_change_queued``
+   * - durable barriers behind records that end 0, 1, 12, 13, 16 and 32
+       bytes before their stripe end, idle and under the throughput load,
+       at one and four lanes
+     - ``top_barrier_room_*``
 
 LSNs are carried past 2^32 by writing NEXT_LSN while the log is quiesced.
 Stream byte positions cannot be set from the ports: HEAD and NEXT_LSN are the
@@ -282,10 +301,10 @@ Figures
    * - payload throughput, four and one lanes
      - ``top_perf_throughput_4*``, ``top_perf_throughput_1*``
    * - barrier latency, idle log, every lane count and record size
-     - ``top_perf_barrier_idle*``
+     - ``top_perf_barrier_idle*``, ``top_barrier_room_idle_*``
    * - barrier latency under the throughput load
      - ``top_perf_throughput_4*``, ``top_perf_throughput_1*``,
-       ``top_loaded_*``
+       ``top_loaded_*``, ``top_barrier_room_loaded_*``
    * - scan rate of a clean four-lane 2 MiB log
      - ``top_perf_scan*`` (bytes read over the time from the first read),
        ``scanner_scan_rate*`` (log bytes over the whole scan, unit lane
@@ -320,6 +339,32 @@ load.
      - 1
      - every 256 KiB, right behind a record of 4,041 to 4,052 payload bytes,
        which starts its stripe and leaves no room for the commit in it
+
+Flash response timing
+~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_flash_timing_*`` tests run every lane model outside its timing
+contract but within the channel protocol. A read beat is followed by a gap
+with a chance of 2%, and in half the draws the gap is 1 or 97 cycles, the
+ends of its range. Read data starts 1 to 3,932 cycles after the command. A
+read status comes up to 600 cycles after the last beat of its page, so it can
+meet the data of the next page, and a program status comes 1 to 1,884 cycles
+after the last write beat. Command ready is withheld in 30% of the cycles and
+write data ready in 0.5%. On every active lane the test requires both gap
+lengths, a page whose data follows the previous page without a gap, a status
+valid in a cycle with read data valid, and a withheld write ready.
+
+Barriers near a stripe end
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``top_barrier_room_*`` tests aim the record before each durable barrier
+at a given room before the end of its stripe. On an idle log the record
+either starts its stripe or follows up to three others in it. Under the
+throughput load it is the record that ends each 256 KiB, fitted within 256 B
+to 4 KiB. The ``near`` tests take rooms of 0, 1 and 12 bytes and the ``far``
+tests rooms of 13, 16 and 32 bytes. The media are walked afterwards, and each
+cover must end at its room or, where the block closed the stripe ahead of it,
+start a stripe of its own. Every barrier is held to the target of its load.
 
 Design review
 -------------

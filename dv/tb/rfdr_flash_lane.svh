@@ -41,6 +41,18 @@ class rfdr_flash_lane;
   // a failed program keeps its data with a damaged body, so that its trailer still decodes
   bit fail_keeps_trailer;
 
+  // response timing away from the contract, off by default
+  bit jitter;
+  int unsigned read_gap_permille;
+  int unsigned read_gap_max;
+  int unsigned array_min;
+  int unsigned array_max;
+  int unsigned status_delay_max;
+  int unsigned program_tail_min;
+  int unsigned program_tail_max;
+  int unsigned cmd_stall_pct;
+  int unsigned wr_stall_permille;
+
   // channel state
   bit program_active;
   block_t program_block;
@@ -55,6 +67,7 @@ class rfdr_flash_lane;
   longint unsigned erase_sts_at;
   rfdr_flash_read reads[$];
   fl_sts_t statuses[$];
+  longint unsigned status_due[$];
   flash_req_t last_req;
   flash_rsp_t last_rsp;
   flash_rsp_t rsp;
@@ -68,6 +81,12 @@ class rfdr_flash_lane;
   longint unsigned last_read_cycle;
   longint unsigned tears;
   longint unsigned flips;
+  longint unsigned read_gaps_short;
+  longint unsigned read_gaps_long;
+  longint unsigned read_runs;
+  longint unsigned status_with_data;
+  longint unsigned read_stalls;
+  longint unsigned wr_stalls;
 
   function new(virtual rfdr_flash_if vif, int unsigned lane, longint unsigned seed);
     this.vif = vif;
@@ -158,6 +177,7 @@ class rfdr_flash_lane;
     erase_active   = 1'b0;
     reads.delete();
     statuses.delete();
+    status_due.delete();
     rsp = '0;
   endfunction
 
@@ -195,7 +215,12 @@ class rfdr_flash_lane;
     if (req.cmd_valid && rsp.cmd_ready) accept(req.cmd, now);
     if (req.wr_valid && rsp.wr_ready) take_beat(req.wr, now);
     if (rsp.rd_valid && req.rd_ready) finish_read_beat(now);
-    if (rsp.sts_valid && req.sts_ready) void'(statuses.pop_front());
+    if (rsp.sts_valid && req.sts_ready) begin
+      void'(statuses.pop_front());
+      void'(status_due.pop_front());
+    end
+    if (rsp.sts_valid && rsp.rd_valid) status_with_data++;
+    if (rsp.rd_valid && !req.rd_ready) read_stalls++;
 
     // array timers, so that a status is seen at the edge it is due
     if (program_active && program_beats == UnitBeats && now + 1 >= program_sts_at) finish_program();
@@ -203,10 +228,14 @@ class rfdr_flash_lane;
 
     // next outputs
     rsp.cmd_ready = req.cmd_valid && !(req.cmd_valid && rsp.cmd_ready) &&
-        can_accept(req.cmd, now + 1);
+        can_accept(req.cmd, now + 1) && !(jitter && rng.percent(cmd_stall_pct));
     rsp.wr_ready = program_active && program_beats < UnitBeats;
+    if (rsp.wr_ready && jitter && rng.permille(wr_stall_permille)) begin
+      rsp.wr_ready = 1'b0;
+      wr_stalls++;
+    end
     drive_read(req, now);
-    rsp.sts_valid = statuses.size() > 0;
+    rsp.sts_valid = statuses.size() > 0 && status_due[0] <= now + 1;
     if (rsp.sts_valid) rsp.sts = statuses[0];
     last_req = req;
     last_rsp = seen;
@@ -266,7 +295,7 @@ class rfdr_flash_lane;
         read = new();
         read.block = cmd.block;
         read.page = cmd.page;
-        read.data_at = now + read_array;
+        read.data_at = now + (jitter ? extreme(array_min, array_max) : read_array);
         if (reads.size() > 0 && read.data_at < reads[0].data_at + UnitBeats)
           read.data_at = reads[0].data_at + UnitBeats;
         read.data = new();
@@ -308,7 +337,8 @@ class rfdr_flash_lane;
                       ));
     program_data.word[program_beats] = beat.data;
     program_beats++;
-    if (program_beats == UnitBeats) program_sts_at = now + program_tail;
+    if (program_beats == UnitBeats)
+      program_sts_at = now + (jitter ? extreme(program_tail_min, program_tail_max) : program_tail);
   endfunction
 
   function void finish_program();
@@ -329,7 +359,7 @@ class rfdr_flash_lane;
     end
     if (!program_fail) programmed_at[key(program_block, program_page)] = rfdr_log::now();
     last_page[program_block] = program_page;
-    statuses.push_back('{op: FlProgram, fail: program_fail});
+    push_status('{op: FlProgram, fail: program_fail}, 0);
     program_active = 1'b0;
   endfunction
 
@@ -342,7 +372,7 @@ class rfdr_flash_lane;
     if (erase_fail) last_page[erase_block] = pages_per_block - 1;
     else last_page.delete(erase_block);
     if (!erase_fail) erased_at[erase_block] = rfdr_log::now();
-    statuses.push_back('{op: FlErase, fail: erase_fail});
+    push_status('{op: FlErase, fail: erase_fail}, 0);
     erase_active = 1'b0;
   endfunction
 
@@ -360,8 +390,34 @@ class rfdr_flash_lane;
     last_read_cycle = now;
     reads[0].beat++;
     if (reads[0].beat == UnitBeats) begin
-      statuses.push_back('{op: FlRead, fail: reads[0].fail});
+      push_status('{op: FlRead, fail: reads[0].fail},
+                  jitter ? extreme(0, status_delay_max) : 0);
       void'(reads.pop_front());
+      if (jitter && reads.size() > 0 && reads[0].data_at <= now + 1) read_runs++;
+    end else if (jitter && rng.permille(read_gap_permille)) begin
+      int unsigned gap;
+      gap = extreme(1, read_gap_max);
+      reads[0].data_at = now + 1 + gap;
+      if (gap == 1) read_gaps_short++;
+      if (gap == read_gap_max) read_gaps_long++;
     end
+  endfunction
+
+  // half the draws at either end of the range, the rest spread over it
+  function int unsigned extreme(int unsigned low, int unsigned high);
+    case (rng.range(0, 3))
+      0: return low;
+      1: return high;
+      default: return rng.range(low, high);
+    endcase
+  endfunction
+
+  // statuses leave in order, a later one never ahead of a delayed one
+  function void push_status(fl_sts_t sts, int unsigned delay);
+    longint unsigned due;
+    due = rfdr_log::now() + 1 + delay;
+    if (status_due.size() > 0 && status_due[$] > due) due = status_due[$];
+    statuses.push_back(sts);
+    status_due.push_back(due);
   endfunction
 endclass

@@ -20,4 +20,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_corners.svh"
   `include "rfdr_tests_load.svh"
   `include "rfdr_tests_gaps.svh"
+  `include "rfdr_tests_pipeline.svh"
 endpackage

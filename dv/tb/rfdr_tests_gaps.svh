@@ -159,6 +159,6 @@ function automatic rfdr_test rfdr_make_gap_test(string name, rfdr_env env);
       rfdr_test_gap_closed test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_pipeline_test(name, env);
   endcase
 endfunction

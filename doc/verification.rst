@@ -361,7 +361,11 @@ The ``top_barrier_room_*`` tests aim the record before each durable barrier
 at a given room before the end of its stripe. On an idle log the record
 either starts its stripe or follows up to three others in it. Under the
 throughput load it is the record that ends each 256 KiB, fitted within 256 B
-to 4 KiB. The ``near`` tests take rooms of 0, 1 and 12 bytes and the ``far``
+to 4 KiB. The load pauses for 400 cycles after each barrier, so that its
+commit is placed before the next record and that record starts a stripe, and
+a load record that would end in the last 12 bytes of a stripe is drawn again,
+because the block may close the stripe ahead of it. The ``near`` tests take
+rooms of 0, 1 and 12 bytes and the ``far``
 tests rooms of 13, 16 and 32 bytes. The media are walked afterwards, and each
 cover must end at its room or, where the block closed the stripe ahead of it,
 start a stripe of its own. Every barrier is held to the target of its load.

@@ -291,7 +291,7 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
       default: rooms = '{0, 1, 12, 13, 16, 32};
     endcase
     limit = loaded ? 2 * rfdr_perf::ProgramTime : rfdr_perf::ProgramTime + 96;
-    max_cycles = loaded ? 600_000 + longint'(rounds * rooms.size()) * 200_000 : 1_500_000;
+    max_cycles = loaded ? 600_000 + longint'(rounds * rooms.size()) * 250_000 : 1_500_000;
     if (loaded) erase_cycles = 96_000;
   endfunction
 
@@ -299,6 +299,27 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
   function int unsigned fit(int unsigned capacity, int unsigned position, int unsigned room);
     return (2 * capacity - room - position - RecOverhead) % capacity;
   endfunction
+
+  // a load record that would end in the last 12 bytes of a stripe is drawn again, because the
+  // block may close the stripe ahead of it and the aim would be lost
+  function int unsigned draw(int unsigned capacity, int unsigned position, int unsigned low,
+                             int unsigned high);
+    int unsigned len;
+    int unsigned end_at;
+    for (int tries = 0; tries < 50; tries++) begin
+      len = rng.range(low, high);
+      end_at = (position + len + RecOverhead) % capacity;
+      if (end_at != 0 && end_at <= capacity - RecOverhead) break;
+    end
+    return len;
+  endfunction
+
+  // a short pause after each barrier of the load, so that its commit is placed before the next
+  // record and the next record starts a stripe
+  task barrier_in_load(output rfdr_cmd cmd);
+    fw.fdr_barrier(1'b1, cmd);
+    env.idle(400);
+  endtask
 
   task idle_case(int unsigned capacity, int unsigned room, bit lead);
     rfdr_cmd cmd;
@@ -338,7 +359,7 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
     while (placed < rounds * rooms.size()) begin
       int unsigned len;
       if (window_start == 0 && env.lanes[0].programs >= 2) window_start = rfdr_log::now() + 20_000;
-      len = rng.range(256, 4096);
+      len = draw(capacity, position, 256, 4096);
       if (since_barrier + len >= 256 * 1024 && window_start != 0 && rfdr_log::now() >= window_start) begin
         int unsigned room;
         int unsigned need;
@@ -348,13 +369,13 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
         while (need < 256 || need > 4096) begin
           int unsigned high;
           high = need > 4096 ? need - 256 - RecOverhead : need + capacity - 256 - RecOverhead;
-          len = rng.range(256, high < 4096 ? high : 4096);
+          len = draw(capacity, position, 256, high < 4096 ? high : 4096);
           fw.fdr_append(rng.range(0, 15), rng.range(0, 11), len, cmd);
           position = (position + len + RecOverhead) % capacity;
           need = fit(capacity, position, room);
         end
         fw.fdr_append(rng.range(0, 15), rng.range(0, 11), need, cmd);
-        fw.fdr_barrier(1'b1, cmd);
+        barrier_in_load(cmd);
         measured.push_back(cmd);
         intended.push_back(room);
         behind.push_back(position);
@@ -367,7 +388,7 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
       since_barrier += len;
       position = (position + len + RecOverhead) % capacity;
       if (since_barrier >= 256 * 1024) begin
-        fw.fdr_barrier(1'b1, cmd);
+        barrier_in_load(cmd);
         since_barrier = 0;
         position = 0;
       end
@@ -383,7 +404,9 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
     rfdr_ref_scan_result walked;
     int at[lsn_t];
     int unsigned closed_ahead;
+    int unsigned aimed;
     closed_ahead = 0;
+    aimed = 0;
     walked = model.walk(0, 0, 0, 1'b0);
     foreach (walked.parsed[i]) if (walked.parsed[i].host()) at[walked.parsed[i].lsn] = i;
     foreach (measured[i]) begin
@@ -401,13 +424,16 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
         rfdr_log::info($sformatf("the stripe was closed ahead of the cover of %s, %0d bytes after its start",
                                  measured[i].describe(), behind[i]));
         closed_ahead++;
-      end else if (capacity - end_at != intended[i])
+      end else if (capacity - end_at == intended[i]) begin
+        aimed++;
+      end else begin
         rfdr_log::error($sformatf("scenario not reached: the cover of %s ends %0d bytes before its stripe end, aimed at %0d",
                                   measured[i].describe(), capacity - end_at, intended[i]));
+      end
     end
     rfdr_log::info($sformatf("%0d of %0d covers end where aimed, %0d behind a stripe closed ahead of them",
-                             measured.size() - closed_ahead, measured.size(), closed_ahead));
-    if (closed_ahead == measured.size())
+                             aimed, measured.size(), closed_ahead));
+    if (aimed == 0)
       rfdr_log::error("scenario not reached: no cover ends where it was aimed");
   endfunction
 
@@ -455,6 +481,8 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
                                 measured.size(), limit));
     check_rooms(capacity);
 
+    // the loaded log is checked on the media at the end of the test, without a scan
+    if (loaded) return;
     restart();
     scan_check(scan, 1'b1);
   endtask

@@ -366,9 +366,13 @@ commit is placed before the next record and that record starts a stripe, and
 a load record that would end in the last 12 bytes of a stripe is drawn again,
 because the block may close the stripe ahead of it. The ``near`` tests take
 rooms of 0, 1 and 12 bytes and the ``far``
-tests rooms of 13, 16 and 32 bytes. The media are walked afterwards, and each
-cover must end at its room or, where the block closed the stripe ahead of it,
-start a stripe of its own. Every barrier is held to the target of its load.
+tests rooms of 13, 16 and 32 bytes. The media are walked afterwards. On an
+idle log each cover must end at its room or, where the block closed the stripe
+ahead of it, start a stripe of its own. Under load an earlier close can move a
+cover off its aim, so there every room must be reached at least once, except a
+room below 12 bytes where the block closed the stripe ahead of such a cover.
+Every barrier is held to the target of its load, and the loaded log is checked
+on the media at the end of the test instead of by a scan.
 
 Design review
 -------------

@@ -398,15 +398,19 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
     rfdr_perf::barrier_latency(sb, window_start, 1'b1, lanes, 1'b1);
   endtask
 
-  // each cover must end where it was aimed, or start a stripe of its own where the block closed
-  // the stripe ahead of it, or the case was not built
+  // every room must be reached by a cover that ends where it was aimed; a cover can also start a
+  // stripe of its own where the block closed the stripe ahead of it, and under load an earlier
+  // close can move a cover off its aim
   function void check_rooms(int unsigned capacity);
     rfdr_ref_scan_result walked;
     int at[lsn_t];
     int unsigned closed_ahead;
     int unsigned aimed;
+    int unsigned missed;
+    bit reached[int unsigned];
     closed_ahead = 0;
     aimed = 0;
+    missed = 0;
     walked = model.walk(0, 0, 0, 1'b0);
     foreach (walked.parsed[i]) if (walked.parsed[i].host()) at[walked.parsed[i].lsn] = i;
     foreach (measured[i]) begin
@@ -426,15 +430,21 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
         closed_ahead++;
       end else if (capacity - end_at == intended[i]) begin
         aimed++;
+        reached[intended[i]] = 1'b1;
       end else begin
-        rfdr_log::error($sformatf("scenario not reached: the cover of %s ends %0d bytes before its stripe end, aimed at %0d",
-                                  measured[i].describe(), capacity - end_at, intended[i]));
+        rfdr_log::info($sformatf("the cover of %s ends %0d bytes before its stripe end, aimed at %0d",
+                                 measured[i].describe(), capacity - end_at, intended[i]));
+        missed++;
       end
     end
-    rfdr_log::info($sformatf("%0d of %0d covers end where aimed, %0d behind a stripe closed ahead of them",
-                             aimed, measured.size(), closed_ahead));
-    if (aimed == 0)
-      rfdr_log::error("scenario not reached: no cover ends where it was aimed");
+    rfdr_log::info($sformatf("%0d of %0d covers end where aimed, %0d behind a stripe closed ahead of them, %0d elsewhere",
+                             aimed, measured.size(), closed_ahead, missed));
+    if (!loaded && missed > 0)
+      rfdr_log::error($sformatf("scenario not reached: %0d idle covers end off their aim", missed));
+    foreach (rooms[i])
+      if (!reached.exists(rooms[i]) && !(rooms[i] < RecOverhead && closed_ahead > 0))
+        rfdr_log::error($sformatf("scenario not reached: no cover ends %0d bytes before its stripe end",
+                                  rooms[i]));
   endfunction
 
   virtual task run();

@@ -36,11 +36,15 @@ export MACRO_PLACE_HALO = 20 20
 # ports beside a macro
 # A macro that lines a core edge leaves only its halo as a channel to the ports on that edge, and
 # the report unit failed global routing with 375 of its 550 ports there. The macros of these units
-# are therefore placed by hand along one edge, and the pin placer keeps off that edge and off the
-# ends of the two edges beside it, up to the macro's far side and halo.
+# are therefore placed by hand along the core edges, and the pin placer keeps off every stretch of
+# edge that a macro lines, up to the macro's far side and halo.
 ifeq ($(RFDR_UNIT),rfdr_scan_report)
 export MACRO_PLACEMENT_TCL = $(RFDR_ROOT)/syn/pnr/macros.tcl
 export PLACE_PINS_ARGS = -exclude bottom:* -exclude left:0-200 -exclude right:0-200
+endif
+ifeq ($(RFDR_UNIT),rfdr_staging)
+export MACRO_PLACEMENT_TCL = $(RFDR_ROOT)/syn/pnr/macros.tcl
+export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude top:0-850
 endif
 
 export PDN_TCL = $(RFDR_ROOT)/syn/pnr/pdn.tcl

@@ -565,26 +565,26 @@ buffers than the resizer allows (a fifth of the instances) on most units.
 ``syn/pnr/signoff.tcl`` takes the figures from the routed design with
 extracted parasitics: worst setup and hold slack at each corner, cells and
 their area (fill, decap, tap and antenna cells apart), macros, and routed and
-unrouted signal nets. ``syn/pnr/check_pnr.py`` adds the router's violation
+unrouted signal nets, and the clock latency of the register the ports are
+timed against beside the tree's earliest and latest arrival.
+``syn/pnr/check_pnr.py`` adds the router's violation
 count and the flow's wall time, and fails the unit on any negative slack,
 unrouted net or violation.
 
 The two-port 256x32 macro is 703 um wide, which is more than the side of the
 square core that 30% gives ``rfdr_scan_report``, so that unit is placed in a
-core sized for 20%.
+core sized for 20%. In ``rfdr_scan_report`` and ``rfdr_staging`` the macros
+line the edges of the core, and the pin placer put hundreds of ports in the
+narrow channel between a macro and the core edge, which global routing could
+not clear (an overflow of 2,969 in the report unit). The macros of these two
+units are therefore placed by hand (``syn/pnr/macros.tcl``) at the sites the
+macro placer had chosen, and their ports are kept off the edges the macros
+line.
 
 With the ports constrained against the ideal clock, ``rfdr_staging``, whose
 2.7 mm core gives its registers about 1.9 ns of clock tree, missed hold on its
 request inputs by up to 1.28 ns and needed more hold buffers than the resizer
 allows. The reference register above replaced that constraint.
 
-Not every unit has been through this flow. On the RTL before the placed
-timing fixes, ``rfdr_regs`` passed every check. ``rfdr_staging`` stopped in
-clock tree synthesis as described above. ``rfdr_lane_engine``,
-``rfdr_rings``, ``rfdr_replay_dma`` and ``rfdr_space_mgr`` were still in
-detailed routing when the results were collected, and the other units
-(``rfdr_fetch_dma``, ``rfdr_sequencer``, ``rfdr_barrier_tracker``,
-``rfdr_framer``, ``rfdr_stripe_writer`` and the four scanner parts) were not
-run with this flow. An earlier fetch DMA run, with a margin of 0.2 ns on
-every register and none extra at the macros, routed with no violation and
-met setup at both corners but missed hold at the slow corner by 0.114 ns.
+The results of the units' runs are given in the README, with the revision
+each was run on.

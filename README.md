@@ -60,9 +60,9 @@ memory in LSN order, with a list of the gaps it found.
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
 mutants and formal. The test command is `make test`. On a clean clone on
-8 cores it took 34 minutes: lint 13 s, elab 17 s, test 1,333 s, coverage
-12 s, mutants 547 s and formal 135 s, with a `make synth` and three layout
-runs beside it (load average 6 to 12).
+8 cores it took 36 minutes: lint 10 s, elab 15 s, test 1,564 s, coverage
+13 s, mutants 443 s and formal 131 s, with a `make synth`, a gate-level run
+and fifteen layout runs beside it (load average 18 to 38).
 
 ## Features
 
@@ -99,37 +99,72 @@ per figure), from `make test` of the final tree.
 
 | figure | target | measured, worst | make target |
 |---|---|---|---|
-| payload throughput, four lanes | >= 600 MB/s | 639.4 MB/s (6 seeds) | `make test` (`top_perf_throughput_4*`) |
+| payload throughput, four lanes | >= 600 MB/s | 625.1 MB/s (6 seeds) | `make test` (`top_perf_throughput_4*`) |
 | payload throughput, one lane | >= 170 MB/s | 194.5 MB/s (7 seeds) | `make test` (`top_perf_throughput_1*`) |
-| loaded barrier latency, four lanes | <= 3,932 cycles | 3,838 | `make test` (`top_perf_throughput_4*`) |
-| loaded barrier latency, one lane | <= 3,932 cycles | 3,751 | `make test` (`top_perf_throughput_1*`) |
-| idle barrier latency, every lane count | <= 2,062 cycles | 2,003 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
-| scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 745.9 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
+| loaded barrier latency, four lanes | <= 3,932 cycles | 3,485 (3,526 with barriers in pairs) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
+| loaded barrier latency, one lane | <= 3,932 cycles | 3,752 (3,714 with barriers in pairs) | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
+| idle barrier latency, every lane count | <= 2,062 cycles | 2,004 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
+| scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 746.3 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
 | line and branch coverage, total | >= 90% | 99.4% lines, 99.3% branches, every file >= 91% | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` |
-| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -2.451 ns, 560 failing endpoints (+0.006 ns after `repair_timing`, for reference) | `make synth` |
-| cells, flops and macros, full size | | 173,966 cells, 35,891 flops, 11 macros | `make synth` |
+| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -0.847 ns, 8 failing endpoints (+0.079 ns after `repair_timing`, for reference) | `make synth` |
+| cells, flops and macros, full size | | 175,606 cells, 36,179 flops, 11 macros | `make synth` |
 
 `make formal` proves the sequencer and the barrier tracker by k-induction at
 depth 8 with a reset allowed in any cycle (covers to depth 16 and 24), and the
 stripe dealer at one to four lanes by k-induction at depth 2 with the lane
 count changing between stripes (covers to depth 32). The planted-fault table
-holds 27 rows (three left it when the timing changes removed their lines).
-`make mutants` catches 23 with their tests, proves M30 equivalent with eqy,
-and proves M08, M17 and M26 equivalent by k-induction at depth 1 on a miter of
-the unchanged and the mutated module that `dv/miter.py` builds at run time,
-with the registers the mutation touches related by `dv/equiv/<row>.sv`. No
-row is waived.
+holds 25 rows (five left it when timing changes removed their lines).
+`make mutants` catches 22 with their tests, proves M30 equivalent with eqy,
+and proves M08 and M17 equivalent by k-induction at depth 1 on a miter of the
+unchanged and the mutated module that `dv/miter.py` builds at run time, with
+the registers the mutation touches related by `dv/equiv/<row>.sv`. No row is
+waived.
 
-The idle-latency test also reports three cases that need a second program
-time (see the known issues), up to 3,974 cycles.
+The idle-latency tests also report three cases that need a second program
+time (see the known issues), up to 3,986 cycles.
 
 Layout (`make pnr`) runs unit by unit at full size, because the whole block
 is about four times what one run takes, and reduced sizes would shrink the
 very tables and buffers whose timing matters. The scanner is laid out as its
-four parts. Four units have passed every check of `make pnr` (all nets routed,
-no router DRC violation, no negative setup or hold slack at either corner),
-all on the revision before the present timing changes:
+four parts. The ports are now timed against the clock at one of the unit's
+own registers rather than at the clock port, which took `rfdr_staging`
+through clock tree synthesis, and the macros of `rfdr_staging` and
+`rfdr_scan_report` are placed by hand with their ports off the edges the
+macros line. The first `rfdr_scan_report` run stopped in global routing with
+an overflow of 2,969, with 375 of its 550 ports between the macro and the
+core edge.
+
+Every unit was started on the present flow, on a machine loaded by fifteen
+runs at once and the other builds. No run had finished detailed routing when
+these results were taken, so no unit has a `make pnr` result on the present
+RTL. The flow's own worst figures after global routing (estimated
+parasitics, both corners, not the sign-off check) were as below. A present
+revision has the logic of the final RTL; an intermediate one lacks the later
+sequencer or scan parser changes.
+
+| unit | revision | setup / hold after global routing |
+|---|---|---|
+| `rfdr_regs` | present | +2.705 / +0.205 ns |
+| `rfdr_rings` | present | +2.166 / +0.200 ns |
+| `rfdr_replay_dma` | present | +3.877 / +0.200 ns |
+| `rfdr_fetch_dma` | present | +0.339 / +0.201 ns |
+| `rfdr_lane_engine` | present | +3.579 / +0.201 ns |
+| `rfdr_framer` | present | +1.816 / +0.204 ns |
+| `rfdr_stripe_writer` | present | +2.101 / +0.201 ns |
+| `rfdr_scan_ctrl` | present | +2.331 / +0.200 ns |
+| `rfdr_scan_destripe` | present | +3.561 / +0.200 ns |
+| `rfdr_scan_report` | present, second attempt | +2.633 / +0.207 ns |
+| `rfdr_sequencer` | intermediate | +2.209 / +0.200 ns |
+| `rfdr_space_mgr` | present | in global routing |
+| `rfdr_staging` | present, both attempts | in global routing and in placement |
+| `rfdr_scan_parse` | intermediate | in global routing |
+| `rfdr_barrier_tracker` | none | stopped, its RTL changed during the run |
+
+Four units passed every check of `make pnr` (all nets routed, no router DRC
+violation, no negative setup or hold slack at either corner) in an earlier
+run, on the revision before the timing changes and with the ports timed
+against the ideal clock:
 
 | unit | cells | area | macros | slow setup / hold | fast setup / hold | routing | wall time |
 |---|---|---|---|---|---|---|---|
@@ -138,10 +173,11 @@ all on the revision before the present timing changes:
 | `rfdr_replay_dma` | 9,825 | 0.172 mm2 | 0 | +3.486 / +0.311 ns | +6.324 / +0.180 ns | 9,967 nets, 0 DRC | 4.0 h |
 | `rfdr_rings` | 14,682 | 0.281 mm2 | 0 | +2.010 / +0.450 ns | +5.250 / +0.193 ns | 15,214 nets, 0 DRC | 4.1 h |
 
-The other units have no result from the present flow (see the known issues).
-`make gate` passed on the netlist of `make synth` of that same earlier
-revision: the reset from X in Icarus, and the top-level test
-`smoke_one_append` on seeds 1 to 4 in Verilator.
+`make gate` passed on the netlist of `make synth` of an intermediate revision
+of the present changes (the lane engine, dealer, framer and first scanner and
+sequencer changes, without the later scanner, sequencer and barrier tracker
+changes): the reset from X in Icarus with every control output known, and
+the top-level test `smoke_one_append` on seed 1 in Verilator.
 
 ## Known issues
 
@@ -151,67 +187,64 @@ with their reasons in `dv/known_issues.list`, which CI reports without
 failing.
 
 - The barrier whose cover ends within 12 bytes of a stripe end
-  (`top_barrier_stripe_end`) takes two program times plus up to 52 cycles
-  (3,984 cycles) against the architecture's two program times plus 30,
+  (`top_barrier_stripe_end`) takes two program times plus up to 54 cycles
+  (3,986 cycles) against the architecture's two program times plus 30,
   because each stripe costs about 20 cycles of turnaround (release to launch,
-  the lane prefill, status to release). The same turnaround leaves a small
-  margin for a loaded barrier whose cover is staged just after its stripe
-  opens behind a full stripe. Dealing the next stripe during the current
+  the lane prefill, status to release). The same turnaround can put a loaded
+  barrier whose cover is staged just after its stripe window opens about 30
+  cycles over the target; no registered seed reaches it since commit stripes
+  count in the staging window. Dealing the next stripe during the current
   one's array time would remove it, which changes the lockstep rule and the
   dealer proof.
-- Loaded durable barriers over the 3,932-cycle target, kept in the suite as
-  failing tests: a barrier whose cover is staged within two stripes of the
-  previous barrier's commit (`top_loaded_clustered_*`, up to 4,414 cycles at
-  four lanes and 5,073 at one lane, on three of ten seeds), and at one lane a
-  barrier right behind a record of 4,041 to 4,052 payload bytes that starts
-  its stripe and leaves no room for the commit (`top_loaded_full_unit_1_*`,
-  every seed, up to 5,443 cycles). Both loads keep the requirement's rate of
-  one durable barrier per 256 KiB.
+- At one lane, a durable barrier right behind a record of 4,041 to 4,052
+  payload bytes that starts its stripe leaves no room for the commit, so the
+  commit's stripe is programmed after the cover's
+  (`top_loaded_full_unit_1_*`, every seed, up to 5,446 cycles against
+  3,932). Two programs in series take at least about 3,975 cycles, so the
+  target cannot be met while such a cover starts its stripe. Such records lie
+  within the stated load.
 - Idle barriers that need a second program time, measured by
-  `top_perf_barrier_idle` and not held to the one-program target: a record
-  that leaves no room for its commit in its stripe (up to 3,974 cycles), a
-  record larger than the room left behind a partly filled stripe (up to
-  3,424), and a record larger than a stripe (up to 3,958).
+  `top_perf_barrier_idle` and `top_barrier_room_idle_*_near` and not held to
+  the one-program target: a record that leaves no room for its commit in its
+  stripe (up to 3,986 cycles), a record larger than the room left behind a
+  partly filled stripe (up to 3,426), and a record larger than a stripe (up
+  to 3,960).
 - The scanner unit test's scan-rate check fails: its lane model never
   overlaps page reads with array time, and the spare probes at the erased end
   of the log add about 18,500 cycles, so it reads at 703.4 MB/s. The check
   runs as its own tests (`scanner_scan_rate*`), and the other scanner unit
   tests skip it. `top_perf_scan`, with the flash model of the
-  specification, reads at 745.9 MB/s or more.
+  specification, reads at 746.3 MB/s or more.
 - Two cover bins of the gap cause crossed with the closed flag cannot be
   reached by the specification's rules (a closed stale epoch, an open
   dropped-at-media-fault entry) and are listed.
 - Timing after a global placement of the whole design fails at 96 MHz by
-  2.451 ns with 560 failing endpoints (`make synth`, after `repair_design`).
-  The same placement after `repair_timing`, which the layout flow also runs,
-  meets timing with +0.006 ns; the check stays on the stricter figure. The
-  failing paths: the lane engines' read beat from `flash_rsp_i` into `wr_q`
-  (-2.451 ns, 10 stages behind the 3.125 ns input budget), the scanner's lane
-  queue into the issue unit's `block_q` (-1.207 ns) and the stripe dealer's
-  lane count into its line queue (-0.434 ns, 440 endpoints). `make synth`
-  now gives every tie load its own tie cell and buffers the ports before
-  placing, as the layout flow does. The earlier -15.830 ns came from one tie
-  cell driving 25,508 constant loads, whose slew was carried through every
-  gate with a tied input. The register file, rings, space manager, both
-  DMAs, framer, barrier tracker, sequencer and staging buffer now pass with
-  no failing endpoint. The scan parser's CRC step (+0.38 ns) and the stripe
-  writer (+0.96 ns) meet timing alone (`make synth TOP=<unit>`) but short of
-  the 1 ns margin kept for the whole design.
-- Layout: only `rfdr_regs`, `rfdr_lane_engine`, `rfdr_replay_dma` and
-  `rfdr_rings` pass `make pnr`, on the revision before the present timing
-  changes. `rfdr_staging` stops in clock tree synthesis: its request inputs
-  miss hold by up to 1.278 ns and need more hold buffers than the resizer
-  allows, because the SDC launches inputs from an ideal clock while the
-  unit's 2.7 mm core has about 1.9 ns of clock tree. The ports need a virtual
-  clock whose latency stands for the neighbouring units' tree.
-  `rfdr_space_mgr` was still routing when these results were taken.
-  `rfdr_fetch_dma`, `rfdr_sequencer` and `rfdr_barrier_tracker` stopped in
-  clock tree synthesis at a 0.4 ns hold margin on every register, since
-  replaced by extra margin on the SRAM macros' clock pins alone (an earlier
-  fetch DMA run missed hold by 0.114 ns at a macro). `rfdr_framer`,
-  `rfdr_stripe_writer` and the four scanner parts were not started. Runs
-  take 0.8 to 4.1 hours each on a loaded machine, mostly pin access and
-  detailed routing, so no unit has had a run with the present RTL.
+  0.847 ns with 8 failing endpoints (`make synth`, after `repair_design`).
+  Every one is a start load of the stripe dealer (`gate_q`, `lanes_q`,
+  `mask_q`, `need_mask_q`) behind the stripe writer's `deal_start_q`, whose
+  fanout `repair_design` buffers as a chain of ten `sg13g2_buf_1` cells. The
+  same placement after `repair_timing`, which the layout flow also runs,
+  meets timing with +0.079 ns; the check stays on the stricter figure. The
+  timing changes in the lane engines (write queue with a registered ready,
+  status taken at the port), the dealer, the scanner (registered lane
+  readiness and quiet flag, parser step split), the framer and the sequencer
+  took the figure from -2.451 ns with 560 failing endpoints to -0.355 ns with
+  14 on an intermediate revision and -0.847 ns with 8 on the final one. The
+  scanner's parser (+0.079 ns) and the sequencer's position sums (+0.099 ns)
+  pass with little margin, and timed alone (`make synth TOP=<unit>`) the
+  scanner's de-striper (+0.910 ns) and parser (+0.730 ns) keep less than the
+  1 ns margin kept for the whole design. Replicating the dealer's start register, or
+  loading the dealer's pass registers from their own copy of the launch, is
+  the next step and has not been timed.
+- Layout: no unit has finished `make pnr` on the present RTL. Fifteen runs
+  started together on a loaded machine were still in global or detailed
+  routing when these results were taken, and the barrier tracker's run was
+  stopped because its RTL changed. After global routing every unit with a
+  figure has positive setup and hold slack (estimated parasitics). The
+  passing runs of `rfdr_regs`, `rfdr_lane_engine`, `rfdr_replay_dma` and
+  `rfdr_rings` are on the revision before the timing changes, with the ports
+  timed against the ideal clock. `make gate` ran on an intermediate
+  revision's netlist, not on the final one.
 - Stream byte positions cross 2^32 only in the unit testbenches. At the top
   level it takes 4 GiB of logging, about 690 million cycles. LSNs cross 2^32
   at the top level (`top_lsn_wrap_cut_*`).

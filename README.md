@@ -156,9 +156,9 @@ sequencer or scan parser changes.
 | `rfdr_scan_destripe` | present | +3.561 / +0.200 ns |
 | `rfdr_scan_report` | present, second attempt | +2.633 / +0.207 ns |
 | `rfdr_sequencer` | intermediate | +2.209 / +0.200 ns |
-| `rfdr_space_mgr` | present | in global routing |
-| `rfdr_staging` | present, both attempts | in global routing and in placement |
-| `rfdr_scan_parse` | intermediate | in global routing |
+| `rfdr_space_mgr` | present | +1.465 / +0.204 ns |
+| `rfdr_staging` | present, both attempts | first in global routing, second in placement |
+| `rfdr_scan_parse` | intermediate | +2.474 / +0.203 ns |
 | `rfdr_barrier_tracker` | none | stopped, its RTL changed during the run |
 
 Four units passed every check of `make pnr` (all nets routed, no router DRC

@@ -267,8 +267,9 @@ module rfdr_sequencer_stream
   // Staging ends at the second unprogrammed stripe's end, so a record is staged only while at
   // most one stripe waits before its own. Counting bytes instead let a short flushed stripe
   // bring a third stripe into the window. Stripes closed by a commit count as stripes too, so
-  // a cover is never staged behind two programs and a commit stripe. Placement and fetch keep the plain two-stripe byte count, so
-  // payload for the next stripe is in flight when staging opens.
+  // a cover is never staged behind two programs and a commit stripe. Placement and fetch keep
+  // the plain two-stripe byte count, so payload for the next stripe is in flight when staging
+  // opens.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_pos_q    <= '0;

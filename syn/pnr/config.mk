@@ -45,6 +45,10 @@ endif
 ifeq ($(RFDR_UNIT),rfdr_staging)
 export MACRO_PLACEMENT_TCL = $(RFDR_ROOT)/syn/pnr/macros.tcl
 export PLACE_PINS_ARGS = -exclude left:* -exclude bottom:* -exclude top:0-850
+# The routability mode of global placement kept the staging unit's 6,000 cells in its inflation
+# loop for over 50 minutes at a top-2% congestion estimate of 1.1, so the unit is placed without
+# it and the global and detailed router decide whether it routes.
+export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
 export PDN_TCL = $(RFDR_ROOT)/syn/pnr/pdn.tcl

@@ -556,7 +556,8 @@ module rfdr_rings
 
   assign ring_sts_o = '{sq_head: sq_head_q, cq_tail: cq_tail_q, sq_stopped: sq_stopped_q};
 
-  // assertions
+  // assertions, left out of the proof, which carries its own
+`ifndef FORMAL
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -588,5 +589,6 @@ module rfdr_rings
   assert property (ring_cfg_i.cq_base != $past(ring_cfg_i.cq_base) |-> cq_reconfig);
   assert property (batch_commit |->
                    sq_head_q == index_t'((track_head.addr - ring_cfg_i.sq_base) >> 5));
+`endif
 
 endmodule

@@ -110,6 +110,21 @@ module tb_rfdr_rings;
       .*
   );
 
+  rfdr_rings_check u_check (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ring_cfg_i     (ring_cfg_i),
+      .cpl_valid_i    (cpl_valid),
+      .cpl_ready_i    (cpl_ready),
+      .cpl_i          (cpl),
+      .cq_cmd_valid_i (cq_cmd_valid_o),
+      .cq_cmd_ready_i (cq_cmd_ready_i),
+      .cq_cmd_i       (cq_cmd_o),
+      .cq_beat_valid_i(cq_beat_valid_o),
+      .cq_beat_ready_i(cq_beat_ready_i),
+      .cq_beat_i      (cq_beat_o)
+  );
+
   function automatic logic chance(input int unsigned percent);
     return ($urandom_range(99, 0) < percent);
   endfunction

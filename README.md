@@ -258,6 +258,13 @@ failing.
   barrier issued before that point does not make the marker durable. The
   specification states this. The append's READ_ERROR completion still reports
   the failure.
+- Moving the completion ring (a new CQ_BASE or CQ_SIZE) while a completion
+  is between the rings' queue and its host write sends that entry to the old
+  ring, at its old slot and phase. With the base unchanged and a larger size
+  the slot lies in the new ring, where a phase of 1 reads as a new entry. The
+  specification gives no rule for moving the ring, the completion ring proof
+  assumes that no command or beat is pending at a move, and the rings unit
+  test moves the ring only after every completion is written.
 - The register file, rings and space manager testbenches connect their units
   by name with `.*`. The other unit testbenches still repeat their port maps;
   the DMA testbenches keep theirs because renaming their signals changes

@@ -422,33 +422,35 @@ byte. The sizing relations are also concurrent assertions in
 The completion ring proof drives ``rfdr_rings`` as the register file does.
 CQ_BASE, CQ_SIZE and CQ_HEAD are written at most every other cycle, and the
 restart flag is raised in the cycle after a new base or size. Software moves
-CQ_HEAD only over entries whose second beat has been taken, the four sources
-hold each offer until it is accepted, and reset may be asserted in any
-cycle. The submission ring is tied off. The proof shows three properties.
-No entry is written while the ring already holds 2^n - 1 unconsumed entries,
-so an entry that software has not consumed is never overwritten. Entry i
-after a reset or a ring move is written at ``CQ_BASE + 16 * (i mod 2^n)``
-with the phase bit set on the first lap and inverted on each later one.
-Completions are written in the order the rings accepted them, unchanged and
-each once, which is checked on one completion chosen freely at its
-acceptance. The rings owe no more than acceptance order, because a barrier's
-completion is offered only after the completions of the appends it covers
-have been accepted (microarchitecture, Stream positions). The prove task takes every ring size that CQ_SIZE
-allows (1 to 32,768 entries) and is a complete proof by k-induction at depth
-8. The cover task is bounded at 24 cycles with rings of up to four entries.
-It reaches a write that leaves three of four entries unconsumed, a full ring
-holding back a queued completion, phase 0 on the second lap and phase 1 on
-the third, a tracked completion behind others, writes after a ring move and
-after a reset in mid-traffic, and a CQ_HEAD write with bits set above the
-ring size.
+CQ_HEAD only over entries whose second beat has been taken, and the four
+sources hold each offer until it is accepted. Reset and a ring move may come
+in any cycle. The submission ring is tied off. The proof shows three
+properties. No entry is written while the ring already holds 2^n - 1
+unconsumed entries, so an entry that software has not consumed is never
+overwritten. Entry i after a reset or a ring move is written at
+``CQ_BASE + 16 * (i mod 2^n)`` with the phase bit set on the first lap and
+inverted on each later one. Completions are written in the order the rings accepted them,
+unchanged and each once, which is checked on one completion chosen freely at
+its acceptance. The rings owe no more than acceptance order, because a
+barrier's completion is offered only after the completions of the appends it
+covers have been accepted (microarchitecture, Stream positions). The prove
+task takes every ring size that CQ_SIZE allows (1 to 32,768 entries) and is a
+complete proof by k-induction at depth 8. The cover task is bounded at 24
+cycles with rings of up to four entries. It reaches a write that leaves three
+of four entries unconsumed, a full ring holding back a queued completion,
+phase 0 on the second lap and phase 1 on the third, a tracked completion
+behind others, writes after a ring move and after a reset in mid-traffic, and
+a CQ_HEAD write with bits set above the ring size. It also reaches an entry of
+the old ring written after a move, and a command of the new ring issued while
+an entry of the old one is still pending.
 
-The proof moves a ring only while no completion command or beat is pending
-at the write port. An entry loaded before a move is still written to the old
-ring at its old slot and phase, and with an unchanged base and a larger size
-that slot lies in the new ring. In simulation the same properties are
-concurrent assertions of ``rfdr_rings_check``, which the rings testbench
-instantiates and which compares every written entry with the queue of
-accepted completions.
+An entry loaded before a move is still written to the old ring at its old slot
+and phase. The proof holds such entries to the acceptance order only, and the
+slot, phase and room checks apply to the entries of the current ring. With an
+unchanged base and a larger size the old slot lies in the new ring, which is
+listed as a known issue. In simulation the same properties are concurrent
+assertions of ``rfdr_rings_check``, which the rings testbench instantiates and
+which compares every written entry with the queue of accepted completions.
 
 Coverage
 --------

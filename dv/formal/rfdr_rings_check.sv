@@ -26,6 +26,12 @@ module rfdr_rings_check
   logic     [15:0] head_step;
   logic     [15:0] head_behind;
   logic     [63:0] first_beat_q;
+  int              fired;
+  int              written;
+  int              stale;
+  logic            stale_cmd_q;
+  logic            current_cmd;
+  logic            current_beat;
   int              issued;
   int              landed;
   int              consumed;
@@ -35,13 +41,35 @@ module rfdr_rings_check
   cpl_t            expected;
   cpl_t            entry;
 
-  assign cmd_fire    = cq_cmd_valid_i && cq_cmd_ready_i;
-  assign beat_fire   = cq_beat_valid_i && cq_beat_ready_i;
-  assign entry_done  = beat_fire && second_q;
-  assign mask        = ~(16'hffff << ring_cfg_i.cq_size_log2);
-  assign head_step   = (ring_cfg_i.cq_head - head_q) & mask;
-  assign head_behind = (16'd0 - ring_cfg_i.cq_head) & mask;
-  assign advance     = int'(head_step);
+  assign cmd_fire     = cq_cmd_valid_i && cq_cmd_ready_i;
+  assign beat_fire    = cq_beat_valid_i && cq_beat_ready_i;
+  assign entry_done   = beat_fire && second_q;
+  assign mask         = ~(16'hffff << ring_cfg_i.cq_size_log2);
+  assign head_step    = (ring_cfg_i.cq_head - head_q) & mask;
+  assign head_behind  = (16'd0 - ring_cfg_i.cq_head) & mask;
+  assign advance      = int'(head_step);
+  assign current_cmd  = cmd_fire && !stale_cmd_q;
+  assign current_beat = beat_fire && stale == int'(stale_cmd_q);
+
+  // entries loaded before the latest move are still written to an earlier ring
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired       <= 0;
+      written     <= 0;
+      stale       <= 0;
+      stale_cmd_q <= 1'b0;
+    end else begin
+      fired   <= fired + int'(cmd_fire);
+      written <= written + int'(entry_done);
+      if (ring_cfg_i.cq_restart) begin
+        stale       <= fired - written + int'(cq_cmd_valid_i) - int'(entry_done);
+        stale_cmd_q <= cq_cmd_valid_i && !cq_cmd_ready_i;
+      end else begin
+        if (cmd_fire) stale_cmd_q <= 1'b0;
+        if (entry_done && !current_beat) stale <= stale - 1;
+      end
+    end
+  end
 
   // ring counters since the last reset or move; a move leaves the entries from CQ_HEAD up to
   // the new tail of 0 unconsumed
@@ -64,8 +92,8 @@ module rfdr_rings_check
         landed   <= 0;
         consumed <= -int'(head_behind);
       end else begin
-        issued   <= issued + int'(cmd_fire);
-        landed   <= landed + int'(entry_done);
+        issued   <= issued + int'(current_cmd);
+        landed   <= landed + int'(entry_done && current_beat);
         consumed <= consumed + advance;
       end
     end
@@ -104,22 +132,21 @@ module rfdr_rings_check
 
   // software and register rules the checks rely on
   assert property (consumed <= landed);
-  assert property (ring_cfg_i.cq_restart |-> !cq_cmd_valid_i && !cq_beat_valid_i);
   assert property ($countones(cpl_valid_i & cpl_ready_i) <= 1);
 
   // no entry overwritten before software consumes it, and at most 2^n - 1 entries held
-  assert property (cmd_fire |-> issued - consumed < int'(mask))
+  assert property (current_cmd && !ring_cfg_i.cq_restart |-> issued - consumed < int'(mask))
   else
     $error(
         "completion written with %0d of %0d entries unconsumed", issued - consumed, int'(mask) + 1
     );
-  assert property (cmd_fire |-> cq_cmd_i.addr ==
+  assert property (current_cmd && !ring_cfg_i.cq_restart |-> cq_cmd_i.addr ==
                    ring_cfg_i.cq_base + {12'd0, 16'(issued) & mask, 4'd0});
-  assert property (issued - consumed <= int'(mask));
+  assert property (!ring_cfg_i.cq_restart |-> issued - consumed <= int'(mask));
 
   // phase 1 on the first lap, inverted on each later one
   assert property (beat_fire |-> cq_beat_i.last == second_q);
-  assert property (beat_fire && !second_q |->
+  assert property (current_beat && !second_q && !ring_cfg_i.cq_restart |->
                    cq_beat_i.data[63] == !landed[ring_cfg_i.cq_size_log2])
   else $error("entry %0d has phase %0d", landed, cq_beat_i.data[63]);
 

@@ -168,42 +168,6 @@ module rfdr_rings_formal
     end
   end
 
-  // ring counters since the last reset or move, counted over laps: entries whose command was
-  // taken, entries fully written, entries consumed by software, and the consumed count the
-  // rings have registered
-  lap_t issued_q;
-  lap_t landed_q;
-  lap_t consumed_q;
-  lap_t seen_q;
-  lap_t consume;
-  lap_t restart_consumed;
-
-  assign consume = lap_t'((head_wdata_i - head_q) & mask);
-  assign restart_consumed = lap_t'(0) - lap_t'((16'd0 - head_q) & mask);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      second_q   <= 1'b0;
-      issued_q   <= '0;
-      landed_q   <= '0;
-      consumed_q <= '0;
-      seen_q     <= '0;
-    end else begin
-      if (beat_fire) second_q <= !second_q;
-      if (restart_q) begin
-        issued_q   <= '0;
-        landed_q   <= '0;
-        consumed_q <= restart_consumed;
-        seen_q     <= restart_consumed;
-      end else begin
-        issued_q   <= issued_q + lap_t'(cmd_fire);
-        landed_q   <= landed_q + lap_t'(entry_done);
-        consumed_q <= consumed_q + (head_write_i ? consume : '0);
-        seen_q     <= consumed_q;
-      end
-    end
-  end
-
   // acceptance order against write order, and one completion tracked from its acceptance to its
   // second beat
   order_t   accepted_q;
@@ -235,6 +199,66 @@ module rfdr_rings_formal
     end
   end
 
+  // entries loaded before the latest move still go to an earlier ring: the count of those not
+  // fully written, and whether the pending command is one of them
+  logic   [1:0] stale_q;
+  logic         stale_cmd_q;
+  logic   [1:0] stale_data;
+  logic         current_cmd;
+  logic         current_beat;
+  order_t       fired_q;
+
+  assign stale_data   = stale_q - 2'(stale_cmd_q);
+  assign current_cmd  = cmd_fire && !stale_cmd_q;
+  assign current_beat = beat_fire && stale_data == '0;
+
+  // ring counters since the last reset or move, counted over laps: entries whose command was
+  // taken, entries fully written, entries consumed by software, and the consumed count the
+  // rings have registered
+  lap_t issued_q;
+  lap_t landed_q;
+  lap_t consumed_q;
+  lap_t seen_q;
+  lap_t consume;
+  lap_t restart_consumed;
+
+  assign consume = lap_t'((head_wdata_i - head_q) & mask);
+  assign restart_consumed = lap_t'(0) - lap_t'((16'd0 - head_q) & mask);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q    <= 1'b0;
+      stale_q     <= '0;
+      stale_cmd_q <= 1'b0;
+      fired_q     <= '0;
+      issued_q    <= '0;
+      landed_q    <= '0;
+      consumed_q  <= '0;
+      seen_q      <= '0;
+    end else begin
+      if (beat_fire) second_q <= !second_q;
+      fired_q <= fired_q + order_t'(cmd_fire);
+      if (restart_q) begin
+        stale_q <= 2'(fired_q - written_q) + 2'(cq_cmd_valid) - 2'(entry_done);
+        stale_cmd_q <= cq_cmd_valid && !cq_cmd_ready_i;
+      end else begin
+        if (cmd_fire) stale_cmd_q <= 1'b0;
+        if (entry_done && stale_data != '0) stale_q <= stale_q - 2'd1;
+      end
+      if (restart_q) begin
+        issued_q   <= '0;
+        landed_q   <= '0;
+        consumed_q <= restart_consumed;
+        seen_q     <= restart_consumed;
+      end else begin
+        issued_q   <= issued_q + lap_t'(current_cmd);
+        landed_q   <= landed_q + lap_t'(entry_done && stale_data == '0);
+        consumed_q <= consumed_q + (head_write_i ? consume : '0);
+        seen_q     <= consumed_q;
+      end
+    end
+  end
+
   // environment: sources hold their offer until it is taken, the register file writes at most
   // every other cycle (an APB access has two phases), and software moves a head only over
   // entries fully written
@@ -244,12 +268,6 @@ module rfdr_rings_formal
     assume (32'(base_write_i) + 32'(size_write_i) + 32'(head_write_i) <= 1);
     if (write_q) assume (!write);
     if (head_write_i) assume (consume <= landed_q - consumed_q);
-  end
-
-  // a ring is moved only while no completion write is pending at the port, because an entry
-  // taken before the move still goes to the old ring
-  always_comb begin
-    if (rst_ni && restart_q) assume (!cq_cmd_valid && !cq_beat_valid);
   end
 
   cpl_req_t [3:0] cpl_q;
@@ -275,7 +293,7 @@ module rfdr_rings_formal
   // entry less than its size
   always_comb begin
     if (rst_ni && !restart_q) begin
-      if (cmd_fire) begin
+      if (current_cmd) begin
         assert (32'(lap_t'(issued_q - consumed_q)) < 32'(mask));
         assert (cq_cmd.addr == {base_q, 4'd0} + {12'd0, 16'(issued_q) & mask, 4'd0});
         assert (cq_cmd.bytes == 17'(CplBytes));
@@ -286,8 +304,8 @@ module rfdr_rings_formal
 
   // the phase bit is 1 on the first lap and flips on every later one
   always_comb begin
-    if (rst_ni && !restart_q && beat_fire) begin
-      assert (cq_beat.last == second_q);
+    if (rst_ni && beat_fire) assert (cq_beat.last == second_q);
+    if (rst_ni && !restart_q && current_beat) begin
       if (!second_q) assert (cq_beat.data[63] == lap_phase(landed_q, size_q));
     end
   end
@@ -339,9 +357,25 @@ module rfdr_rings_formal
   end
 
   // induction strengthening: ring pointers against the counters
-  lap_t loaded;
+  logic       current_pending;
+  logic [1:0] current_data;
+  lap_t       loaded;
 
-  assign loaded = issued_q + lap_t'(dut.cmd_valid_q);
+  assign current_pending = dut.cmd_valid_q && !stale_cmd_q;
+  assign current_data = 2'(dut.u_write_data.count_q) - stale_data;
+  assign loaded = issued_q + lap_t'(current_pending);
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (fired_q - written_q == order_t'(dut.u_write_data.count_q));
+      assert (stale_q <= 2'd2);
+      assert (stale_data <= 2'(dut.u_write_data.count_q));
+      if (stale_cmd_q) begin
+        assert (dut.cmd_valid_q && stale_q != '0);
+        assert (stale_data == 2'(dut.u_write_data.count_q));
+      end
+    end
+  end
 
   always_comb begin
     if (rst_ni && !restart_q) begin
@@ -351,18 +385,18 @@ module rfdr_rings_formal
       assert (dut.cq_head_q == (16'(seen_q) & mask));
       assert ((head_q & mask) == (16'(consumed_q) & mask));
       assert (dut.phase_q == lap_phase(loaded, size_q));
-      assert (issued_q - landed_q == lap_t'(dut.u_write_data.count_q));
-      assert (32'(lap_t'(landed_q - seen_q)) + 32'(dut.u_write_data.count_q) +
-              32'(dut.cmd_valid_q) <= 32'(mask));
+      assert (issued_q - landed_q == lap_t'(current_data));
+      assert (32'(lap_t'(landed_q - seen_q)) + 32'(current_data) + 32'(current_pending) <=
+              32'(mask));
       assert (lap_t'(consumed_q - seen_q) <= lap_t'(landed_q - seen_q));
-      if (dut.cmd_valid_q) begin
+      if (current_pending) begin
         assert (dut.cmd_addr_q == {base_q, 4'd0} + {12'd0, 16'(issued_q) & mask, 4'd0});
         assert (dut.cmd_cpl_q.phase == lap_phase(issued_q, size_q));
       end
       for (int unsigned j = 0; j < WriteDepth; j++) begin
-        if (j < 32'(dut.u_write_data.count_q)) begin
+        if (j >= 32'(stale_data) && j < 32'(dut.u_write_data.count_q)) begin
           assert (dut.u_write_data.storage_q[1'(dut.u_write_data.read_ptr_q + 1'(j))][63] ==
-                  lap_phase(landed_q + lap_t'(j), size_q));
+                  lap_phase(landed_q + lap_t'(j) - lap_t'(stale_data), size_q));
         end
       end
     end
@@ -428,6 +462,8 @@ module rfdr_rings_formal
       cover (entry_done && cut_q && track_here);
       cover (head_write_i && head_wdata_i[15] && consume != '0);
       cover (cmd_fire && size_q == 5'd1);
+      cover (entry_done && stale_data != '0);
+      cover (current_cmd && stale_q != '0);
     end
   end
 

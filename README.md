@@ -262,9 +262,9 @@ failing.
   is between the rings' queue and its host write sends that entry to the old
   ring, at its old slot and phase. With the base unchanged and a larger size
   the slot lies in the new ring, where a phase of 1 reads as a new entry. The
-  specification gives no rule for moving the ring, the completion ring proof
-  assumes that no command or beat is pending at a move, and the rings unit
-  test moves the ring only after every completion is written.
+  specification gives no rule for moving the ring. The completion ring proof
+  checks such an entry for its order only, and the rings unit test moves the
+  ring only after every completion is written.
 - The register file, rings and space manager testbenches connect their units
   by name with `.*`. The other unit testbenches still repeat their port maps;
   the DMA testbenches keep theirs because renaming their signals changes

@@ -261,7 +261,10 @@ registered before the rounding sum, so sizing takes a second cycle there. The
 stripe is launched once its data is staged, its location is offered and its
 lanes are ready. The data and lane checks are registered from their ports, and
 the dealer starts its pass in the cycle after the launch, so that the location
-offer does not reach the dealer.
+offer does not reach the dealer. The start is registered once for each group of
+the dealer's loads (staging reads, pass counters, lane count and masks, and the
+lane gates), because a single register drove over a hundred loads spread across
+the placed block.
 
 The lane engine puts each beat into a two-entry queue ahead of the flash
 channel and registers the same beat for the body CRC, so the CRC runs a cycle

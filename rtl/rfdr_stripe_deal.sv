@@ -10,6 +10,9 @@ module rfdr_stripe_deal
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             start_i,
+    input  logic                             start_pass_i,
+    input  logic                             start_mode_i,
+    input  logic     [   MaxLanes-1:0]       start_lanes_i,
     input  logic     [   MaxLanes-1:0]       mask_i,
     input  logic     [            2:0]       lanes_i,
     input  logic     [  LineWidth-1:0]       line_i,
@@ -238,15 +241,18 @@ module rfdr_stripe_deal
       shift_q       <= 1'b0;
       last_group_q  <= 1'b0;
     end else begin
-      if (start_i) begin
+      if (start_mode_i) begin
+        mask_q       <= mask_i;
+        lanes_q      <= lanes_i;
+        need_mask_q  <= need_mask_start;
+        shift_mask_q <= shift_mask_start;
+      end
+
+      if (start_pass_i) begin
         active_q      <= groups_i != '0;
-        mask_q        <= mask_i;
-        lanes_q       <= lanes_i;
         groups_left_q <= groups_i;
         remain_q      <= valid_bytes_i;
         word_hot_q    <= LineWords'(1);
-        need_mask_q   <= need_mask_start;
-        shift_mask_q  <= shift_mask_start;
         need_b_q      <= need_mask_start[0];
         shift_q       <= shift_mask_start[0];
         last_group_q  <= groups_i == 10'd1;
@@ -262,7 +268,7 @@ module rfdr_stripe_deal
         end
       end
 
-      if (start_i || (extract && last_group_q)) begin
+      if (start_pass_i || (extract && last_group_q)) begin
         a_valid_q <= 1'b0;
         b_valid_q <= 1'b0;
       end else if (extract && shift_q) begin
@@ -329,7 +335,7 @@ module rfdr_stripe_deal
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         gate_q[l] <= 1'b0;
-      end else if (start_i && mask_i[l]) begin
+      end else if (start_lanes_i[l]) begin
         gate_q[l] <= 1'b0;
       end else if (lane_count[l] + LaneCountWidth'(extract && mask_q[l]) >=
                    LaneCountWidth'(Prefill) || (extract && last_group_q) ||
@@ -356,6 +362,8 @@ module rfdr_stripe_deal
     $error("rfdr_stripe_deal needs at least one read token");
   end
 
+  assert property (start_pass_i == start_i && start_mode_i == start_i);
+  assert property (start_lanes_i == (start_i ? mask_i : '0));
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_o));
   assert property (line_push |-> line_ready);
   assert property (stg_rvalid_i && !line_push |-> fill_take && !line_valid);

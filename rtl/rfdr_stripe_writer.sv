@@ -122,6 +122,10 @@ module rfdr_stripe_writer
 
   // dealing
   logic                      deal_start_q;
+  logic                      deal_start_read_q;
+  logic                      deal_start_pass_q;
+  logic                      deal_start_mode_q;
+  logic      [ MaxLanes-1:0] deal_start_lanes_q;
   logic      [ MaxLanes-1:0] deal_mask_q;
   logic                      deal_running;
   logic                      replay_go;
@@ -247,11 +251,29 @@ module rfdr_stripe_writer
   // not reach the dealer. The lanes wait for the prefill either way.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deal_start_q <= 1'b0;
-      deal_mask_q  <= '0;
+      deal_mask_q <= '0;
     end else begin
-      deal_start_q <= launch || replay_go;
-      deal_mask_q  <= launch ? lane_mask_q : replay_pick;
+      deal_mask_q <= launch ? lane_mask_q : replay_pick;
+    end
+  end
+
+  // The start is registered once here and once for each load group of the dealer, because one
+  // flop fanned out to over a hundred loads across the placed dealer. keep stops synthesis from
+  // merging the copies.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deal_start_q       <= 1'b0;
+      deal_start_read_q  <= 1'b0;
+      deal_start_pass_q  <= 1'b0;
+      deal_start_mode_q  <= 1'b0;
+      deal_start_lanes_q <= '0;
+    end else begin
+      deal_start_q       <= launch || replay_go;
+      deal_start_read_q  <= launch || replay_go;
+      deal_start_pass_q  <= launch || replay_go;
+      deal_start_mode_q  <= launch || replay_go;
+      deal_start_lanes_q <= launch ? lane_mask_q : replay_pick & {MaxLanes{replay_go}};
     end
   end
 
@@ -373,7 +395,10 @@ module rfdr_stripe_writer
   ) u_deal (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .start_i      (deal_start_q),
+      .start_i      (deal_start_read_q),
+      .start_pass_i (deal_start_pass_q),
+      .start_mode_i (deal_start_mode_q),
+      .start_lanes_i(deal_start_lanes_q),
       .mask_i       (deal_mask_q),
       .lanes_i      (lanes_q),
       .line_i       (cur_line_q),
@@ -472,6 +497,9 @@ module rfdr_stripe_writer
     assert property (replay_req_i[l] |-> state_q == StRun && active_q[l] && !done_mask_q[l]);
   end
   assert property (loc_take_o |-> $past(loc_valid_i));
+  assert property (deal_start_read_q == deal_start_q && deal_start_pass_q == deal_start_q &&
+                   deal_start_mode_q == deal_start_q);
+  assert property (deal_start_lanes_q == (deal_start_q ? deal_mask_q : '0));
   assert property (launch |-> !$isunknown({loc_i, body_bytes_q, groups_q, lines_q}));
   assert property (launch |-> (prog_ready_i | ~lane_mask_q) == '1);
   assert property (launch |-> $signed(wr_pos_q - cur_end_q) >= 0);

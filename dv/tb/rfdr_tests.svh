@@ -508,29 +508,43 @@ endclass
 // figures of the requirements, measured with the lane model's timing
 class rfdr_test_perf_throughput extends rfdr_test;
   int unsigned lanes;
+  int unsigned barriers;
 
   function new(rfdr_env env, int unsigned lanes);
     super.new(env);
-    this.lanes   = lanes;
-    max_cycles   = 600_000;
+    this.lanes = lanes;
+    // the registered seeds of a lane count share at least 50 loaded barriers between them
+    if (!$value$plusargs("barriers=%d", barriers)) barriers = lanes == 1 ? 8 : 9;
+    max_cycles   = 400_000 + longint'(barriers) * (lanes == 1 ? 180_000 : 60_000);
     erase_cycles = 96_000;
+  endfunction
+
+  function bit waiting(rfdr_cmd measured[$]);
+    if (measured.size() < barriers) return 1'b1;
+    foreach (measured[i]) if (!measured[i].done) return 1'b1;
+    return 1'b0;
   endfunction
 
   virtual task run();
     longint unsigned since_barrier;
     longint unsigned window_start;
     longint unsigned window_end;
+    longint unsigned load_end;
+    longint unsigned worst;
+    int unsigned count;
     rfdr_cmd cmd;
+    rfdr_cmd measured[$];
     env.mem.set_backpressure(10);
     fw.sq_log2 = 7;
     fw.cq_log2 = 7;
     fw.init();
     start_log(lanes, lanes == 1 ? 256 : 512);
 
-    // 20,000 cycles of warm-up once the lanes program, then 1 ms
+    // 20,000 cycles of warm-up once the lanes program, then 1 ms for the throughput, and the same
+    // load on until the barriers issued since the warm-up have completed
     window_start  = 0;
     since_barrier = 0;
-    while (window_start == 0 || rfdr_log::now() < window_end) begin
+    while (window_start == 0 || rfdr_log::now() < window_end || waiting(measured)) begin
       int unsigned len;
       len = rng.range(256, 4096);
       fw.fdr_append(rng.range(0, 15), rng.range(0, 11), len, cmd);
@@ -538,15 +552,40 @@ class rfdr_test_perf_throughput extends rfdr_test;
       if (since_barrier >= 256 * 1024) begin
         fw.fdr_barrier(1'b1, cmd);
         since_barrier = 0;
+        if (window_start != 0 && rfdr_log::now() >= window_start && measured.size() < barriers)
+          measured.push_back(cmd);
       end
       if (window_start == 0 && env.lanes[0].programs >= 2) begin
         window_start = rfdr_log::now() + 20_000;
         window_end   = window_start + 96_000;
       end
     end
+    load_end = rfdr_log::now();
     fw.wait_all();
     void'(rfdr_perf::throughput(sb, window_start, window_end, lanes, 1'b1));
     rfdr_perf::barrier_latency(sb, window_start, 1'b1, lanes, 1'b1);
+
+    // barriers that completed while the load ran
+    count = 0;
+    worst = 0;
+    foreach (sb.latencies[i]) begin
+      if (!sb.latencies[i].durable || sb.latencies[i].at < window_start || sb.latencies[i].at > load_end)
+        continue;
+      count++;
+      if (sb.latencies[i].cycles > worst) worst = sb.latencies[i].cycles;
+    end
+    rfdr_log::info($sformatf(
+                   "perf: %0d durable barriers completed under the load at %0d lanes (%0d required), worst %0d cycles (target <= %0d)",
+                   count,
+                   lanes,
+                   barriers,
+                   worst,
+                   2 * rfdr_perf::ProgramTime
+                   ));
+    if (count < barriers)
+      rfdr_log::error($sformatf(
+                      "perf: %0d durable barriers measured under the load, %0d required", count,
+                      barriers));
     env.report();
   endtask
 endclass

@@ -115,6 +115,210 @@ class rfdr_test_loaded_barrier extends rfdr_test;
   endtask
 endclass
 
+// loaded durable barriers whose cover ends a few bytes into the next stripe, posted once the
+// cover is placed, so that only the cover's CRC waits for that stripe's staging window
+class rfdr_test_loaded_turnaround extends rfdr_test;
+  int unsigned lanes;
+  int unsigned barriers;
+  int unsigned capacity;
+  int unsigned near;
+  int unsigned spill;
+
+  function new(rfdr_env env);
+    super.new(env);
+    if (!$value$plusargs("lanes=%d", lanes)) lanes = 1;
+    if (!$value$plusargs("barriers=%d", barriers)) barriers = lanes == 1 ? 6 : 8;
+    if (!$value$plusargs("near=%d", near)) near = 40;
+    // a cover whose payload ends in the stripe ahead has its payload fetched before the window
+    // opens, and only its CRC waits
+    if (!$value$plusargs("spill=%d", spill)) spill = CrcBytes;
+    erase_cycles = 96_000;
+    max_cycles   = 400_000 + longint'(barriers) * (lanes == 1 ? 180_000 : 60_000);
+  endfunction
+
+  // a record that would end in the last 12 bytes of a stripe is drawn again, because the block
+  // closes the stripe ahead of it and the positions would be lost
+  function int unsigned draw(int unsigned position, int unsigned low, int unsigned high);
+    int unsigned len;
+    int unsigned end_at;
+    for (int tries = 0; tries < 50; tries++) begin
+      len = rng.range(low, high);
+      end_at = (position + len + RecOverhead) % capacity;
+      if (end_at != 0 && end_at <= capacity - RecOverhead) break;
+    end
+    return len;
+  endfunction
+
+  // the payload fetch of a record shows that the sequencer has placed it
+  task wait_placed(rfdr_cmd cmd);
+    addr_t low;
+    addr_t high;
+    longint unsigned start;
+    low   = cmd.desc.w2 & ~addr_t'(7);
+    high  = cmd.desc.w2 + cmd.desc.w1[15:0];
+    start = rfdr_log::now();
+    forever begin
+      foreach (env.mem.reads[i]) begin
+        if (env.mem.reads[i].ax.id < AxiIdDescRead && env.mem.reads[i].ax.addr >= low &&
+            env.mem.reads[i].ax.addr < high)
+          return;
+      end
+      if (rfdr_log::now() - start > 1_000_000) begin
+        rfdr_log::error($sformatf("no payload fetch of %s after 1,000,000 cycles", cmd.describe()));
+        return;
+      end
+      @(posedge env.sys.clk_i);
+    end
+  endtask
+
+  // last program status of a walked stripe over its lanes, 0 if a lane did not program it
+  function longint unsigned programmed(rfdr_ref_scan_result walked, int index);
+    rfdr_ref_stripe_view stripe;
+    longint unsigned last;
+    if (index < 0 || index >= walked.stripes.size()) return 0;
+    stripe = walked.stripes[index];
+    last = 0;
+    for (int unsigned lane = 0; lane < stripe.lanes; lane++) begin
+      int unsigned k;
+      k = env.lanes[lane].key(stripe.units[lane].block, stripe.page);
+      if (!env.lanes[lane].programmed_at.exists(k)) return 0;
+      if (env.lanes[lane].programmed_at[k] > last) last = env.lanes[lane].programmed_at[k];
+    end
+    return last;
+  endfunction
+
+  function bit waiting(rfdr_cmd measured[$]);
+    if (measured.size() < barriers) return 1'b1;
+    foreach (measured[i]) if (!measured[i].done) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // the covers on the media, against the program status of the stripe two ahead of their CRC
+  function void check_turnaround(rfdr_cmd measured[$]);
+    rfdr_ref_scan_result walked;
+    int at[lsn_t];
+    int unsigned spanning;
+    int unsigned reached;
+    longint unsigned worst;
+    walked = env.model.walk(0, 0, 0, 1'b0);
+    foreach (walked.parsed[i]) if (walked.parsed[i].host()) at[walked.parsed[i].lsn] = i;
+    spanning = 0;
+    reached = 0;
+    worst = 0;
+    foreach (measured[i]) begin
+      rfdr_ref_record record;
+      longint unsigned opened;
+      longint after;
+      longint unsigned latency;
+      int unsigned into;
+      if (!measured[i].done || !measured[i].has_cover || measured[i].cover_cmd == null ||
+          measured[i].cover_cmd.cq_cycle == 0 || !at.exists(measured[i].cover_lsn)) begin
+        rfdr_log::error($sformatf("%s has no cover on the media or no measured latency",
+                                  measured[i].describe()));
+        continue;
+      end
+      record = walked.parsed[at[measured[i].cover_lsn]];
+      latency = measured[i].cq_cycle - measured[i].cover_cmd.cq_cycle;
+      if (record.end_stripe == record.stripe_index) begin
+        rfdr_log::info($sformatf(
+                       "perf: loaded barrier at %0d lanes, cover within one stripe at offset %0d: %0d cycles",
+                       lanes, record.offset, latency));
+        continue;
+      end
+      spanning++;
+      into = record.offset + record.len + RecOverhead - walked.stripes[record.stripe_index].data.size();
+      opened = programmed(walked, record.end_stripe - 2);
+      if (opened == 0) begin
+        rfdr_log::error($sformatf("no program status found for the stripe two ahead of the cover of %s",
+                                  measured[i].describe()));
+        continue;
+      end
+      after = longint'(measured[i].cover_cmd.cq_cycle) - longint'(opened);
+      rfdr_log::info($sformatf(
+                     "perf: loaded barrier at %0d lanes, cover %0d bytes into the next stripe, completed %0d cycles after the stripe two ahead was programmed: %0d cycles",
+                     lanes, into, after, latency));
+      if (after <= longint'(near)) begin
+        reached++;
+        if (latency > worst) worst = latency;
+      end
+    end
+    rfdr_log::info($sformatf(
+                   "perf: %0d of %0d covers end in the next stripe, %0d completed within %0d cycles of its window, worst %0d cycles (target <= %0d)",
+                   spanning, measured.size(), reached, near, worst, 2 * rfdr_perf::ProgramTime));
+    if (reached == 0)
+      rfdr_log::error($sformatf("scenario not reached: no cover completed within %0d cycles of its window",
+                                near));
+  endfunction
+
+  virtual task run();
+    longint unsigned since_barrier;
+    longint unsigned window_start;
+    longint unsigned load_end;
+    int unsigned position;
+    rfdr_cmd cmd;
+    rfdr_cmd measured[$];
+    env.mem.set_backpressure(10);
+    fw.sq_log2 = 7;
+    fw.cq_log2 = 7;
+    fw.init();
+    start_log(lanes, lanes == 1 ? 256 : 512);
+    capacity = lanes * UnitBodyBytes;
+
+    // 20,000 cycles of warm-up once the lanes program, then the aimed barriers, and the load on
+    // until they have completed
+    window_start  = 0;
+    since_barrier = 0;
+    position      = 0;
+    while (window_start == 0 || waiting(measured)) begin
+      int unsigned len;
+      if (window_start == 0 && env.lanes[0].programs >= 2) window_start = rfdr_log::now() + 20_000;
+      len = draw(position, 256, 4096);
+      if (since_barrier + len >= 256 * 1024 && window_start != 0 && rfdr_log::now() >= window_start &&
+          measured.size() < barriers) begin
+        int unsigned into;
+        int unsigned need;
+        into = rng.range(1, spill);
+        need = capacity - position + into - RecOverhead;
+
+        // walk the position until the cover is within the load's sizes
+        while (need < 256 || need > 4096) begin
+          len = need > 4096 ? draw(position, 256, need - 256 - RecOverhead > 4096 ? 4096 :
+                                                  need - 256 - RecOverhead)
+                            : draw(position, 256, 4096);
+          fw.fdr_append(rng.range(0, 15), rng.range(0, 11), len, cmd);
+          since_barrier += len;
+          position = (position + len + RecOverhead) % capacity;
+          need = capacity - position + into - RecOverhead;
+        end
+        fw.fdr_append(rng.range(0, 15), rng.range(0, 11), need, cmd);
+        wait_placed(cmd);
+        fw.fdr_barrier(1'b1, cmd);
+        measured.push_back(cmd);
+        env.idle(400);
+        since_barrier = 0;
+        position = 0;
+        continue;
+      end
+      fw.fdr_append(rng.range(0, 15), rng.range(0, 11), len, cmd);
+      since_barrier += len;
+      position = (position + len + RecOverhead) % capacity;
+      if (since_barrier >= 256 * 1024) begin
+        fw.fdr_barrier(1'b1, cmd);
+        env.idle(400);
+        since_barrier = 0;
+        position = 0;
+      end
+    end
+    load_end = rfdr_log::now();
+    fw.wait_all();
+
+    void'(rfdr_perf::throughput(sb, window_start, load_end, lanes, 1'b0));
+    rfdr_perf::barrier_latency(sb, window_start, 1'b1, lanes, 1'b1);
+    check_turnaround(measured);
+    env.report();
+  endtask
+endclass
+
 function automatic rfdr_test rfdr_make_load_test(string name, rfdr_env env);
   case (name)
     "loaded_clustered_4": begin
@@ -127,6 +331,10 @@ function automatic rfdr_test rfdr_make_load_test(string name, rfdr_env env);
     end
     "loaded_full_unit_1": begin
       rfdr_test_loaded_barrier test = new(env, 1, 1'b1);
+      return test;
+    end
+    "loaded_turnaround": begin
+      rfdr_test_loaded_turnaround test = new(env);
       return test;
     end
     default: return rfdr_make_gap_test(name, env);

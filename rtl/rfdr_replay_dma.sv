@@ -371,12 +371,14 @@ module rfdr_replay_dma
     end
 
     // client checks
+`ifndef FORMAL
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         split_valid_q[client] |-> final_q == (beats_m1_q <= CmdBeatWidth'(to_boundary_m1)));
     assert property (@(posedge clk_i) disable iff (!rst_ni) jump_push |-> jump_push_ready);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pending_valid[client] && pending_head[client].jump |-> jump_valid[client]);
     assert property (@(posedge clk_i) disable iff (!rst_ni) int'(count) <= int'(outstanding_q));
+`endif
   end
 
   // write address from the picked splitter, registered at the port
@@ -570,7 +572,8 @@ module rfdr_replay_dma
       !aw_valid_o && !order_valid && !w_valid_o && (outstanding_q == '0) && !resp_valid &&
       !(|rsp_valid_q) && !addr_valid_q && !write_error_q;
 
-  // assertions
+  // assertions, left out of proofs of the units that use this one
+`ifndef FORMAL
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
@@ -603,5 +606,6 @@ module rfdr_replay_dma
 
   // responses of one client in issue order, empty commands answered after them
   assert property (resp_taken |-> !empty_done[resp_client]);
+`endif
 
 endmodule

@@ -417,6 +417,39 @@ dealer and which checks every byte of every pass rather than one tracked
 byte. The sizing relations are also concurrent assertions in
 ``rfdr_stripe_size``.
 
+The fetch and replay DMA harnesses drive each unit from an AXI slave model
+that stalls every channel freely. The fetch slave returns the bursts of
+different IDs in any order and answers every ID at or above the harness's
+ID count (the descriptor ID among them) with free beats, which the unit must
+take or drop without touching the payload. The properties are the AXI rules
+of the units (INCR bursts of at most 32 beats inside a 4 KiB page, address
+and write data held until taken, payload bursts only on an ID with none in
+flight), that a tracked payload beat reaches the framer once, at its place
+in the stream, with the data, error and last flag the slave gave for its
+address, that its reorder ring entry is neither written nor cleared before
+it is drained, that the write burst of a tracked issue number has exactly
+AWLEN + 1 beats with WLAST on the last, and that a client's response for a
+tracked command follows the write responses of every burst of that command
+and the ones before it. The harnesses reset the slave with the unit and cut
+the 1,024-cycle quiet counter to a free value that stays high from reset
+until it first falls, because no search reaches past the quiet time. The
+fetch harness is built with two IDs, with the full 256-beat ring, and reads
+the ring through a model of the two-port macro (``rfdr_ram_2p_watch.sv``)
+that keeps only the tracked beat's word and returns a free value for every
+other address. The same rules are concurrent assertions of
+``rfdr_fetch_dma_check`` and ``rfdr_replay_dma_check``, which the unit
+testbenches instantiate, and which check every beat, burst and response
+rather than tracked ones.
+
+Both DMA proofs are bounded. Their ``bmc`` tasks search the first 9
+(fetch) and 11 (replay) cycles after reset for a counterexample, and their
+``cover`` tasks reach every antecedent within 13 (fetch) and 9 (replay)
+cycles. A proof by k-induction was tried with the relations it needs (the
+stream counters against the ring pointers, every ring flag against the beat
+its slot holds, the bursts waiting in each queue) and did not finish within
+the time a proof may take, so no unbounded result is claimed for these
+units.
+
 Coverage
 --------
 

@@ -6,4 +6,5 @@ rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv
 rtl/rfdr_ram_2p.sv
 rtl/rfdr_fetch_dma.sv
+dv/formal/rfdr_fetch_dma_check.sv
 dv/unit/fetch_dma/tb_rfdr_fetch_dma.sv

@@ -114,6 +114,25 @@ module tb_rfdr_fetch_dma;
       .idle_o           (idle)
   );
 
+  rfdr_fetch_dma_check #(
+      .Ids(Slots)
+  ) u_check (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .pay_cmd_valid_i(pay_cmd_valid),
+      .pay_cmd_ready_i(pay_cmd_ready),
+      .pay_cmd_i      (pay_cmd),
+      .pay_valid_i    (pay_valid),
+      .pay_ready_i    (pay_ready),
+      .pay_i          (pay),
+      .ar_valid_i     (ar_valid),
+      .ar_ready_i     (ar_ready),
+      .ar_i           (ar),
+      .r_valid_i      (r_valid),
+      .r_ready_i      (r_ready),
+      .r_i            (r)
+  );
+
 
 
   // test state

@@ -5,4 +5,5 @@ rtl/rfdr_pkg.sv
 rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv
 rtl/rfdr_replay_dma.sv
+dv/formal/rfdr_replay_dma_check.sv
 dv/unit/fetch_dma/tb_rfdr_replay_dma.sv

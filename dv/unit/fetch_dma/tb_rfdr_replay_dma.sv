@@ -117,6 +117,24 @@ module tb_rfdr_replay_dma;
       .idle_o            (idle)
   );
 
+  rfdr_replay_dma_check u_check (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cmd_valid_i(cmd_valid),
+      .cmd_ready_i(cmd_ready),
+      .cmd_i      (cmd),
+      .rsp_valid_i(rsp_valid),
+      .aw_valid_i (aw_valid),
+      .aw_ready_i (aw_ready),
+      .aw_i       (aw),
+      .w_valid_i  (w_valid),
+      .w_ready_i  (w_ready),
+      .w_i        (w),
+      .b_valid_i  (b_valid),
+      .b_ready_i  (b_ready),
+      .b_i        (b)
+  );
+
 
 
   phase_t             ph;

@@ -13,7 +13,7 @@ cover: depth 16
 [engines]
 smtbmc bitwuzla
 
-# two ids keep the ring's flag relations small; the ring itself is the full 256 beats
+# two ids keep the search within its time, with the full 256-beat ring
 [script]
 read_slang -D FORMAL -G Ids=2 --top rfdr_fetch_dma_formal rfdr_pkg.sv rfdr_fifo.sv rfdr_skid.sv rfdr_ram_2p_watch.sv rfdr_ram_2p.sv rfdr_fetch_dma.sv rfdr_fetch_dma_formal.sv
 prep -top rfdr_fetch_dma_formal

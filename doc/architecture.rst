@@ -404,17 +404,22 @@ address issued ahead of the data and at least eight bursts outstanding.
 Staging read data arrives late in the cycle, so the trailer check and the
 de-striper register it before any logic. The de-striper writes each returned
 line byte by byte into one of two group buffers in stream order (byte j of a
-group of N lines is byte j div N of lane j mod N) and sends a group by
-shifting it down one word per cycle, so no wide word select lies between the
-buffer and the parser. The parser decodes each header a cycle ahead from its
-byte window, together with its LSN order and the replay address, and starts a
-header step only when the window's first eight bytes held still for a cycle.
-The CRC compare is registered in the same way, so the CRC step waits until
-the first four bytes held still for a cycle. Together these cost about two
-cycles per record. The payload step size is registered with the remaining
-length, also as a thermometer. Whether the window is short of bytes for each
-kind of step is registered with the byte count, so the step decision starts
-from flops. The replay command and beat follow the parser state, so a step
+group of N lines is byte j div N of lane j mod N). It sends a group a word per
+cycle through a one-hot pointer over both buffers, so a word goes out through
+an AND-OR select and the parser's handshake drives only the pointer, never the
+enables of the buffers. The parser decodes each header a cycle ahead from its
+byte window, together with its LSN order, its length and type checks and the
+replay address, and starts a header step only when the window's first eight
+bytes held still for a cycle. The CRC runs every payload step at eight bytes,
+with zeros past the step's byte count, so its register needs no count select.
+After a short last chunk the register holds the CRC followed by the missing
+zero bytes, which are taken back out in the next cycle. The CRC compare is
+registered after that, so the CRC step waits until two cycles after the last
+payload step and until the first four bytes held still for a cycle. Together
+these cost about three cycles per record. The payload step size is
+registered with the remaining length, also as a thermometer. Whether the
+window is short of bytes for each kind of step is registered with the byte
+count, so the step decision starts from flops. The replay command and beat follow the parser state, so a step
 decision drives only the valids and the window's final select. The controller
 registers the check's verdict and the slot's position before it decides, and
 a drain of the parser during a decision returns through the check step, so

@@ -30,6 +30,7 @@ rtl/rfdr_scan_issue.sv
 rtl/rfdr_scan_check.sv
 rtl/rfdr_scan_ctrl.sv
 rtl/rfdr_scan_destripe.sv
+rtl/rfdr_scan_crc.sv
 rtl/rfdr_scan_parse.sv
 rtl/rfdr_scan_report.sv
 rtl/rfdr_scanner.sv

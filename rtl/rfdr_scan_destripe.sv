@@ -68,6 +68,8 @@ module rfdr_scan_destripe
   // output side
   logic                                                  out_buf_q;
   logic         [             3:0]                       out_word_q;
+  logic         [             1:0][GroupWords-1:0]       out_hot_q;
+  logic         [            63:0]                       out_data;
   logic         [            15:0]                       bytes_left_q;
   logic                                                  first_word_q;
   logic                                                  load;
@@ -214,15 +216,9 @@ module rfdr_scan_destripe
   end
 
   // Stream byte j of a group is byte j div N of lane j mod N, so each group byte is written from
-  // its own lane's line. The group being sent shifts down a word per load and is read at word 0,
-  // to avoid a wide word select. A group is never written while it is being sent.
+  // its own lane's line. A group is never written while it is being sent.
   always_ff @(posedge clk_i) begin
     for (int b = 0; b < 2; b++) begin
-      if (load && (out_buf_q == 1'(b))) begin
-        for (int w = 0; w < GroupWords - 1; w++) begin
-          group_q[b][w] <= group_q[b][w+1];
-        end
-      end
       for (int j = 0; j < 8 * GroupWords; j++) begin
         for (int n = 1; n <= MaxLanes; n++) begin
           if ((cur_q.lanes_m1 == 2'(n - 1)) && (j < 32 * n) && cap_valid_q &&
@@ -238,29 +234,37 @@ module rfdr_scan_destripe
   assign last_in_group = last_in_stripe || (out_word_q == {cur_q.lanes_m1, 2'b11});
   assign load = active_q && full_q[out_buf_q] && word_ready;
 
+  // The word is picked by a one-hot pointer over both groups, so that the load drives the pointer
+  // and not the enables of the groups' two thousand flops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_buf_q    <= 1'b0;
       out_word_q   <= '0;
+      out_hot_q    <= '0;
       bytes_left_q <= '0;
       first_word_q <= 1'b0;
       free_o       <= 1'b0;
     end else begin
       free_o <= 1'b0;
       if (take) begin
-        out_buf_q    <= 1'b0;
-        out_word_q   <= '0;
-        bytes_left_q <= queue_head.valid_bytes;
-        first_word_q <= 1'b1;
-        free_o       <= skip_stripe;
+        out_buf_q       <= 1'b0;
+        out_word_q      <= '0;
+        out_hot_q       <= '0;
+        out_hot_q[0][0] <= 1'b1;
+        bytes_left_q    <= queue_head.valid_bytes;
+        first_word_q    <= 1'b1;
+        free_o          <= skip_stripe;
       end else if (load) begin
         first_word_q <= 1'b0;
         bytes_left_q <= bytes_left_q - 16'd8;
         if (last_in_group) begin
           out_word_q <= '0;
-          out_buf_q  <= !out_buf_q;
+          out_buf_q <= !out_buf_q;
+          out_hot_q <= '0;
+          out_hot_q[!out_buf_q][0] <= 1'b1;
         end else begin
           out_word_q <= out_word_q + 1'b1;
+          out_hot_q  <= out_hot_q << 1;
         end
         free_o <= last_in_stripe;
       end
@@ -268,8 +272,17 @@ module rfdr_scan_destripe
   end
 
   always_comb begin
+    out_data = '0;
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < GroupWords; w++) begin
+        out_data |= group_q[b][w] & {64{out_hot_q[b][w]}};
+      end
+    end
+  end
+
+  always_comb begin
     word           = '0;
-    word.data      = group_q[out_buf_q][0];
+    word.data      = out_data;
     word.nbytes    = last_in_stripe ? bytes_left_q[3:0] : 4'd8;
     word.restart   = first_word_q && cur_q.restart;
     word.gen       = first_word_q && cur_q.gen;
@@ -307,5 +320,6 @@ module rfdr_scan_destripe
   assert property (1'b1 ##1 (rd_rvalid_i) |-> active_q);
   assert property (1'b1 ##1 (active_q) |-> cur_q.valid_bytes != '0);
   assert property (1'b1 ##1 (cap_valid_q) |-> !full_q[cap_buf_q]);
+  assert property (1'b1 ##1 (active_q) |-> $onehot(out_hot_q) && out_hot_q[out_buf_q][out_word_q]);
 
 endmodule

@@ -111,7 +111,8 @@ module rfdr_scan_parse
   logic                    crc_init;
   logic                    crc_valid;
   logic        [ 3:0]      crc_nbytes;
-  logic        [31:0]      crc_result;
+  logic                    crc_match;
+  logic                    crc_settled;
 
   // step decision
   logic                    hdr_short_q;
@@ -160,16 +161,21 @@ module rfdr_scan_parse
   logic        [15:0]      hdr_len;
   lsn_t                    hdr_lsn;
   logic                    hdr_host;
-  logic                    hdr_replay;
-  logic                    hdr_len_ok;
-  logic                    hdr_order_ok;
-  logic                    hdr_in_order_q;
-  logic                    hdr_bad;
-  logic                    hdr_replay_ok;
   logic        [16:0]      hdr_size;
   logic        [31:0]      crc_stored;
-  logic        [31:0]      crc_expected;
   addr_t                   cmd_addr_q;
+
+  // header checks, one cycle ahead of the header step
+  logic        [ 3:0]      next_type;
+  logic        [15:0]      next_len;
+  lsn_t                    next_lsn;
+  logic                    next_host;
+  logic                    next_len_ok;
+  logic                    next_in_order;
+  logic                    next_bad;
+  logic                    hdr_bad_q;
+  logic                    hdr_replay_ok_q;
+  logic                    hdr_replay_go_q;
 
   // window on the next eight stream bytes
   assign head_bytes = buf_q[7:0];
@@ -187,22 +193,33 @@ module rfdr_scan_parse
   assign hdr_len = hdr_dec_q.data[23:8];
   assign hdr_lsn = hdr_dec_q.data[55:24];
   assign hdr_host = (hdr_type <= 4'hB);
-  assign hdr_replay = hdr_host || (hdr_type == RecAbort);
   assign hdr_size = ({1'b0, hdr_len} + 17'd15) & 17'h1FFF8;
 
+  assign next_type = hdr_dec.data[3:0];
+  assign next_len = hdr_dec.data[23:8];
+  assign next_lsn = hdr_dec.data[55:24];
+  assign next_host = (next_type <= 4'hB);
+  assign next_in_order = next_host ? (next_lsn == next_lsn_q) : (next_lsn == field_q);
+
   always_comb begin
-    case (hdr_type)
-      RecCommit, RecEob: hdr_len_ok = (hdr_len == '0);
-      RecAbort: hdr_len_ok = (hdr_len == 16'd4);
-      RecReserved: hdr_len_ok = 1'b0;
-      default: hdr_len_ok = 1'b1;
+    case (next_type)
+      RecCommit, RecEob: next_len_ok = (next_len == '0);
+      RecAbort: next_len_ok = (next_len == 16'd4);
+      RecReserved: next_len_ok = 1'b0;
+      default: next_len_ok = 1'b1;
     endcase
   end
 
-  // a bad lsn, type or length is reported where the record ends, as a bad crc would be
-  assign hdr_order_ok = !field_valid_q || jump_q || hdr_in_order_q;
-  assign hdr_bad = !hdr_len_ok || !hdr_order_ok;
-  assign hdr_replay_ok = hdr_replay && !hdr_bad;
+  // A bad lsn, type or length is reported where the record ends, as a bad crc would be. The
+  // lsn order is taken from registers that only a step, a restart or a start can change, and
+  // each of these holds the header step off for a cycle.
+  assign next_bad = !next_len_ok || !(!field_valid_q || jump_q || next_in_order);
+
+  always_ff @(posedge clk_i) begin
+    hdr_bad_q <= next_bad;
+    hdr_replay_ok_q <= (next_host || (next_type == RecAbort)) && !next_bad;
+    hdr_replay_go_q <= (next_host || (next_type == RecAbort)) && !next_bad && !hdr_dec.uncorrectable;
+  end
 
   // gap entries go out one cycle after the record step that found them
   assign stage_move = stage_valid_q && (!gap_valid_o || gap_ready_i);
@@ -237,8 +254,7 @@ module rfdr_scan_parse
     if (state_q == PsCrc) info_sel = (split_q <= 5'd3);
   end
 
-  assign crc_stored   = buf_q[3:0];
-  assign crc_expected = (rec_len_q == '0) ? '0 : crc_result;
+  assign crc_stored = buf_q[3:0];
 
   always_comb begin
     case (state_q)
@@ -254,7 +270,7 @@ module rfdr_scan_parse
       hdr_fresh_q;
   assign pay_step = (state_q == PsPay) && !pay_short_q && (!rec_replay_q || beat_ready);
   assign crc_step = (state_q == PsCrc) && !crc_short_q && (crc_ready_q || crc_wait_q) &&
-      stage_free && crc_fresh_q;
+      crc_settled && stage_free && crc_fresh_q;
   assign skip_step = (state_q == PsSkip) && !skip_short_q;
   assign step = hdr_step || pay_step || crc_step || skip_step;
 
@@ -343,7 +359,7 @@ module rfdr_scan_parse
     if (state_q == PsCrc) stage_kind = (!crc_match_q || rec_bad_q) ? GapCrc : GapDropped;
   end
 
-  assign cmd_valid = hdr_step && !abandon_i && !hdr_dec_q.uncorrectable && hdr_replay_ok;
+  assign cmd_valid = hdr_step && !abandon_i && hdr_replay_go_q;
   assign beat_valid = cmd_valid || (pay_step && !abandon_i && rec_replay_q) || flush_beat;
   assign stage_load = !abandon_i && ((hdr_step && hdr_dec_q.uncorrectable) ||
       (crc_step && (!crc_match_q || rec_bad_q)) ||
@@ -507,8 +523,8 @@ module rfdr_scan_parse
             end else begin
               state_q       <= (hdr_len == '0) ? PsCrc : PsPay;
               rec_type_q    <= hdr_type;
-              rec_replay_q  <= hdr_replay_ok;
-              rec_bad_q     <= hdr_bad;
+              rec_replay_q  <= hdr_replay_ok_q;
+              rec_bad_q     <= hdr_bad_q;
               rec_jump_q    <= jump_q && hdr_host;
               rec_len_q     <= hdr_len;
               rec_base_q    <= hdr_lsn;
@@ -517,7 +533,7 @@ module rfdr_scan_parse
               first_chunk_q <= 1'b1;
               crc_ready_q   <= (hdr_len == '0);
               if (hdr_host) jump_q <= 1'b0;
-              if (hdr_replay_ok) begin
+              if (hdr_replay_ok_q) begin
                 dest_off_q   <= dest_off_q + 32'd8;
                 beats_left_q <= 14'(hdr_len[15:3]) + 14'(hdr_len[2:0] != '0);
               end
@@ -629,16 +645,13 @@ module rfdr_scan_parse
     end
   end
 
-  // The lsn order and the replay address are registered with the header decode. Neither changes
-  // while the window holds still.
+  // the replay address is registered with the header decode and holds while the window does
   always_ff @(posedge clk_i) begin
-    hdr_in_order_q <= (hdr_dec.data[3:0] <= 4'hB) ? (hdr_dec.data[55:24] == next_lsn_q) :
-        (hdr_dec.data[55:24] == field_q);
     cmd_addr_q <= dest_q + dest_off_q;
   end
 
   // The crc compare is registered, and the crc step waits until the window's first four bytes
-  // have held still for a cycle. The crc result holds from the last payload step on.
+  // have held still for a cycle. The crc holds from the last payload step on.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_fresh_q <= 1'b0;
@@ -646,7 +659,7 @@ module rfdr_scan_parse
     end else begin
       crc_fresh_q <= !step && !restart_take && !(normal_take && (cnt_q < 5'd4)) && !start_i &&
           !abandon_i;
-      crc_match_q <= (crc_stored == crc_expected);
+      crc_match_q <= (rec_len_q == '0) ? (crc_stored == '0) : crc_match;
     end
   end
 
@@ -661,18 +674,18 @@ module rfdr_scan_parse
   end
 
   // The crc steps run without the abandon, because an abandoned record is dropped and the next one
-  // starts the crc again. The crc takes the window unmasked, because its byte count already leaves
-  // out the bytes past the count.
-  rfdr_crc32 #(
-      .Bytes(8)
-  ) u_crc (
+  // starts the crc again. The crc takes the masked chunk, because it runs every step at eight bytes
+  // and needs zeros past the count.
+  rfdr_scan_crc u_crc (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .init_i  (crc_init),
       .valid_i (crc_valid),
-      .data_i  (head_bytes),
+      .data_i  (chunk),
       .nbytes_i(crc_nbytes),
-      .crc_o   (crc_result)
+      .stored_i(crc_stored),
+      .match_o  (crc_match),
+      .settled_o(crc_settled)
   );
 
   // The blocked flag is registered. The controller takes it as drained only after three cycles
@@ -714,10 +727,12 @@ module rfdr_scan_parse
     assert property (1'b1 ##1 (pay_above_q[k] == (pay_bytes_q > 4'(k))));
   end
   assert property (fire && (state_q == PsHdr) |-> hdr_dec_q == hdr_dec);
-  assert property (fire && (state_q == PsHdr) |-> hdr_in_order_q == (hdr_host ?
-                   (hdr_lsn == next_lsn_q) : (hdr_lsn == field_q)));
+  assert property (fire && (state_q == PsHdr) |-> hdr_bad_q == next_bad);
+  assert property (fire && (state_q == PsHdr) |-> hdr_replay_go_q == (hdr_replay_ok_q &&
+                   !hdr_dec_q.uncorrectable));
   assert property (fire && (state_q == PsHdr) |-> cmd_addr_q == dest_q + dest_off_q);
-  assert property (fire && (state_q == PsCrc) |-> crc_match_q == (crc_stored == crc_expected));
+  assert property (fire && (state_q == PsCrc) |-> crc_match_q == ((rec_len_q == '0) ?
+                   (crc_stored == '0) : crc_match));
   assert property (!abandon_i |-> crc_valid == (fire && (state_q == PsPay)));
   assert property (fire && (state_q == PsHdr) && !hdr_dec.uncorrectable |->
                    hdr_check_q == secded_check(

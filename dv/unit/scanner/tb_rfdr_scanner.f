@@ -8,13 +8,13 @@ rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv
 rtl/rfdr_ram_1p.sv
 rtl/rfdr_ram_2p.sv
-rtl/rfdr_crc32.sv
 rtl/rfdr_staging.sv
 rtl/rfdr_scan_lane.sv
 rtl/rfdr_scan_issue.sv
 rtl/rfdr_scan_check.sv
 rtl/rfdr_scan_ctrl.sv
 rtl/rfdr_scan_destripe.sv
+rtl/rfdr_scan_crc.sv
 rtl/rfdr_scan_parse.sv
 rtl/rfdr_scan_report.sv
 rtl/rfdr_scanner.sv

@@ -104,7 +104,7 @@ per figure), from `make test` of the final tree.
 | loaded barrier latency, four lanes | <= 3,932 cycles | 3,485 (3,526 with barriers in pairs) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
 | loaded barrier latency, one lane | <= 3,932 cycles | 3,752 (3,714 with barriers in pairs) | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
 | idle barrier latency, every lane count | <= 2,062 cycles | 2,004 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
-| scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 746.3 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
+| scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 743.8 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
 | line and branch coverage, total | >= 90% | 99.4% lines, 99.3% branches, every file >= 91% | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` |
 | setup slack at 96 MHz, slow corner, after global placement | >= 0 | -0.847 ns, 8 failing endpoints (+0.079 ns after `repair_timing`, for reference) | `make synth` |
@@ -214,7 +214,7 @@ failing.
   of the log add about 18,500 cycles, so it reads at 703.4 MB/s. The check
   runs as its own tests (`scanner_scan_rate*`), and the other scanner unit
   tests skip it. `top_perf_scan`, with the flash model of the
-  specification, reads at 746.3 MB/s or more.
+  specification, reads at 743.8 MB/s or more.
 - Two cover bins of the gap cause crossed with the closed flag cannot be
   reached by the specification's rules (a closed stale epoch, an open
   dropped-at-media-fault entry) and are listed.
@@ -231,11 +231,14 @@ failing.
   took the figure from -2.451 ns with 560 failing endpoints to -0.355 ns with
   14 on an intermediate revision and -0.847 ns with 8 on the final one. The
   scanner's parser (+0.079 ns) and the sequencer's position sums (+0.099 ns)
-  pass with little margin, and timed alone (`make synth TOP=<unit>`) the
-  scanner's de-striper (+0.910 ns) and parser (+0.730 ns) keep less than the
-  1 ns margin kept for the whole design. Replicating the dealer's start register, or
-  loading the dealer's pass registers from their own copy of the launch, is
-  the next step and has not been timed.
+  passed with little margin. The parser's CRC step has since been split so
+  that its register needs no byte count select, and the de-striper sends its
+  groups through a one-hot word pointer. Timed alone after a global placement
+  (`make synth TOP=<unit>`), the parser now keeps +1.306 ns against +0.730 ns
+  before, and the de-striper +2.836 ns against +0.910 ns. The whole design has
+  not been placed again since these changes. Replicating the dealer's start
+  register, or loading the dealer's pass registers from their own copy of the
+  launch, is the next step and has not been timed.
 - Layout: no unit has finished `make pnr` on the present RTL. Fifteen runs
   started together on a loaded machine were still in global or detailed
   routing when these results were taken, and the barrier tracker's run was

@@ -143,26 +143,30 @@ module tb_rfdr_scanner;
     end
   end
 
-  // lane engine stand-in: pages from the image with the lane model's read timing and cache read
+  // Lane engine stand-in, with the read timing of the flash channel. Data starts one array time
+  // after the command, and the next read is taken once the previous one is sending (cache read),
+  // so its array time runs under that data-out.
   bit fail_page[longint unsigned];
 
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_model
-    read_cmd_t cmd_queue[$];
-    read_cmd_t array_cmd;
-    bit array_busy;
-    longint unsigned array_done;
-    bit out_busy;
+    read_cmd_t reads[$];
+    longint unsigned data_at[$];
+    bit loaded;
     int out_beat;
     ref_bytes_t out_data;
     int unsigned out_crc;
     bit out_fail;
+    longint unsigned page_reads;
+    longint unsigned last_beat;
 
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cmd_queue.delete();
-        array_busy = 0;
-        out_busy   = 0;
-        out_beat   = 0;
+        reads.delete();
+        data_at.delete();
+        loaded   = 0;
+        out_beat = 0;
+        page_reads = 0;
+        last_beat = 0;
         rd_cmd_ready[l] <= 1'b0;
         rd_valid[l] <= 1'b0;
         rd[l] <= '0;
@@ -170,43 +174,55 @@ module tb_rfdr_scanner;
         rd_sts[l] <= '0;
       end else begin
         rd_sts_valid[l] <= 1'b0;
-        if (rd_cmd_valid[l] && rd_cmd_ready[l]) cmd_queue.push_back(rd_cmd[l]);
+
+        // transfers at this edge
         if (rd_valid[l] && rd_ready[l]) begin
           out_beat++;
+          last_beat = cycle;
           if (out_beat == UnitBeats) begin
-            out_busy = 0;
             rd_sts_valid[l] <= 1'b1;
             rd_sts[l].fail <= out_fail;
             rd_sts[l].body_crc <= out_crc;
+            void'(reads.pop_front());
+            void'(data_at.pop_front());
+            loaded = 0;
           end
         end
-        if (!array_busy && (cmd_queue.size() != 0)) begin
-          array_cmd  = cmd_queue.pop_front();
-          array_busy = 1;
-          array_done = cycle + ArrayCycles;
+        if (rd_cmd_valid[l] && rd_cmd_ready[l]) begin
+          longint unsigned at;
+          at = cycle + ArrayCycles;
+          if ((data_at.size() != 0) && (at < data_at[0] + UnitBeats)) at = data_at[0] + UnitBeats;
+          reads.push_back(rd_cmd[l]);
+          data_at.push_back(at);
+          page_reads++;
         end
-        if (array_busy && (cycle >= array_done) && !out_busy) begin
+
+        // page into the data register once its array time is over
+        if (!loaded && (reads.size() != 0) && (cycle + 1 >= data_at[0])) begin
           ref_bytes_t body;
           body.delete();
-          out_data = image.read_page(l, array_cmd.block, array_cmd.page);
+          out_data = image.read_page(l, reads[0].block, reads[0].page);
           for (int i = 0; i < UnitBodyBytes; i++) body.push_back(out_data[i]);
-          out_crc = rfdr_ref_crc::compute(body);
-          out_fail = fail_page.exists(rfdr_ref_image::key(l, array_cmd.block, array_cmd.page));
-          out_busy = 1;
+          out_crc  = rfdr_ref_crc::compute(body);
+          out_fail = fail_page.exists(rfdr_ref_image::key(l, reads[0].block, reads[0].page));
+          loaded   = 1;
           out_beat = 0;
-          array_busy = 0;
         end
-        rd_valid[l] <= out_busy;
-        if (out_busy) begin
-          rd[l].data <= {
-            out_data[4*out_beat+3],
-            out_data[4*out_beat+2],
-            out_data[4*out_beat+1],
-            out_data[4*out_beat]
-          };
-          rd[l].last <= (out_beat == UnitBeats - 1);
+
+        // next outputs
+        if (!rd_valid[l] || rd_ready[l]) begin
+          rd_valid[l] <= loaded;
+          if (loaded) begin
+            rd[l].data <= {
+              out_data[4*out_beat+3],
+              out_data[4*out_beat+2],
+              out_data[4*out_beat+1],
+              out_data[4*out_beat]
+            };
+            rd[l].last <= (out_beat == UnitBeats - 1);
+          end
         end
-        rd_cmd_ready[l] <= (cmd_queue.size() < 2);
+        rd_cmd_ready[l] <= (reads.size() == 0) || ((reads.size() == 1) && (cycle + 1 >= data_at[0]));
       end
     end
   end
@@ -288,6 +304,7 @@ module tb_rfdr_scanner;
   endfunction
 
   longint unsigned scan_cycles;
+  longint unsigned scan_end;
 
   task automatic check_scan(string name, int unsigned block, int unsigned page, bit [15:0] epoch,
                             bit [7:0] status);
@@ -377,6 +394,7 @@ module tb_rfdr_scanner;
       end
     end
     scan_cycles = cycle - start;
+    scan_end = cycle;
     @(posedge clk);
     if (!idle) begin
       $display("%s: not idle after the completion", name);
@@ -1011,6 +1029,8 @@ module tb_rfdr_scanner;
       b.write(image);
       scan_and_check("scan_rate", 64, 0, 1);
       mbps = real'(b.stripes.size()) * 4.0 * 4096.0 * 96.0 / real'(scan_cycles);
+      $display("scan_rate: %0d page reads on lane 0, its last data beat %0d cycles before the end",
+               g_lane_model[0].page_reads, scan_end - g_lane_model[0].last_beat);
       $display(
           "scan_rate: %0d stripes (%0d bytes read) in %0d cycles = %0.1f MB/s, target 720 MB/s",
           b.stripes.size(), b.stripes.size() * 4 * 4096, scan_cycles, mbps);

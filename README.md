@@ -209,12 +209,14 @@ failing.
   stripe (up to 3,986 cycles), a record larger than the room left behind a
   partly filled stripe (up to 3,426), and a record larger than a stripe (up
   to 3,960).
-- The scanner unit test's scan-rate check fails: its lane model never
-  overlaps page reads with array time, and the spare probes at the erased end
-  of the log add about 18,500 cycles, so it reads at 703.4 MB/s. The check
-  runs as its own tests (`scanner_scan_rate*`), and the other scanner unit
-  tests skip it. `top_perf_scan`, with the flash model of the
-  specification, reads at 743.8 MB/s or more.
+- The scanner unit test's scan-rate check fails at 701.2 MB/s of log. Its
+  lane model has the read timing of the specification, a page every 1,966
+  cycles per lane, and each lane reads nine pages past the log's 128 stripes
+  at its erased end, so the reads alone allow at most 747 MB/s of log. The
+  check counts only the log's bytes and times from the scan command. The
+  check runs as its own tests (`scanner_scan_rate*`), and the other scanner
+  unit tests skip it. `top_perf_scan`, which counts every page read and times
+  from the first read, reads at 743.8 MB/s or more.
 - Two cover bins of the gap cause crossed with the closed flag cannot be
   reached by the specification's rules (a closed stale epoch, an open
   dropped-at-media-fault entry) and are listed.

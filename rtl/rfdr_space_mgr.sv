@@ -806,10 +806,6 @@ module rfdr_space_mgr
     end
   endfunction
 
-  default clocking @(posedge clk_i);
-  endclocking
-  default disable iff (!rst_ni);
-
   if (Lanes < 1 || Lanes > MaxLanes) begin : gen_lanes_check
     $error("rfdr_space_mgr supports one to %0d lanes", MaxLanes);
   end
@@ -819,6 +815,11 @@ module rfdr_space_mgr
   if (Cfg.SpareBlocks >= Cfg.BlocksPerLane || Cfg.PagesPerBlock > 256) begin : gen_geometry_check
     $error("rfdr_space_mgr geometry out of range");
   end
+
+`ifndef FORMAL
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
 
   assert property (loc_take_i |-> loc_valid_o);
   assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q |=>
@@ -843,5 +844,6 @@ module rfdr_space_mgr
     assert property (spare_req_valid_i[lane] |=> ##1 spare_rsp_valid_o[lane]);
     assert property (spare_used_q[lane] == spare_used_of(table_q[lane]));
   end
+`endif
 
 endmodule

@@ -3,4 +3,5 @@
 dv/unit/space_mgr/tb_rfdr_space_mgr.vlt
 rtl/rfdr_pkg.sv
 rtl/rfdr_space_mgr.sv
+dv/formal/rfdr_space_mgr_check.sv
 dv/unit/space_mgr/tb_rfdr_space_mgr.sv

@@ -391,9 +391,10 @@ Formal
 
 ``make formal`` runs SymbiYosys on the sequencer (no LSN issued twice or
 skipped, commit and end-of-burst placement, admission), the barrier tracker
-(issue order, no completion before its commit is programmed) and the stripe
+(issue order, no completion before its commit is programmed), the stripe
 writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
-beats, no stall while staging and the lanes are ready). The sequencer and
+beats, no stall while staging and the lanes are ready) and the space manager
+(erase, program, bad-block, checkpoint segment and epoch rules). The sequencer and
 barrier tracker properties are also written as concurrent SVA in the units.
 The sequencer and barrier tracker harnesses assert reset in the first cycle
 and leave it free after that, so a reset may come at any cycle, and a cover
@@ -416,6 +417,63 @@ at 32 cycles. In simulation the same properties are concurrent assertions of
 dealer and which checks every byte of every pass rather than one tracked
 byte. The sizing relations are also concurrent assertions in
 ``rfdr_stripe_size``.
+
+The space manager proof builds one lane of 20 log blocks of two pages, with
+two spares and two bad-block entries, and lets each mode command choose a
+segment of one, two or four blocks. Its checker (``rfdr_space_mgr_check``)
+keeps a shadow of the flash and of the log: the pages programmed since their
+block was last erased, the blocks that hold log between the checkpoint and the
+head, and the number of blocks from the checkpoint block to the head block,
+which is the ring size once the head has come a full lap. A program is taken
+to happen when the stripe writer takes a location, and an erase step belongs
+to the block at the erase pointer when the step starts. The properties are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checked as
+   * - no erase of log
+     - an erase step never starts on a block that holds log
+   * - no program before an erase
+     - a location is never taken while its page is programmed on an active
+       lane
+   * - no use of a retired block
+     - no erase command and no map answer names a block that the bad-block
+       table retires, that is a logical block that has an entry (for a
+       lookup, from the entry's first page on) or a spare that a later entry
+       of the same block replaces with another spare
+   * - checkpoint segment
+     - a location is taken only while the head, counted from the checkpoint
+       block, is short of the checkpoint's segment one lap on
+   * - epoch
+     - a take moves the epoch by one when it leaves the last log block and
+       keeps it otherwise, and the epoch changes without a take only at a
+       HEAD write or the start of a generation, to the mode's epoch
+
+The harness asserts reset in the first cycle and leaves it free after that.
+A lane engine answers an erase only while one is in flight, and a program
+fails only on a programmed page of a block that holds log, which the
+checkpoint does not pass in the next cycle. Firmware writes well-formed table
+entries, and it writes the table and the head and issues mode commands only
+while the space manager is idle and no location was taken in the cycle
+before. Register writes come at most every second cycle, as APB transfers do.
+
+The ``prove`` task is a complete proof by k-induction at depth 4, with the
+relation between the manager's registers and the shadow as the strengthening.
+It leaves out a checkpoint written for the block that the head enters in the
+very cycle it enters it, which the known issues describe. The ``bmc`` task
+drops the strengthening and looks for a counterexample within 20 cycles, which
+is where the planted faults M71 to M74 show. The ``cover`` task reaches an
+erase step while log is held, an erase and a map answer that name a spare, a
+take after a reset in mid-run, the first take of a generation, a checkpoint
+written for the head's block while log is held and a log full caused by the
+checkpoint, within 16 cycles. The ``cover_wrap`` task uses a ring of 17
+blocks, so that a take at the edge of the checkpoint's segment and a wrap with
+its epoch step are reached within 18 cycles. The ``wrap`` task keeps the case
+that ``prove`` leaves out and fails. In simulation the same properties are
+concurrent assertions of ``rfdr_space_mgr_check``, which the space manager
+unit testbench instantiates beside the manager.
 
 Coverage
 --------

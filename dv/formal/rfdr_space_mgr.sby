@@ -1,18 +1,35 @@
 [tasks]
 prove
+bmc
 cover
+cover_wrap
+wrap
 
+# prove is a complete proof by k-induction at depth 4. bmc leaves out the induction strengthening
+# and looks for a counterexample within 12 cycles, where the planted faults show. the cover tasks
+# are bounded, cover_wrap on a ring of 17 blocks so that the head wraps within its depth. wrap
+# keeps the checkpoint written as the head enters its block, a known issue, and fails.
 [options]
 prove: mode prove
 prove: depth 4
+bmc: mode bmc
+bmc: depth 12
 cover: mode cover
-cover: depth 48
+cover: depth 16
+cover_wrap: mode cover
+cover_wrap: depth 18
+wrap: mode bmc
+wrap: depth 20
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv
+prove: read_slang -D FORMAL --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv
+bmc: read_slang -D FORMAL -D BOUNDED --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv
+cover: read_slang -D FORMAL -D BOUNDED --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv
+cover_wrap: read_slang -D FORMAL -D BOUNDED -G LogBlocks=17 --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv
+wrap: read_slang -D FORMAL -D BOUNDED -G LogBlocks=17 -G WrapCase=1 --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv
 prep -top rfdr_space_mgr_formal
 
 [files]

@@ -2,6 +2,7 @@ module rfdr_space_mgr_formal
   import rfdr_pkg::*;
 #(
     parameter int unsigned Lanes = 1,
+    parameter int unsigned LogBlocks = 20,
     parameter bit WrapCase = 1'b0
 ) (
     input logic                       clk_i,
@@ -26,11 +27,11 @@ module rfdr_space_mgr_formal
     input bbt_entry_t                 bbt_wdata_i
 );
 
-  // 20 log blocks of 2 pages, 2 spares and 2 table entries per lane
+  // log blocks of 2 pages, 2 spares and 2 table entries per lane
   localparam rfdr_cfg_t FormalCfg = '{
       Lanes: Lanes,
       PagesPerBlock: 32'd2,
-      BlocksPerLane: 32'd22,
+      BlocksPerLane: LogBlocks + 2,
       SpareBlocks: 32'd2,
       BbtEntries: 32'd2,
       StagingLines: 32'd2048,
@@ -39,7 +40,6 @@ module rfdr_space_mgr_formal
       AddrWidth: 32'd32
   };
   localparam int unsigned Entries = FormalCfg.BbtEntries;
-  localparam int unsigned LogBlocks = FormalCfg.BlocksPerLane - FormalCfg.SpareBlocks;
   localparam block_t LastLogBlock = block_t'(LogBlocks - 1);
   localparam page_t LastPage = page_t'(FormalCfg.PagesPerBlock - 1);
   localparam int unsigned BlockKib = FormalCfg.PagesPerBlock * PageBytes / 1024;
@@ -237,6 +237,19 @@ module rfdr_space_mgr_formal
     end
   end
 
+  // The wrap task looks for its case in a run without faults, resets after the first or table
+  // traffic, with the lanes always ready and the stripe writer taking every location.
+  if (WrapCase) begin : g_wrap_run
+    always_comb begin
+      if (!initial_q) assume (rst_ni);
+      assume (!bbt_wr_i && map_req_valid_i == '0 && spare_req_valid_i == '0);
+      assume (erase_ready_i[0] && !erase_done_i[0].fail);
+      if (erase_busy_q[0]) assume (erase_done_valid_i[0]);
+      if (loc_valid && !head_wr_q) assume (loc_take_i);
+      if (mode_set_i) assume (mode_new_i.segment_kib == 16'(BlockKib));
+    end
+  end
+
   // reachability of the properties' antecedents
   always_comb begin
     if (rst_ni) begin
@@ -244,15 +257,24 @@ module rfdr_space_mgr_formal
       cover (erase_valid[0] && !check.erase_valid_q[0] && erase_block[0] > LastLogBlock);
       cover (map_rsp_valid[0] && map_rsp_block[0] > LastLogBlock);
       cover (loc_take_i && reset_seen_q);
-      cover (loc_take_i && 32'(check.ahead_now) + 32'(check.ckpt_offset) == LogBlocks - 1);
-      cover (loc_take_i && loc.block == LastLogBlock && loc.page == LastPage);
       cover (loc_take_i && loc.gen_start && loc.epoch != '0);
       cover (check.ckpt_to_head && check.live_q != '0);
-      cover (log_full && loc.seg_log2 == 4'd1);
+      cover (log_full && !dut.mode_blocked && check.live_now != '0);
     end
   end
 
-`ifndef COVER
+  // a ring of 17 blocks reaches a wrap and the checkpoint's segment within the cover depth
+  if (LogBlocks < 20) begin : g_short_ring
+    always_comb begin
+      if (rst_ni) begin
+        cover (loc_take_i && 32'(check.ahead_now) + 32'(check.ckpt_offset) == LogBlocks - 1);
+        cover (loc_take_i && loc.block == LastLogBlock && loc.page == LastPage);
+        cover (check.take_q && check.take_wrap_q && head.epoch == check.take_epoch_q + 16'd1);
+      end
+    end
+  end
+
+`ifndef BOUNDED
   // induction strengthening, with the state encodings of the design
   localparam logic [2:0] ModeIdle = 3'd0;
   localparam logic [2:0] ModeDrain = 3'd1;

@@ -111,15 +111,23 @@ per figure), from `make test` of the final tree.
 | cells, flops and macros, full size | | 175,606 cells, 36,179 flops, 11 macros | `make synth` |
 
 `make formal` proves the sequencer and the barrier tracker by k-induction at
-depth 8 with a reset allowed in any cycle (covers to depth 16 and 24), and the
+depth 8 with a reset allowed in any cycle (covers to depth 16 and 24), the
 stripe dealer at one to four lanes by k-induction at depth 2 with the lane
-count changing between stripes (covers to depth 32). The planted-fault table
-holds 25 rows (five left it when timing changes removed their lines).
-`make mutants` catches 22 with their tests, proves M30 equivalent with eqy,
-and proves M08 and M17 equivalent by k-induction at depth 1 on a miter of the
-unchanged and the mutated module that `dv/miter.py` builds at run time, with
-the registers the mutation touches related by `dv/equiv/<row>.sv`. No row is
-waived.
+count changing between stripes (covers to depth 32), and the space manager's
+erase, program, bad-block, checkpoint segment and epoch rules at one lane of
+20 log blocks by k-induction at depth 4 with a reset allowed in any cycle
+(covers to depth 16, and 18 on a ring of 17 blocks). The space manager proof
+leaves out one case, a known issue below, which its `wrap` task shows.
+
+The planted-fault table holds 29 rows (five left it when timing changes
+removed their lines). `make mutants` catches 22 with their tests, proves M30
+equivalent with eqy, and proves M08 and M17 equivalent by k-induction at
+depth 1 on a miter of the unchanged and the mutated module that
+`dv/miter.py` builds at run time, with the registers the mutation touches
+related by `dv/equiv/<row>.sv`. No row is waived. The four rows of the space
+manager proof (M71 to M74) name its `bmc` task as their test, which
+`make mutants` does not run yet. Planted by hand in a copy of `rtl/`, each
+makes that task fail with a counterexample.
 
 The idle-latency tests also report three cases that need a second program
 time (see the known issues), up to 3,986 cycles.
@@ -215,6 +223,14 @@ failing.
   runs as its own tests (`scanner_scan_rate*`), and the other scanner unit
   tests skip it. `top_perf_scan`, with the flash model of the
   specification, reads at 746.3 MB/s or more.
+- A checkpoint written for the block that the head enters, in the very cycle
+  the head takes the last page of the block before it, is taken as the head's
+  own lap, because the space manager compares it with the next head rather
+  than the head that firmware saw. With the head a full lap round, as when the
+  log is full, the whole ring then counts as free and the erase-ahead erases
+  the checkpoint's segment while it holds log. The formal task
+  `formal:rfdr_space_mgr:wrap` finds it, and the space manager's complete
+  proof leaves this case out.
 - Two cover bins of the gap cause crossed with the closed flag cannot be
   reached by the specification's rules (a closed stale epoch, an open
   dropped-at-media-fault entry) and are listed.

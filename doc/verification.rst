@@ -418,15 +418,16 @@ dealer and which checks every byte of every pass rather than one tracked
 byte. The sizing relations are also concurrent assertions in
 ``rfdr_stripe_size``.
 
-The space manager proof builds one lane of 20 log blocks of two pages, with
-two spares and two bad-block entries, and lets each mode command choose a
-segment of one, two or four blocks. Its checker (``rfdr_space_mgr_check``)
-keeps a shadow of the flash and of the log: the pages programmed since their
-block was last erased, the blocks that hold log between the checkpoint and the
-head, and the number of blocks from the checkpoint block to the head block,
-which is the ring size once the head has come a full lap. A program is taken
-to happen when the stripe writer takes a location, and an erase step belongs
-to the block at the erase pointer when the step starts. The properties are:
+The space manager proof builds the manager with 20 log blocks of two pages,
+two spares and two bad-block entries per lane, and lets each mode command
+choose a segment of one, two or four blocks. Its checker
+(``rfdr_space_mgr_check``) keeps a shadow of the flash and of the log: the
+pages programmed on each lane since their block was last erased, the blocks
+that hold log between the checkpoint and the head, and the number of blocks
+from the checkpoint block to the head block, which is the ring size once the
+head has come a full lap. A program is taken to happen when the stripe writer
+takes a location, and an erase step belongs to the block at the erase pointer
+when the step starts. The properties are:
 
 .. list-table::
    :header-rows: 1
@@ -457,23 +458,57 @@ fails only on a programmed page of a block that holds log, which the
 checkpoint does not pass in the next cycle. Firmware writes well-formed table
 entries, and it writes the table and the head and issues mode commands only
 while the space manager is idle and no location was taken in the cycle
-before. Register writes come at most every second cycle, as APB transfers do.
+before. The register file samples quiescence two cycles ahead of the HEAD
+write that reaches the space manager, so the harness is stricter than the
+block in that window. Register writes come at most every second cycle, as APB
+transfers do.
 
-The ``prove`` task is a complete proof by k-induction at depth 4, with the
-relation between the manager's registers and the shadow as the strengthening.
-It leaves out a checkpoint written for the block that the head enters in the
-very cycle it enters it, which the known issues describe. The ``bmc`` task
-drops the strengthening and looks for a counterexample within 20 cycles, which
-is where the planted faults M71 to M74 show. The ``cover`` task reaches an
-erase step while log is held, an erase and a map answer that name a spare, a
-take after a reset in mid-run, the first take of a generation, a checkpoint
-written for the head's block while log is held and a log full caused by the
-checkpoint, within 16 cycles. The ``cover_wrap`` task uses a ring of 17
-blocks, so that a take at the edge of the checkpoint's segment and a wrap with
-its epoch step are reached within 18 cycles. The ``wrap`` task keeps the case
-that ``prove`` leaves out and fails. In simulation the same properties are
-concurrent assertions of ``rfdr_space_mgr_check``, which the space manager
-unit testbench instantiates beside the manager.
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Configuration
+     - Result
+   * - ``prove``
+     - k-induction, depth 4
+     - one lane
+     - complete proof
+   * - ``prove_two``
+     - k-induction, depth 4
+     - two lanes
+     - complete proof
+   * - ``bmc``
+     - bounded, 12 cycles, no strengthening
+     - one lane
+     - no counterexample, and one for each of M71 to M74
+   * - ``cover``
+     - cover, up to 16 cycles
+     - one lane
+     - every cover reached
+   * - ``cover_wrap``
+     - cover, up to 18 cycles
+     - one lane, ring of 17 blocks
+     - every cover reached
+   * - ``wrap``
+     - bounded, 20 cycles
+     - one lane, ring of 17 blocks
+     - fails (known issue)
+
+Both prove tasks use the relation between the manager's registers and the
+shadow as the induction strengthening. They leave out a checkpoint written for
+the block that the head enters in the very cycle it enters it, which the known
+issues describe. The ``cover`` task reaches an erase step while log is held,
+an erase and a map answer that name a spare, a take after a reset in mid-run,
+the first take of a generation, a checkpoint written for the head's block
+while log is held and a log full caused by the checkpoint. ``cover_wrap``
+reaches a take at the edge of the checkpoint's segment and a wrap with its
+epoch step, which the short ring brings within its depth. ``wrap`` keeps the
+case that the prove tasks leave out, in a run with one reset, no table traffic,
+lanes that are always ready and a stripe writer that takes every location, and
+finds an erase step on a block that holds log. In simulation the same
+properties are concurrent assertions of ``rfdr_space_mgr_check``, which the
+space manager unit testbench instantiates beside the manager.
 
 Coverage
 --------

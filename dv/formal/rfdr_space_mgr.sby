@@ -1,17 +1,21 @@
 [tasks]
 prove
+prove_two
 bmc
 cover
 cover_wrap
 wrap
 
-# prove is a complete proof by k-induction at depth 4. bmc leaves out the induction strengthening
-# and looks for a counterexample within 12 cycles, where the planted faults show. the cover tasks
-# are bounded, cover_wrap on a ring of 17 blocks so that the head wraps within its depth. wrap
-# keeps the checkpoint written as the head enters its block, a known issue, and fails.
+# prove and prove_two are complete proofs by k-induction at depth 4, at one and two lanes. bmc
+# leaves out the induction strengthening and looks for a counterexample within 12 cycles, where
+# the planted faults show. the cover tasks are bounded, cover_wrap on a ring of 17 blocks so that
+# the head wraps within its depth. wrap keeps the checkpoint written as the head enters its block,
+# a known issue, and fails.
 [options]
 prove: mode prove
 prove: depth 4
+prove_two: mode prove
+prove_two: depth 4
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
@@ -26,6 +30,7 @@ smtbmc bitwuzla
 
 [script]
 prove: read_slang -D FORMAL --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv
+prove_two: read_slang -D FORMAL -G Lanes=2 --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv
 bmc: read_slang -D FORMAL -D BOUNDED --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv
 cover: read_slang -D FORMAL -D BOUNDED --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv
 cover_wrap: read_slang -D FORMAL -D BOUNDED -G LogBlocks=17 --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv

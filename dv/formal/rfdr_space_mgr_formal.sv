@@ -43,6 +43,7 @@ module rfdr_space_mgr_formal
   localparam block_t LastLogBlock = block_t'(LogBlocks - 1);
   localparam page_t LastPage = page_t'(FormalCfg.PagesPerBlock - 1);
   localparam int unsigned BlockKib = FormalCfg.PagesPerBlock * PageBytes / 1024;
+  localparam int unsigned BlockBits = $clog2(LogBlocks);
 
   logic                            loc_valid;
   stripe_loc_t                     loc;
@@ -393,6 +394,15 @@ module rfdr_space_mgr_formal
           if (check.live_now[b]) begin
             assert (distance(ckpt_block, block_t'(b)) < ahead ||
                     (block_t'(b) == head_block && head_page != '0));
+          end
+        end
+
+        // a lane that has finished its part of a step has erased the block
+        if (dut.gen_active_q && dut.step_active_q) begin
+          for (int unsigned lane = 0; lane < Lanes; lane++) begin
+            if (dut.lane_active_q[lane] && dut.lane_state_q[lane] == LaneIdle) begin
+              assert (check.dirty_q[lane][BlockBits'(dut.erase_ptr_q)] == '0);
+            end
           end
         end
 

@@ -231,6 +231,13 @@ failing.
   the checkpoint's segment while it holds log. The formal task
   `formal:rfdr_space_mgr:wrap` finds it, and the space manager's complete
   proof leaves this case out.
+- Found by reading the code, not by a run: the register file accepts a HEAD
+  write on quiescence sampled two cycles earlier, so a checkpoint write that
+  releases a refused erase on a full, quiesced log can start an erase step in
+  the cycle the HEAD write lands. The erase pointer then moves during the
+  step, and if that erase fails, the spare is entered for the new head block
+  instead of the failed one. The space manager proof asks for the idle output
+  in the cycle of the write and does not reach this window.
 - Two cover bins of the gap cause crossed with the closed flag cannot be
   reached by the specification's rules (a closed stale epoch, an open
   dropped-at-media-fault entry) and are listed.

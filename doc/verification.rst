@@ -506,12 +506,11 @@ reaches a take at the edge of the checkpoint's segment and a wrap with its
 epoch step, which the short ring brings within its depth. ``wrap`` keeps the
 case that the prove tasks leave out, in a run with one reset, no table traffic,
 lanes that are always ready and a stripe writer that takes every location, and
-finds an erase step on a block that holds log. In a ``make formal`` run with
-the six tasks side by side on a machine loaded with other jobs, sby reported
-38 s (``bmc``), 77 s (``prove``), 108 s (``prove_two``), 174 s (``cover``),
-313 s (``cover_wrap``) and 426 s (``wrap``) of process time, and 165 s to
-674 s of wall time per task. ``cover_wrap`` and ``wrap`` are over the
-five-minute budget of a task there. In simulation the same
+finds an erase step on a block that holds log. In a ``make formal`` run of
+this proof alone, with its six tasks side by side on a machine with a load
+average of about 25, sby reported 44 s (``prove``), 70 s (``prove_two``),
+98 s (``bmc``), 108 s (``cover``), 85 s (``cover_wrap``) and 202 s (``wrap``)
+of process time, and the run took 230 s. In simulation the same
 properties are concurrent assertions of ``rfdr_space_mgr_check``, which the
 space manager unit testbench instantiates beside the manager.
 

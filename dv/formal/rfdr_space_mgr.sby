@@ -25,8 +25,15 @@ cover_wrap: depth 18
 wrap: mode bmc
 wrap: depth 20
 
+# bitwuzla closes the induction steps and finds the wrap case sooner, and yices runs the bounded
+# tasks in a fraction of bitwuzla's time
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+prove_two: smtbmc bitwuzla
+bmc: smtbmc yices
+cover: smtbmc yices
+cover_wrap: smtbmc yices
+wrap: smtbmc bitwuzla
 
 [script]
 prove: read_slang -D FORMAL --top rfdr_space_mgr_formal rfdr_pkg.sv rfdr_space_mgr.sv rfdr_space_mgr_check.sv rfdr_space_mgr_formal.sv

@@ -63,8 +63,8 @@ mutants and formal. The test command is `make test`. On a clean clone on
 8 cores it took 36 minutes: lint 10 s, elab 15 s, test 1,564 s, coverage
 13 s, mutants 443 s and formal 131 s, with a `make synth`, a gate-level run
 and fifteen layout runs beside it (load average 18 to 38). That run predates
-the space manager proof, whose six tasks alone took 801 s of `make formal`
-on a machine with a load average of about 32.
+the space manager proof, whose six tasks alone took 230 s of `make formal`
+on a machine with a load average of about 25.
 
 ## Features
 

@@ -65,9 +65,7 @@ coverage:
 	  --timeout $(TEST_TIMEOUT)
 
 # Every task of every proof runs, default or not, and the proofs run side by side. Each task
-# must end in PASS; a failed, undecided, timed-out or missing result fails the run. A task listed
-# in the known issues as formal:<job>:<task> is reported and may end in FAIL, never in an
-# undecided or missing result.
+# must end in PASS; a failed, undecided, timed-out or missing result fails the run.
 FORMAL_JOBS = $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 FORMAL_TIMEOUT ?= 3600
 
@@ -93,12 +91,8 @@ formal:
 	    dir=$(BUILD)/formal/$$job/$$job; \
 	    test "$$task" = . || dir=$${dir}_$$task; \
 	    status=$$(cat $$dir/status 2>/dev/null || echo MISSING); \
-	    known=$$(awk -v name="formal:$$job:$$task" '$$1 == name' dv/known_issues.list); \
 	    case "$$status" in \
-	      PASS*) echo "PASS $$(basename $$dir) ($$status)$${known:+, listed as a known issue}";; \
-	      FAIL*) if [ -n "$$known" ]; then \
-	          echo "KNOWN $$(basename $$dir) ($$status, a listed known issue, see $$dir/logfile.txt)"; \
-	        else echo "FAIL $$(basename $$dir) ($$status, see $$dir/logfile.txt)"; failed=1; fi;; \
+	      PASS*) echo "PASS $$(basename $$dir) ($$status)";; \
 	      *) echo "FAIL $$(basename $$dir) ($$status, see $$dir/logfile.txt)"; failed=1;; \
 	    esac; \
 	  done; \

@@ -493,24 +493,26 @@ transfers do.
    * - ``wrap``
      - bounded, 20 cycles
      - one lane, ring of 17 blocks
-     - fails (known issue)
+     - no counterexample
 
 Both prove tasks use the relation between the manager's registers and the
-shadow as the induction strengthening. They leave out a checkpoint written for
-the block that the head enters in the very cycle it enters it, which the known
-issues describe. The ``cover`` task reaches an erase step while log is held,
+shadow as the induction strengthening. The ``cover`` task reaches an erase step while log is held,
 an erase and a map answer that name a spare, a take after a reset in mid-run,
 the first take of a generation, a checkpoint written for the head's block
 while log is held and a log full caused by the checkpoint. ``cover_wrap``
 reaches a take at the edge of the checkpoint's segment and a wrap with its
-epoch step, which the short ring brings within its depth. ``wrap`` keeps the
-case that the prove tasks leave out, in a run with one reset, no table traffic,
-lanes that are always ready and a stripe writer that takes every location, and
-finds an erase step on a block that holds log. In a ``make formal`` run of
+epoch step, which the short ring brings within its depth. ``wrap`` looks for
+a checkpoint written for the block that the head enters, in the cycle it enters
+it, in a run with one reset, no table traffic, lanes that are always ready and
+a stripe writer that takes every location. The manager once compared such a
+checkpoint with the next head and took it as the head's own lap, so the whole
+ring counted as free and the erase-ahead erased log. The checkpoint now counts
+as a lap behind, and the task finds no erase of log. In a ``make formal`` run of
 this proof alone, with its six tasks side by side on a machine with a load
 average of about 25, sby reported 44 s (``prove``), 70 s (``prove_two``),
-98 s (``bmc``), 108 s (``cover``), 85 s (``cover_wrap``) and 202 s (``wrap``)
-of process time, and the run took 230 s. In simulation the same
+98 s (``bmc``), 108 s (``cover``) and 85 s (``cover_wrap``) of process time,
+and the run took 230 s. After the checkpoint fix, ``wrap`` took 156 s and the
+prove tasks 25 s and 31 s of process time. In simulation the same
 properties are concurrent assertions of ``rfdr_space_mgr_check``, which the
 space manager unit testbench instantiates beside the manager.
 

@@ -472,7 +472,8 @@ module rfdr_space_mgr
   end
 
   // a checkpoint on the head block counts as this lap's, so nothing is live, from reset on and
-  // after the head is written onto it
+  // after the head is written onto it. A checkpoint written as the head enters its block was
+  // named a lap earlier, so it leaves the ring full.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ckpt_q         <= '0;
@@ -482,7 +483,7 @@ module rfdr_space_mgr
       ckpt_refused_q <= ckpt_wr_i && !ckpt_accept;
       if (ckpt_wr_i && ckpt_accept) begin
         ckpt_q         <= ckpt_wdata_i;
-        ckpt_current_q <= ckpt_wdata_i.block == head_d.block;
+        ckpt_current_q <= (ckpt_wdata_i.block == head_d.block) && !leave_block;
       end else if (mode_state_q == ModeArm) begin
         ckpt_current_q <= cand_q == ckpt_q.block;
       end else if (head_write_q) begin

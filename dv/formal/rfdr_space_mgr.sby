@@ -9,8 +9,8 @@ wrap
 # prove and prove_two are complete proofs by k-induction at depth 4, at one and two lanes. bmc
 # leaves out the induction strengthening and looks for a counterexample within 12 cycles, where
 # the planted faults show. the cover tasks are bounded, cover_wrap on a ring of 17 blocks so that
-# the head wraps within its depth. wrap keeps the checkpoint written as the head enters its block,
-# a known issue, and fails.
+# the head wraps within its depth. wrap looks for a checkpoint written as the head enters its
+# block, which once freed the whole ring.
 [options]
 prove: mode prove
 prove: depth 4

@@ -206,13 +206,6 @@ module rfdr_space_mgr_formal
     if (loc_take_i) assume (loc_valid && !head_wr_i && !head_wr_q && !mode_set_i);
     if (mode_set_i || head_wr_i || bbt_wr_i) assume (!check.take_q);
 
-    // A checkpoint written for the block that the head enters, in the cycle it enters it, is taken
-    // as the head's own lap and frees the whole ring. The prove task leaves that case out, and the
-    // wrap task shows it.
-    if (!WrapCase && ckpt_wr_i && loc_take_i && loc.page == LastPage) begin
-      assume (ckpt_wdata_i.block != ((loc.block == LastLogBlock) ? '0 : loc.block + 16'd1));
-    end
-
     // register writes come from separate APB transfers
     assume (32'(head_wr_i) + 32'(ckpt_wr_i) + 32'(bbt_wr_i) <= 1);
     if (head_wr_i || ckpt_wr_i || bbt_wr_i) assume (!register_write_q);

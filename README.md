@@ -118,8 +118,9 @@ stripe dealer at one to four lanes by k-induction at depth 2 with the lane
 count changing between stripes (covers to depth 32), and the space manager's
 erase, program, bad-block, checkpoint segment and epoch rules at one lane of
 20 log blocks by k-induction at depth 4 with a reset allowed in any cycle
-(covers to depth 16, and 18 on a ring of 17 blocks). The space manager proof
-leaves out one case, a known issue below, which its `wrap` task shows.
+(covers to depth 16, and 18 on a ring of 17 blocks). Its bounded `wrap` task
+keeps a checkpoint written for the block that the head enters in the cycle it
+enters it, which erased log before the fix it found.
 
 The planted-fault table holds 29 rows (five left it when timing changes
 removed their lines). `make mutants` catches 22 with their tests, proves M30
@@ -225,14 +226,6 @@ failing.
   runs as its own tests (`scanner_scan_rate*`), and the other scanner unit
   tests skip it. `top_perf_scan`, with the flash model of the
   specification, reads at 746.3 MB/s or more.
-- A checkpoint written for the block that the head enters, in the very cycle
-  the head takes the last page of the block before it, is taken as the head's
-  own lap, because the space manager compares it with the next head rather
-  than the head that firmware saw. With the head a full lap round, as when the
-  log is full, the whole ring then counts as free and the erase-ahead erases
-  the checkpoint's segment while it holds log. The formal task
-  `formal:rfdr_space_mgr:wrap` finds it, and the space manager's complete
-  proof leaves this case out.
 - Found by reading the code, not by a run: the register file accepts a HEAD
   write on quiescence sampled two cycles earlier, so a checkpoint write that
   releases a refused erase on a full, quiesced log can start an erase step in

@@ -393,9 +393,10 @@ Formal
 skipped, commit and end-of-burst placement, admission), the barrier tracker
 (issue order, no completion before its commit is programmed), the stripe
 writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
-beats, no stall while staging and the lanes are ready) and the completion
-ring of the rings (no unconsumed entry overwritten, phase bit, completion
-order). The sequencer and
+beats, no stall while staging and the lanes are ready), the completion ring
+of the rings (no unconsumed entry overwritten, phase bit, completion order)
+and the space manager (erase, program, bad-block, checkpoint segment and
+epoch rules). The sequencer and
 barrier tracker properties are also written as concurrent SVA in the units.
 The sequencer and barrier tracker harnesses assert reset in the first cycle
 and leave it free after that, so a reset may come at any cycle, and a cover
@@ -484,6 +485,104 @@ stream counters against the ring pointers, every ring flag against the beat
 its slot holds, the bursts waiting in each queue) and did not finish within
 the time a proof may take, so no unbounded result is claimed for these
 units.
+
+The space manager proof builds the manager with 20 log blocks of two pages,
+two spares and two bad-block entries per lane, and lets each mode command
+choose a segment of one, two or four blocks. Its checker
+(``rfdr_space_mgr_check``) keeps a shadow of the flash and of the log: the
+pages programmed on each lane since their block was last erased, the blocks
+that hold log between the checkpoint and the head, and the number of blocks
+from the checkpoint block to the head block, which is the ring size once the
+head has come a full lap. A program is taken to happen when the stripe writer
+takes a location, and an erase step belongs to the block at the erase pointer
+when the step starts. The properties are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Checked as
+   * - no erase of log
+     - an erase step never starts on a block that holds log
+   * - no program before an erase
+     - a location is never taken while its page is programmed on an active
+       lane
+   * - no use of a retired block
+     - no erase command and no map answer names a block that the bad-block
+       table retires, that is a logical block that has an entry (for a
+       lookup, from the entry's first page on) or a spare that a later entry
+       of the same block replaces with another spare
+   * - checkpoint segment
+     - a location is taken only while the head, counted from the checkpoint
+       block, is short of the checkpoint's segment one lap on
+   * - epoch
+     - a take moves the epoch by one when it leaves the last log block and
+       keeps it otherwise, and the epoch changes without a take only at a
+       HEAD write or the start of a generation, to the mode's epoch
+
+The harness asserts reset in the first cycle and leaves it free after that.
+A lane engine answers an erase only while one is in flight, and a program
+fails only on a programmed page of a block that holds log, which the
+checkpoint does not pass in the next cycle. Firmware writes well-formed table
+entries, and it writes the table and the head and issues mode commands only
+while the space manager is idle and no location was taken in the cycle
+before. The register file samples quiescence two cycles ahead of the HEAD
+write that reaches the space manager, so the harness is stricter than the
+block in that window. Register writes come at most every second cycle, as APB
+transfers do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Kind
+     - Configuration
+     - Result
+   * - ``prove``
+     - k-induction, depth 4
+     - one lane
+     - complete proof
+   * - ``prove_two``
+     - k-induction, depth 4
+     - two lanes
+     - complete proof
+   * - ``bmc``
+     - bounded, 12 cycles, no strengthening
+     - one lane
+     - no counterexample, and one for each of M71 to M74
+   * - ``cover``
+     - cover, up to 16 cycles
+     - one lane
+     - every cover reached
+   * - ``cover_wrap``
+     - cover, up to 18 cycles
+     - one lane, ring of 17 blocks
+     - every cover reached
+   * - ``wrap``
+     - bounded, 20 cycles
+     - one lane, ring of 17 blocks
+     - no counterexample
+
+Both prove tasks use the relation between the manager's registers and the
+shadow as the induction strengthening. The ``cover`` task reaches an erase step while log is held,
+an erase and a map answer that name a spare, a take after a reset in mid-run,
+the first take of a generation, a checkpoint written for the head's block
+while log is held and a log full caused by the checkpoint. ``cover_wrap``
+reaches a take at the edge of the checkpoint's segment and a wrap with its
+epoch step, which the short ring brings within its depth. ``wrap`` looks for
+a checkpoint written for the block that the head enters, in the cycle it enters
+it, in a run with one reset, no table traffic, lanes that are always ready and
+a stripe writer that takes every location. The manager once compared such a
+checkpoint with the next head and took it as the head's own lap, so the whole
+ring counted as free and the erase-ahead erased log. The checkpoint now counts
+as a lap behind, and the task finds no erase of log. In a ``make formal`` run of
+this proof alone, with its six tasks side by side on a machine with a load
+average of about 25, sby reported 44 s (``prove``), 70 s (``prove_two``),
+98 s (``bmc``), 108 s (``cover``) and 85 s (``cover_wrap``) of process time,
+and the run took 230 s. After the checkpoint fix, ``wrap`` took 156 s and the
+prove tasks 25 s and 31 s of process time. In simulation the same
+properties are concurrent assertions of ``rfdr_space_mgr_check``, which the
+space manager unit testbench instantiates beside the manager.
 
 Coverage
 --------

@@ -472,7 +472,8 @@ module rfdr_space_mgr
   end
 
   // a checkpoint on the head block counts as this lap's, so nothing is live, from reset on and
-  // after the head is written onto it
+  // after the head is written onto it. A checkpoint written as the head enters its block was
+  // named a lap earlier, so it leaves the ring full.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ckpt_q         <= '0;
@@ -482,7 +483,7 @@ module rfdr_space_mgr
       ckpt_refused_q <= ckpt_wr_i && !ckpt_accept;
       if (ckpt_wr_i && ckpt_accept) begin
         ckpt_q         <= ckpt_wdata_i;
-        ckpt_current_q <= ckpt_wdata_i.block == head_d.block;
+        ckpt_current_q <= (ckpt_wdata_i.block == head_d.block) && !leave_block;
       end else if (mode_state_q == ModeArm) begin
         ckpt_current_q <= cand_q == ckpt_q.block;
       end else if (head_write_q) begin
@@ -806,10 +807,6 @@ module rfdr_space_mgr
     end
   endfunction
 
-  default clocking @(posedge clk_i);
-  endclocking
-  default disable iff (!rst_ni);
-
   if (Lanes < 1 || Lanes > MaxLanes) begin : gen_lanes_check
     $error("rfdr_space_mgr supports one to %0d lanes", MaxLanes);
   end
@@ -819,6 +816,11 @@ module rfdr_space_mgr
   if (Cfg.SpareBlocks >= Cfg.BlocksPerLane || Cfg.PagesPerBlock > 256) begin : gen_geometry_check
     $error("rfdr_space_mgr geometry out of range");
   end
+
+`ifndef FORMAL
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
 
   assert property (loc_take_i |-> loc_valid_o);
   assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q |=>
@@ -843,5 +845,6 @@ module rfdr_space_mgr
     assert property (spare_req_valid_i[lane] |=> ##1 spare_rsp_valid_o[lane]);
     assert property (spare_used_q[lane] == spare_used_of(table_q[lane]));
   end
+`endif
 
 endmodule

@@ -62,7 +62,9 @@ memory in LSN order, with a list of the gaps it found.
 mutants and formal. The test command is `make test`. On a clean clone on
 8 cores it took 36 minutes: lint 10 s, elab 15 s, test 1,564 s, coverage
 13 s, mutants 443 s and formal 131 s, with a `make synth`, a gate-level run
-and fifteen layout runs beside it (load average 18 to 38).
+and fifteen layout runs beside it (load average 18 to 38). That run predates
+the space manager proof, whose six tasks alone took 230 s of `make formal`
+on a machine with a load average of about 25.
 
 ## Features
 
@@ -111,15 +113,24 @@ per figure), from `make test` of the final tree.
 | cells, flops and macros, full size | | 175,606 cells, 36,179 flops, 11 macros | `make synth` |
 
 `make formal` proves the sequencer and the barrier tracker by k-induction at
-depth 8 with a reset allowed in any cycle (covers to depth 16 and 24), and the
+depth 8 with a reset allowed in any cycle (covers to depth 16 and 24), the
 stripe dealer at one to four lanes by k-induction at depth 2 with the lane
-count changing between stripes (covers to depth 32). The planted-fault table
-holds 25 rows (five left it when timing changes removed their lines).
-`make mutants` catches 22 with their tests, proves M30 equivalent with eqy,
-and proves M08 and M17 equivalent by k-induction at depth 1 on a miter of the
-unchanged and the mutated module that `dv/miter.py` builds at run time, with
-the registers the mutation touches related by `dv/equiv/<row>.sv`. No row is
-waived.
+count changing between stripes (covers to depth 32), and the space manager's
+erase, program, bad-block, checkpoint segment and epoch rules at one lane of
+20 log blocks by k-induction at depth 4 with a reset allowed in any cycle
+(covers to depth 16, and 18 on a ring of 17 blocks). Its bounded `wrap` task
+keeps a checkpoint written for the block that the head enters in the cycle it
+enters it, which erased log before the fix it found.
+
+The planted-fault table holds 29 rows (five left it when timing changes
+removed their lines). `make mutants` catches 22 with their tests, proves M30
+equivalent with eqy, and proves M08 and M17 equivalent by k-induction at
+depth 1 on a miter of the unchanged and the mutated module that
+`dv/miter.py` builds at run time, with the registers the mutation touches
+related by `dv/equiv/<row>.sv`. No row is waived. The four rows of the space
+manager proof (M71 to M74) name its `bmc` task as their test, which
+`make mutants` does not run yet. Planted by hand in a copy of `rtl/`, each
+makes that task fail with a counterexample.
 
 The idle-latency tests also report three cases that need a second program
 time (see the known issues), up to 3,986 cycles.
@@ -217,6 +228,13 @@ failing.
   check runs as its own tests (`scanner_scan_rate*`), and the other scanner
   unit tests skip it. `top_perf_scan`, which counts every page read and times
   from the first read, reads at 743.8 MB/s or more.
+- Found by reading the code, not by a run: the register file accepts a HEAD
+  write on quiescence sampled two cycles earlier, so a checkpoint write that
+  releases a refused erase on a full, quiesced log can start an erase step in
+  the cycle the HEAD write lands. The erase pointer then moves during the
+  step, and if that erase fails, the spare is entered for the new head block
+  instead of the failed one. The space manager proof asks for the idle output
+  in the cycle of the write and does not reach this window.
 - Two cover bins of the gap cause crossed with the closed flag cannot be
   reached by the specification's rules (a closed stale epoch, an open
   dropped-at-media-fault entry) and are listed.

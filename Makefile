@@ -209,7 +209,7 @@ model:
 	$(MAKE) -C dv/model
 
 mutants:
-	@$(call need_tools,verilator python3 eqy sby yosys bitwuzla)
+	@$(call need_tools,verilator python3 eqy sby yosys bitwuzla yices-smt2)
 	python3 dv/mutants.py run --build $(BUILD)/mutants --results $(BUILD)/test \
 	  --cache $(BUILD)/ccache --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 

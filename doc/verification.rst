@@ -489,6 +489,18 @@ a proof in ``dv/equiv/`` shows the mutated copy equivalent to the unchanged
 RTL, and a proof that fails, times out or ends undecided fails the run. At most
 two rows may carry a waiver, each with its reason.
 
+A row can name a proof task instead of a test, as ``formal:<job>:<task>``
+(for example ``formal:rfdr_space_mgr:prove``). The mutated copy of ``rtl/``
+and ``dv/`` is made as for a test, and ``sby -f <job>.sby <task>`` runs in the
+copy's ``dv/formal/`` folder, whose ``.sby`` files read the copy's RTL. The
+mutant is killed only when the task ends in FAIL with a failed assertion. PASS,
+UNKNOWN (an induction step that fails while the base case holds) or a FAIL from
+unreached covers alone leave a survivor. ERROR, a missing status or a
+wall-clock time-out is no kill. Each task used must end in PASS on the
+unchanged RTL first, and that result is kept in the mutant build folder until a
+file of the task changes. Note that a prove task kills a mutant only through
+its base case, so its depth bounds the faults it can catch.
+
 Two kinds of proof are kept. An ``.eqy`` file is an eqy script that reads the
 unchanged and the mutated RTL. An ``.sv`` file holds the relation for a miter
 that ``dv/miter.py`` builds when the proof runs, from the mutated copy that
@@ -532,7 +544,7 @@ seconds each in a run at two jobs, and every row of the table passed.
 The M08 and M17 miters were also run with their relations replaced by a
 constant true, and the same machinery was run on the killed rows M02, M11, M18
 and M20. The induction fails in every one of these cases. ``python3 dv/miter.py <row>`` runs one
-miter proof alone.
+miter proof alone, and ``python3 dv/mutants.py run --only <row>`` runs one row.
 
 Rows are located by their old text. When a line has moved, the only line of
 the file that holds the old text is taken, and an old text that stands on

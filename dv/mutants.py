@@ -4,13 +4,16 @@
 import argparse
 import concurrent.futures
 import hashlib
+import json
 import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 import miter
@@ -25,6 +28,8 @@ PREAMBLE = """\
 """
 MAX_WAIVERS = 2
 PROOFS = "dv/equiv"
+FORMAL = "dv/formal"
+SBY_JOBS = 2
 
 # unit test that should catch a fault in each file, by file name after rfdr_
 UNIT_TESTS = [
@@ -139,6 +144,100 @@ def apply(mutant, root):
     return None, note
 
 
+def formal_task(name):
+    """(job, task) of a test column formal:<job>:<task>, or None for a test of dv/tests.list."""
+    if not name.startswith("formal:"):
+        return None
+    job, _, task = name[len("formal:"):].partition(":")
+    return job, task
+
+
+def sby_files(job):
+    """The .sby file and the files its [files] section names, relative to the repository."""
+    sby = Path(FORMAL) / f"{job}.sby"
+    files = [sby]
+    section = None
+    for line in sby.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line.strip("[]").strip()
+        elif section == "files" and line and not line.startswith("#"):
+            files.append(Path(os.path.normpath(Path(FORMAL) / line.split()[-1])))
+    return [str(path) for path in files]
+
+
+def sby(job, task, folder, workdir, timeout):
+    """Run one task of a proof in folder; return (status, reason, log, seconds).
+
+    The status is the first word of sby's status file, TIMEOUT when the wall clock ran out and
+    MISSING when sby left none. sby starts its solvers in their own processes, so a time-out
+    stops the whole process group.
+    """
+    workdir = Path(folder) / workdir
+    shutil.rmtree(workdir, ignore_errors=True)
+    command = ["sby", "-f", "-j", str(SBY_JOBS), "-d", str(workdir.resolve()), f"{job}.sby"]
+    command += [task] if task else []
+    log = workdir.parent / f"{workdir.name}.log"
+    start = time.monotonic()
+    with open(log, "w") as handle:
+        process = subprocess.Popen(command, cwd=folder, stdout=handle, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        try:
+            process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "TIMEOUT", f"time-out after {timeout:.0f} s", log, time.monotonic() - start
+    seconds = time.monotonic() - start
+    status_file = workdir / "status"
+    if not status_file.exists():
+        return "MISSING", f"no status (exit code {process.returncode})", log, seconds
+    words = status_file.read_text().split()
+    status = words[0] if words else "MISSING"
+    text = (workdir / "logfile.txt").read_text(errors="replace") \
+        if (workdir / "logfile.txt").exists() else ""
+    # FAIL is taken as a kill only from a failed assertion, not from an unreached cover
+    if status == "FAIL" and "failed assertion" not in text and "Assert failed" not in text:
+        return "FAIL", "FAIL without a failed assertion", log, seconds
+    assertion = re.search(r"failed assertion \S+ at ([\w.]+:\d+)", text)
+    reason = f"FAIL, assertion at {assertion[1]}" if status == "FAIL" and assertion else status
+    return status, reason, log, seconds
+
+
+def formal_baseline(names, build, jobs, timeout):
+    """Status of each proof task on the unchanged RTL, run again only when its files changed."""
+    record_path = Path(build) / "formal_baseline.json"
+    recorded = json.loads(record_path.read_text()) if record_path.exists() else {}
+    results = {}
+    stale = []
+    for name in names:
+        job, task = formal_task(name)
+        digest = run_tests.source_digest(".", sby_files(job))
+        entry = recorded.get(name)
+        if entry and entry["digest"] == digest:
+            results[name] = entry
+        else:
+            stale.append((name, digest))
+    if stale:
+        print(f"running {len(stale)} proof tasks on the unchanged RTL")
+    folder = (Path(build) / "formal_baseline").resolve()
+    folder.mkdir(parents=True, exist_ok=True)
+
+    def run_one(name, digest):
+        job, task = formal_task(name)
+        status, reason, log, seconds = sby(job, task, Path(FORMAL), folder / name.replace(":", "_"),
+                                           timeout)
+        return name, {"digest": digest, "status": status, "reason": reason, "log": str(log),
+                      "seconds": seconds}
+
+    with concurrent.futures.ThreadPoolExecutor(max(1, jobs // SBY_JOBS)) as pool:
+        for name, entry in pool.map(lambda item: run_one(*item), stale):
+            results[name] = entry
+            recorded[name] = entry
+    record_path.write_text(json.dumps(recorded, indent=1) + "\n")
+    return results
+
+
 def check(mutant, tests, build, timeout, cache):
     """Apply one mutant to a copy and run its test; return (caught or waived, verdict)."""
     work = Path(build) / mutant.id
@@ -149,6 +248,8 @@ def check(mutant, tests, build, timeout, cache):
     if error:
         return False, f"cannot apply: {error}"
     note = f", {note}" if note else ""
+    if formal_task(mutant.test):
+        return check_formal(mutant, work, timeout, note)
     test = tests[mutant.test]
     binary, log, seconds = run_tests.build(work, test.testbench, work / "build", cache=cache)
     if binary is None:
@@ -159,6 +260,29 @@ def check(mutant, tests, build, timeout, cache):
         return False, f"survives, {reason} is no kill, see {log}, {built}"
     if not passed:
         return True, f"caught ({reason}), {built}"
+    return survivor(mutant, work, f"survives, see {log}", built)
+
+
+def check_formal(mutant, work, timeout, note):
+    """Run the row's proof task on the mutated copy. Only a FAIL from a failed assertion kills.
+
+    PASS, UNKNOWN or a FAIL from covers alone leave a survivor; ERROR, a time-out or a missing
+    status are no kill, because the check did not run to an answer.
+    """
+    job, task = formal_task(mutant.test)
+    folder = work / FORMAL
+    status, reason, log, seconds = sby(job, task, folder, f"{job}_{task}" if task else job,
+                                       timeout)
+    done = f"proof ran {seconds:.0f} s{note}"
+    if status == "FAIL" and reason != "FAIL without a failed assertion":
+        return True, f"caught by {mutant.test} ({reason}), {done}"
+    if status in ("ERROR", "TIMEOUT", "MISSING"):
+        return False, f"no kill, sby gave {reason}, see {log}, {done}"
+    return survivor(mutant, work, f"survives, sby gave {reason}, see {log}", done)
+
+
+def survivor(mutant, work, verdict, built):
+    """A mutant its check did not catch passes only by an equivalence proof or a waiver."""
     proof = Path(PROOFS) / f"{mutant.id}.eqy"
     if proof.exists():
         return prove(mutant, work, proof, built)
@@ -168,7 +292,7 @@ def check(mutant, tests, build, timeout, cache):
         return equivalent, f"survives{' its test' if equivalent else ''}, {verdict}, {built}"
     if mutant.waiver:
         return True, f"survives, waived: {mutant.waiver}, {built}"
-    return False, f"survives, see {log}, {built}"
+    return False, f"{verdict}, {built}"
 
 
 def prove(mutant, work, proof, built):
@@ -242,21 +366,39 @@ def run(args):
         print(f"{table} not found")
         print("0 passed, 1 failed")
         return 1
+    start = time.monotonic()
     mutants = read_table(table)
     if not mutants:
         print(f"no mutant rows in {table}")
         print("0 passed, 0 failed")
         return 0
 
-    tests = run_tests.read_tests(args.tests)
-    problems = {}
-    for mutant in mutants:
-        if mutant.test not in tests:
-            problems[mutant.id] = f"test {mutant.test} is not in {args.tests}"
     if sum(1 for mutant in mutants if mutant.waiver) > MAX_WAIVERS:
         print(f"more than {MAX_WAIVERS} waived mutants in {table}")
         print("0 passed, 1 failed")
         return 1
+    if args.only:
+        missing = sorted(set(args.only) - {mutant.id for mutant in mutants})
+        if missing:
+            sys.exit(f"not in {table}: {' '.join(missing)}")
+        mutants = [mutant for mutant in mutants if mutant.id in args.only]
+
+    tests = run_tests.read_tests(args.tests)
+    problems = {}
+    proofs = sorted({m.test for m in mutants if formal_task(m.test)})
+    for mutant in mutants:
+        if formal_task(mutant.test):
+            job, task = formal_task(mutant.test)
+            sby_file = Path(FORMAL) / f"{job}.sby"
+            if not sby_file.exists():
+                problems[mutant.id] = f"proof {sby_file} not found"
+                continue
+            listed = subprocess.run(["sby", "--dumptasks", sby_file.name], cwd=FORMAL,
+                                    capture_output=True, text=True)
+            if listed.returncode != 0 or (task or "") not in (listed.stdout.split() or [""]):
+                problems[mutant.id] = f"task {task or '(default)'} is not in {sby_file}"
+        elif mutant.test not in tests:
+            problems[mutant.id] = f"test {mutant.test} is not in {args.tests}"
 
     # every test used must pass on the unchanged design first; the test run's results are taken
     # where its build is from the current sources, so no testbench is built twice for them
@@ -268,6 +410,13 @@ def run(args):
               f"{args.results}")
         run_tests.run_all(".", stale, args.results, args.jobs, args.timeout, cache=args.cache)
         baseline = run_tests.fresh_results(".", used, args.results)
+
+    # and every proof task used must pass on it
+    proofs = [name for name in proofs
+              if any(m.test == name and m.id not in problems for m in mutants)]
+    for name, entry in formal_baseline(proofs, Path(args.build), args.jobs, args.timeout).items():
+        baseline[name] = {"passed": entry["status"] == "PASS", "seconds": entry["seconds"],
+                          "reason": entry["reason"], "log": entry["log"]}
     for mutant in mutants:
         entry = baseline.get(mutant.test)
         if mutant.id in problems:
@@ -275,7 +424,9 @@ def run(args):
         if entry is None:
             problems[mutant.id] = f"test {mutant.test} has no result"
         elif not entry["passed"]:
-            problems[mutant.id] = f"test {mutant.test} fails without the mutant"
+            how = f" (sby gave {entry['reason']}, see {entry['log']})" \
+                if formal_task(mutant.test) else ""
+            problems[mutant.id] = f"test {mutant.test} fails without the mutant{how}"
 
     # a mutant that hangs stops at ten times its test's own run time, and a time-out is no kill
     timeouts = {name: min(args.timeout, 60 + 10 * entry["seconds"])
@@ -287,8 +438,13 @@ def run(args):
             as pool:
         # the slowest testbenches go first, so that the pool does not end on one long build
         builds = run_tests.load_results(args.results)["builds"]
-        order = sorted((m for m in mutants if m.id not in problems),
-                       key=lambda m: -builds.get(tests[m.test].testbench, {}).get("seconds", 0.0))
+
+        def expected(mutant):
+            if formal_task(mutant.test):
+                return baseline[mutant.test]["seconds"]
+            return builds.get(tests[mutant.test].testbench, {}).get("seconds", 0.0)
+
+        order = sorted((m for m in mutants if m.id not in problems), key=expected, reverse=True)
         futures = {m.id: pool.submit(check, m, tests, Path(args.build).resolve(),
                                      timeouts[m.test], args.cache)
                    for m in order}
@@ -318,6 +474,7 @@ def run(args):
         failed += not ok
         print(f"{'PASS' if ok else 'FAIL'} {mutant.id} {mutant.file}:{mutant.line} "
               f"[{mutant.test}] {verdict}")
+    print(f"\nmutants took {time.monotonic() - start:.0f} s on {args.jobs} jobs")
     print(f"known issues: {known_failed} survivors listed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
@@ -433,6 +590,7 @@ def main():
     run_parser.add_argument("--cache", default="build/ccache", help="ccache folder for the builds")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--only", action="append", help="run only this row (repeatable)")
     locate_parser = commands.add_parser("locate", help="find each row's line, without building")
     locate_parser.add_argument("--update", action="store_true",
                                help="rewrite the line column of rows found on another line")

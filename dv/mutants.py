@@ -23,8 +23,8 @@ COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "waiver"]
 HEADER = "#" + "\t".join(COLUMNS)
 PREAMBLE = """\
 # Deliberate test bugs. Each row is planted only in a copy of rtl/ under the build folder, never in
-# the product, and must make its test fail. A row leaves the table only if it does not build or its
-# line is gone, and later draws only add rows.
+# the product, and must make its test or proof task fail. A row leaves the table only if it does
+# not build or its line is gone, and later draws only add rows.
 """
 MAX_WAIVERS = 2
 PROOFS = "dv/equiv"
@@ -528,6 +528,19 @@ def random_source(seed, name):
     return handle.name
 
 
+def shuffle(lines, count, seed, name):
+    """count of the lines, drawn by shuf from a source fixed by the seed and name."""
+    if not count:
+        return []
+    source = random_source(seed, name)
+    command = ["shuf", "-n", str(count), f"--random-source={source}"]
+    try:
+        return subprocess.run(command, input="\n".join(lines), capture_output=True, text=True,
+                              check=True).stdout.split()
+    finally:
+        os.unlink(source)
+
+
 def draw(args):
     table = Path(args.table)
     rows = read_table(table) if table.exists() else []
@@ -547,25 +560,40 @@ def draw(args):
             if not SKIPPED_LINE.match(line) and "rst_ni" not in line \
                     and operators(line.strip(), enums[name]) and (name, line.strip()) not in taken:
                 candidates[kind(line)].append(f"{name}\t{number}")
-    picked = []
-    for group, lines in candidates.items():
-        source = random_source(args.seed, group)
-        command = ["shuf", "-n", str(args.count // 2), f"--random-source={source}"]
-        try:
-            picked += subprocess.run(command, input="\n".join(lines), capture_output=True,
-                                     text=True, check=True).stdout.split()
-        finally:
-            os.unlink(source)
+
+    # a whole-design draw shuffles each group once; a per-file draw shuffles each group of each
+    # file on its own source, and a file short of one group takes the rest from the other
+    if args.per_file:
+        picked = []
+        for name in args.files:
+            mine = {group: [line for line in lines if line.split("\t")[0] == name]
+                    for group, lines in candidates.items()}
+            wanted = {group: min(args.per_file, len(lines)) for group, lines in mine.items()}
+            for group, other in (("control", "datapath"), ("datapath", "control")):
+                spare = len(mine[other]) - wanted[other]
+                short = args.per_file - wanted[group]
+                wanted[other] += min(spare, short)
+            for group, lines in mine.items():
+                picked += shuffle(lines, wanted[group], args.seed, f"{group}:{name}")
+        comment = (f"--per-file {args.per_file}, {args.per_file} control and {args.per_file} "
+                   f"datapath from each of {len(args.files)} files, which hold "
+                   f"{len(candidates['control'])} control and {len(candidates['datapath'])} "
+                   f"datapath lines, shuf --random-source of SHAKE-256 of the seed, group and "
+                   f"file")
+    else:
+        picked = []
+        for group, lines in candidates.items():
+            picked += shuffle(lines, args.count // 2, args.seed, group)
+        comment = (f"{args.count // 2} of {len(candidates['control'])} control and "
+                   f"{args.count // 2} of {len(candidates['datapath'])} datapath lines, "
+                   f"shuf --random-source of SHAKE-256 of the seed and group")
 
     next_number = 1 + max((int(row.id.lstrip("M")) for row in rows), default=0)
     previous = table.read_text() if table.exists() else ""
     with open(table, "w" if not rows else "a") as handle:
         if not rows:
             handle.write(PREAMBLE + HEADER + "\n")
-        handle.write(f"# draw {1 + previous.count('# draw ')}: seed {args.seed}, "
-                     f"{args.count // 2} of {len(candidates['control'])} control and "
-                     f"{args.count // 2} of {len(candidates['datapath'])} datapath lines, "
-                     f"shuf --random-source of SHAKE-256 of the seed and group\n")
+        handle.write(f"# draw {1 + previous.count('# draw ')}: seed {args.seed}, {comment}\n")
         for name, number in zip(picked[::2], picked[1::2]):
             old = Path(name).read_text().splitlines()[int(number) - 1].strip()
             chooser = random.Random(f"{args.seed}:{name}:{number}")
@@ -595,7 +623,10 @@ def main():
     locate_parser.add_argument("--update", action="store_true",
                                help="rewrite the line column of rows found on another line")
     draw_parser = commands.add_parser("draw", help="append mutants on lines drawn with shuf")
-    draw_parser.add_argument("--count", type=int, required=True, help="half control, half datapath")
+    draw_group = draw_parser.add_mutually_exclusive_group(required=True)
+    draw_group.add_argument("--count", type=int, help="half control, half datapath")
+    draw_group.add_argument("--per-file", type=int,
+                            help="this many control and as many datapath lines from each file")
     draw_parser.add_argument("--seed", required=True, help="recorded in the table")
     draw_parser.add_argument("--file-list", default="rtl/rfdr.f", help="packages are read from it")
     draw_parser.add_argument("files", nargs="+")

@@ -30,6 +30,7 @@ MAX_WAIVERS = 2
 PROOFS = "dv/equiv"
 FORMAL = "dv/formal"
 SBY_JOBS = 2
+SINGLE_THREAD = ("--build-jobs", "1", "--verilate-jobs", "1")
 
 # unit test that should catch a fault in each file, by file name after rfdr_
 UNIT_TESTS = [
@@ -238,7 +239,24 @@ def formal_baseline(names, build, jobs, timeout):
     return results
 
 
-def check(mutant, tests, build, timeout, cache):
+class Held:
+    """Job slots held for one step of a mutant's check.
+
+    Every step takes its slots in turn. Unlike the test run, builds do not go ahead of test runs,
+    because each mutant build gates one run only.
+    """
+
+    def __init__(self, slots, count):
+        self.slots, self.count = slots, count
+
+    def __enter__(self):
+        self.taken = self.slots.take(self.count, build=True)
+
+    def __exit__(self, *_):
+        self.slots.give(self.taken)
+
+
+def check(mutant, tests, build, timeout, cache, slots):
     """Apply one mutant to a copy and run its test; return (caught or waived, verdict)."""
     work = Path(build) / mutant.id
     shutil.rmtree(work, ignore_errors=True)
@@ -249,21 +267,25 @@ def check(mutant, tests, build, timeout, cache):
         return False, f"cannot apply: {error}"
     note = f", {note}" if note else ""
     if formal_task(mutant.test):
-        return check_formal(mutant, work, timeout, note)
+        return check_formal(mutant, work, timeout, note, slots)
     test = tests[mutant.test]
-    binary, log, seconds = run_tests.build(work, test.testbench, work / "build", cache=cache)
+    # one thread a build, so that builds and test runs share the job slots one for one
+    with Held(slots, 1):
+        binary, log, seconds = run_tests.build(work, test.testbench, work / "build",
+                                               flags=SINGLE_THREAD, cache=cache)
     if binary is None:
         return False, f"does not build, which is no kill, see {log}{note}"
-    passed, reason, log, _ = run_tests.run(test, binary, work / "build", timeout)
+    with Held(slots, 1):
+        passed, reason, log, _ = run_tests.run(test, binary, work / "build", timeout)
     built = f"built in {seconds:.0f} s{note}"
     if reason.startswith("time-out"):
         return False, f"survives, {reason} is no kill, see {log}, {built}"
     if not passed:
         return True, f"caught ({reason}), {built}"
-    return survivor(mutant, work, f"survives, see {log}", built)
+    return survivor(mutant, work, f"survives, see {log}", built, slots)
 
 
-def check_formal(mutant, work, timeout, note):
+def check_formal(mutant, work, timeout, note, slots):
     """Run the row's proof task on the mutated copy. Only a FAIL from a failed assertion kills.
 
     PASS, UNKNOWN or a FAIL from covers alone leave a survivor; ERROR, a time-out or a missing
@@ -271,24 +293,27 @@ def check_formal(mutant, work, timeout, note):
     """
     job, task = formal_task(mutant.test)
     folder = work / FORMAL
-    status, reason, log, seconds = sby(job, task, folder, f"{job}_{task}" if task else job,
-                                       timeout)
+    with Held(slots, SBY_JOBS):
+        status, reason, log, seconds = sby(job, task, folder, f"{job}_{task}" if task else job,
+                                           timeout)
     done = f"proof ran {seconds:.0f} s{note}"
     if status == "FAIL" and reason != "FAIL without a failed assertion":
         return True, f"caught by {mutant.test} ({reason}), {done}"
     if status in ("ERROR", "TIMEOUT", "MISSING"):
         return False, f"no kill, sby gave {reason}, see {log}, {done}"
-    return survivor(mutant, work, f"survives, sby gave {reason}, see {log}", done)
+    return survivor(mutant, work, f"survives, sby gave {reason}, see {log}", done, slots)
 
 
-def survivor(mutant, work, verdict, built):
+def survivor(mutant, work, verdict, built, slots):
     """A mutant its check did not catch passes only by an equivalence proof or a waiver."""
     proof = Path(PROOFS) / f"{mutant.id}.eqy"
     if proof.exists():
-        return prove(mutant, work, proof, built)
+        with Held(slots, SBY_JOBS):
+            return prove(mutant, work, proof, built)
     if miter.relation_file(mutant).exists():
         shutil.copytree("rtl", work / "gold" / "rtl", dirs_exist_ok=True)
-        equivalent, verdict = miter.prove(mutant, work / "gold", work, work / "miter")
+        with Held(slots, SBY_JOBS):
+            equivalent, verdict = miter.prove(mutant, work / "gold", work, work / "miter")
         return equivalent, f"survives{' its test' if equivalent else ''}, {verdict}, {built}"
     if mutant.waiver:
         return True, f"survives, waived: {mutant.waiver}, {built}"
@@ -434,19 +459,21 @@ def run(args):
 
     before = cache_counts(args.cache)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // run_tests.BUILD_THREADS)) \
-            as pool:
-        # the slowest testbenches go first, so that the pool does not end on one long build
+    # each build, test run or proof holds its job slots, and the pool has a thread per slot
+    slots = run_tests.Slots(max(1, args.jobs))
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        # the slowest builds and runs go first, so that the pool does not end on one long check
         builds = run_tests.load_results(args.results)["builds"]
 
         def expected(mutant):
+            seconds = baseline[mutant.test]["seconds"]
             if formal_task(mutant.test):
-                return baseline[mutant.test]["seconds"]
-            return builds.get(tests[mutant.test].testbench, {}).get("seconds", 0.0)
+                return seconds
+            return seconds + builds.get(tests[mutant.test].testbench, {}).get("seconds", 0.0)
 
         order = sorted((m for m in mutants if m.id not in problems), key=expected, reverse=True)
         futures = {m.id: pool.submit(check, m, tests, Path(args.build).resolve(),
-                                     timeouts[m.test], args.cache)
+                                     timeouts[m.test], args.cache, slots)
                    for m in order}
         for mutant in mutants:
             if mutant.id in problems:

@@ -256,7 +256,71 @@ class Held:
         self.slots.give(self.taken)
 
 
-def check(mutant, tests, build, timeout, cache, slots):
+def build_from(baseline, root, testbench, build_dir):
+    """Build a mutant's testbench from a copy of the unchanged build; return (binary or None, log,
+    seconds).
+
+    Verilator writes every generated file again, so each one that equals its unchanged copy gets
+    the copy's time back, and make compiles only the rest. A changed makefile compiles everything.
+    The copy must lie as deep under the mutant's folder as the unchanged build lies under the
+    repository, because the makefiles name the testbench's C sources by relative paths.
+    """
+    start = time.monotonic()
+    name = Path(testbench).stem
+    work = Path(build_dir).resolve() / name
+    obj = work / "obj"
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(baseline, obj, symlinks=True)
+    log = work / "build.log"
+    file_list = Path(root) / testbench
+    top = [] if "--top-module" in file_list.read_text() else ["--top-module", name]
+    flags = [flag for flag in run_tests.VERILATOR_FLAGS if flag != "--binary"]
+    verilate = ["verilator", *flags, "--main", "--exe", "--timing", "--no-skip-identical", "-j", "1",
+                *top, "-Mdir", str(obj), "-o", name, "-f", testbench, "rtl/lint.vlt"]
+    with open(log, "w") as handle:
+        handle.write(" ".join(verilate) + "\n")
+        handle.flush()
+        result = subprocess.run(verilate, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
+                                timeout=3600)
+        if result.returncode != 0:
+            return None, log, time.monotonic() - start
+        makefiles = sorted(obj.glob("V*.mk"))
+        kept = all((Path(baseline) / file.name).exists() and
+                   file.read_bytes() == (Path(baseline) / file.name).read_bytes()
+                   for file in makefiles)
+        same = 0
+        for file in obj.iterdir():
+            unchanged = Path(baseline) / file.name
+            if kept and file.suffix in (".cpp", ".h") and unchanged.exists() \
+                    and file.read_bytes() == unchanged.read_bytes():
+                stat = unchanged.stat()
+                os.utime(file, ns=(stat.st_atime_ns, stat.st_mtime_ns))
+                same += 1
+        handle.write(f"{same} generated files equal the unchanged build's"
+                     f"{'' if kept else ', the makefiles differ and everything is compiled'}\n")
+        handle.flush()
+        # a dependency file that names a source by a path relative to the unchanged build no
+        # longer resolves from the copy, so its object is compiled again
+        for depend in obj.glob("*.d"):
+            if not kept or "../" in depend.read_text(errors="replace"):
+                depend.with_suffix(".o").unlink(missing_ok=True)
+                depend.unlink()
+        if not kept:
+            for file in obj.glob("*.o"):
+                file.unlink()
+        main = [file for file in makefiles if not file.name.endswith("_classes.mk")]
+        command = ["make", "-C", str(obj), "-f", main[0].name, "-j", "1"]
+        handle.write(" ".join(command) + "\n")
+        handle.flush()
+        result = subprocess.run(command, cwd=root, stdout=handle, stderr=subprocess.STDOUT,
+                                timeout=3600)
+    binary = obj / name
+    if result.returncode != 0 or not binary.exists():
+        return None, log, time.monotonic() - start
+    return binary, log, time.monotonic() - start
+
+
+def check(mutant, tests, build, timeout, cache, slots, results=None):
     """Apply one mutant to a copy and run its test; return (caught or waived, verdict)."""
     work = Path(build) / mutant.id
     shutil.rmtree(work, ignore_errors=True)
@@ -270,9 +334,15 @@ def check(mutant, tests, build, timeout, cache, slots):
         return check_formal(mutant, work, timeout, note, slots)
     test = tests[mutant.test]
     # one thread a build, so that builds and test runs share the job slots one for one
+    baseline = Path(results or "", Path(test.testbench).stem, "obj").resolve()
+    under = Path(results or "").resolve()
     with Held(slots, 1):
-        binary, log, seconds = run_tests.build(work, test.testbench, work / "build",
-                                               flags=SINGLE_THREAD, cache=cache)
+        if results and baseline.is_dir() and under.is_relative_to(Path.cwd()):
+            binary, log, seconds = build_from(baseline, work, test.testbench,
+                                              work / under.relative_to(Path.cwd()))
+        else:
+            binary, log, seconds = run_tests.build(work, test.testbench, work / "build",
+                                                   flags=SINGLE_THREAD, cache=cache)
     if binary is None:
         return False, f"does not build, which is no kill, see {log}{note}"
     with Held(slots, 1):
@@ -473,7 +543,7 @@ def run(args):
 
         order = sorted((m for m in mutants if m.id not in problems), key=expected, reverse=True)
         futures = {m.id: pool.submit(check, m, tests, Path(args.build).resolve(),
-                                     timeouts[m.test], args.cache, slots)
+                                     timeouts[m.test], args.cache, slots, args.results)
                    for m in order}
         for mutant in mutants:
             if mutant.id in problems:

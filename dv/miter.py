@@ -70,6 +70,11 @@ def target(mutant):
     return match[1] if match else None
 
 
+def assumes_inputs(mutant):
+    """A relation that drives legal holds the inputs to it, as the module's own callers do."""
+    return re.search(r"\bassign\s+legal\b", relation_file(mutant).read_text()) is not None
+
+
 def write_miter(mutant, module, ports, folder):
     inputs = [(name, width) for name, direction, width in ports if direction == "input"]
     outputs = [(name, width) for name, direction, width in ports if direction == "output"]
@@ -88,7 +93,8 @@ def write_miter(mutant, module, ports, folder):
     lines += ["  (* keep *) logic initial_q = 1'b1;", "",
               "  always_ff @(posedge clk_i) begin", "    initial_q <= 1'b0;", "  end", "",
               "  (* keep *) logic reset_first;",
-              "  (* keep *) logic same_outputs;", "  (* keep *) logic relation;", "",
+              "  (* keep *) logic same_outputs;", "  (* keep *) logic relation;",
+              *(["  (* keep *) logic legal;"] if assumes_inputs(mutant) else []), "",
               "  assign reset_first = !initial_q || !rst_ni;",
               "  assign same_outputs = " + " &&\n      ".join(
                   [f"gold_{name} == gate_{name}" for name, _ in outputs]) + ";",
@@ -220,11 +226,13 @@ def prove(mutant, gold_root, gate_root, folder, depth=DEPTH, timeout=TIMEOUT):
         return False, f"no register of the mutated copy could be cut, see {folder / 'miter.il'}"
     (folder / "cut.il").write_text(cut_text)
 
+    legal = "add -assume legal\n" if assumes_inputs(mutant) else ""
     (folder / "miter.sby").write_text(
         f"[options]\nmode prove\ndepth {depth}\n\n[engines]\nsmtbmc bitwuzla\n\n[script]\n"
         f"read_rtlil {folder / 'cut.il'}\n"
         f"select -module {top}\n"
         "add -assume reset_first\n"
+        f"{legal}"
         "add -assume cut_same -if initial_q\n"
         "add -assert cut_same\n"
         "add -assert same_outputs\n"

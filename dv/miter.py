@@ -7,7 +7,8 @@ writes and those that the relation in dv/equiv/<id>.sv names. A cut register's r
 unchanged copy's register, and its own next value is asserted equal to that register. The
 registers left uncut are tied to the rest by the relation. The outputs, the cut registers and the
 relation are asserted together, so each induction step checks the two copies' next-state logic
-over one shared state.
+over one shared state. A relation that assigns legal has it assumed on every cycle, which holds
+the inputs to what the module's callers drive.
 """
 
 import argparse

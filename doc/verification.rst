@@ -479,15 +479,24 @@ environment sees at the block's ports, never from RTL internals.
 Mutants
 -------
 
-``dv/mutants.tsv`` holds 30 deliberate one-line faults, drawn once with
-``shuf`` across the units, half in control logic. Each is applied to a copy of
-the RTL and run against the test named in its row by ``make mutants``.
-A mutant is killed when its test fails, including by the testbench's cycle
-watchdog. A build error or a wall-clock time-out (ten times the test's own run
-time plus a minute) is no kill. A mutant that survives its test passes only if
-a proof in ``dv/equiv/`` shows the mutated copy equivalent to the unchanged
-RTL, and a proof that fails, times out or ends undecided fails the run. At most
-two rows may carry a waiver, each with its reason.
+``dv/mutants.tsv`` holds deliberate one-line faults, drawn with ``shuf`` by
+``python3 dv/mutants.py draw`` on a seed that the table records with each
+draw. A drawn line takes one of the operators of a fixed list that apply to it
+(inverted condition, swapped compare or operator, off-by-one constant, dropped
+term or negation, stuck value), again chosen from the seed. The first draw
+(seed 1) took 30 lines across the units, half in control logic, and 25 of its
+rows remain. The second draw (seed 2, ``--per-file 1``) took one control and
+one datapath line in each of twelve units: the barrier tracker, space manager,
+fetch and replay DMAs, staging, the sequencer's dispatch and stream, the
+stripe dealer and book, the CRC, and the scanner's destripe and report. Each
+row is applied to a copy of the RTL and run against the test or proof named in
+its row by ``make mutants``. A mutant is killed when its test fails, including
+by an RTL assertion or the testbench's cycle watchdog. A build error or a
+wall-clock time-out (ten times the test's own run time plus a minute) is no
+kill. A mutant that survives its test passes only if a proof in ``dv/equiv/``
+shows the mutated copy equivalent to the unchanged RTL, and a proof that
+fails, times out or ends undecided fails the run. At most two rows may carry a
+waiver, each with its reason.
 
 A row can name a proof task instead of a test, as ``formal:<job>:<task>``
 (for example ``formal:rfdr_space_mgr:prove``). The mutated copy of ``rtl/``
@@ -515,7 +524,9 @@ the rest by the relation, which is asserted and proved with the outputs and the
 cut registers by k-induction at depth 1 in SymbiYosys with bitwuzla. An
 out-of-range read of a memory word reads zero in both copies. No pointer of
 the design makes such a read, but an induction step may start from a state
-with one.
+with one. A relation may also assign ``legal``, which is then assumed on every
+cycle, to hold the inputs to what the module's callers drive. The proof is then
+an equivalence under that contract only.
 
 .. list-table:: Survivors proved equivalent
    :header-rows: 1
@@ -538,12 +549,57 @@ with one.
      - port A read enable of the two-port RAM tied high
      - eqy, depth 2
      - port A only writes, and its read data is left open
+   * - M45
+     - the stripe dealer's ``remain_q`` goes to all ones instead of zero when
+       a group takes the rest of the pass
+     - miter, ``remain_q`` related, inputs held to the pass sizing
+     - the stripe writer sizes a pass as ceil(V / 4N) groups, so only the
+       last group takes ``remain_q`` that low, and it is loaded again before
+       the next pass reads it
+
+.. list-table:: Mutant results
+   :header-rows: 1
+
+   * - Draw
+     - Rows
+     - Caught by a test
+     - Caught by a proof
+     - Equivalent
+     - Waived
+     - Survivors
+   * - 1 (seed 1)
+     - 25
+     - 22
+     - 0
+     - 3
+     - 0
+     - 0
+   * - 2 (seed 2)
+     - 24
+     - 19
+     - 0
+     - 1
+     - 0
+     - 4
+
+The four survivors of the second draw are listed in the known issues as
+``mutant:M32``, ``mutant:M43``, ``mutant:M44`` and ``mutant:M46``, each with
+what a test would need to kill it. Row M37 names ``replay_dma_seed2``, because
+its fault passes ``replay_dma``. The second seed fails with it only on the
+testbench's check that the stimulus reached every required case, not on a
+data mismatch. The first draw's figures are from the last full
+``make mutants``, and the second draw's from ``python3 dv/mutants.py run`` on
+its own rows at three jobs on a shared, heavily loaded machine. That run took
+1,776 s, and a second run of rows M37 and M45 with their test and proof took
+71 s.
 
 ``make mutants`` prints each proof's time. The miters took 16 to 25
-seconds each in a run at two jobs, and every row of the table passed.
+seconds each in a run at two jobs, and the M45 miter 16 seconds at three.
 The M08 and M17 miters were also run with their relations replaced by a
 constant true, and the same machinery was run on the killed rows M02, M11, M18
-and M20. The induction fails in every one of these cases. ``python3 dv/miter.py <row>`` runs one
+and M20. The M45 miter was run with its relation replaced by a constant true
+and, separately, without its input assumption. The induction fails in every
+one of these cases. ``python3 dv/miter.py <row>`` runs one
 miter proof alone, and ``python3 dv/mutants.py run --only <row>`` runs one row.
 
 Rows are located by their old text. When a line has moved, the only line of
@@ -553,10 +609,12 @@ several lines fails the run until the row's line column is set again
 unambiguously). A row leaves the table only if it no longer builds or its line
 is gone, and later draws only add rows.
 
-The mutant builds reuse the test run's results as their baseline and share its
-compiler cache. Verilator splits its output into small files that are compiled
-one by one, so most of the compiled code of a mutant's testbench is unchanged
-and comes from the cache.
+The mutant run takes the test run's results as its baseline and builds each
+mutant's testbench from a copy of the test run's build of it. Verilator writes
+every generated file again, and each file that equals the test run's copy gets
+the copy's time stamp back, so make compiles only the few files that the fault
+changed. A changed makefile compiles everything. Each build and each test run
+holds one job slot, and each proof two.
 
 Regression
 ----------

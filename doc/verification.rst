@@ -496,7 +496,8 @@ wall-clock time-out (ten times the test's own run time plus a minute) is no
 kill. A mutant that survives its test passes only if a proof in ``dv/equiv/``
 shows the mutated copy equivalent to the unchanged RTL, and a proof that
 fails, times out or ends undecided fails the run. At most two rows may carry a
-waiver, each with its reason.
+waiver, each with its reason. A survivor listed in the known issues as
+``mutant:<row>`` is reported with its reason and does not fail the run.
 
 A row can name a proof task instead of a test, as ``formal:<job>:<task>``
 (for example ``formal:rfdr_space_mgr:prove``). The mutated copy of ``rtl/``

@@ -131,12 +131,18 @@ synth:
 	  openroad -no_splash -exit syn/timing.tcl > $(BUILD)/synth/timing.log 2>&1 || status=$$?; \
 	python3 syn/paths_by_unit.py --units $(BUILD)/synth/units.txt \
 	  --endpoints $(BUILD)/synth/endpoints.tsv --output $(BUILD)/synth/paths_by_unit.txt; \
+	python3 syn/rules_by_unit.py --units $(BUILD)/synth/units.txt --rules $(BUILD)/synth/design_rules.tsv \
+	  --summary $(BUILD)/synth/timing_summary.txt --output $(BUILD)/synth/rules_by_unit.txt; \
 	placed_status=0; $(YOSYS_ENV) $(PLACE_ENV) RFDR_LEFS="$(TECH_LEFS)" RFDR_PLACE=1 \
 	  RFDR_BUILD=$(BUILD)/synth/placed RFDR_NETLIST=$(BUILD)/synth/netlist.v \
 	  openroad -no_splash -exit syn/timing.tcl > $(BUILD)/synth/placed/timing.log 2>&1 \
 	  || placed_status=$$?; \
 	python3 syn/paths_by_unit.py --units $(BUILD)/synth/units.txt \
 	  --endpoints $(BUILD)/synth/placed/endpoints.tsv --output $(BUILD)/synth/placed/paths_by_unit.txt \
+	  --stage "after global placement and repair_design, estimated wires"; \
+	python3 syn/rules_by_unit.py --units $(BUILD)/synth/units.txt \
+	  --rules $(BUILD)/synth/placed/design_rules.tsv --summary $(BUILD)/synth/placed/timing_summary.txt \
+	  --output $(BUILD)/synth/placed/rules_by_unit.txt \
 	  --stage "after global placement and repair_design, estimated wires"; \
 	cat $(BUILD)/synth/cells_by_unit.txt $(BUILD)/synth/timing_summary.txt; \
 	echo; cat $(BUILD)/synth/placed/timing_summary.txt; \

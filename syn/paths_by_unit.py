@@ -5,6 +5,7 @@ import re
 import sys
 
 WORST_DISTINCT = 20
+WORST_ENDPOINTS = 10
 
 
 def register_name(pin):
@@ -115,6 +116,11 @@ def main():
     for path in distinct.values():
         lines.append(f"{describe(path)}  ({path['bits']})")
         lines.append(f"{'':36}largest stage at {path['max_stage_pin']}")
+    lines += ["", f"{WORST_ENDPOINTS} worst endpoints", "",
+              f"{'slack':>9}  {'unit':24} endpoint  <-  startpoint, its unit"]
+    for path in paths[:WORST_ENDPOINTS]:
+        lines.append(f"{path['slack']:9.3f}  {path['end_unit']:24} {path['end']}  <-  "
+                     f"{path['start']}, {path['start_unit']}")
     lines += ["", "Arrival counts from the launching clock edge. Stages are the cells on the path,",
               "max_stage the largest delay of one stage, net included."]
 

@@ -44,7 +44,9 @@ opt_clean
 tee -o $build/area_by_unit.txt stat {*}$liberty_args
 select -write $build/units.txt $top/t:rfdr_*
 
-# flat netlist for timing
+# flat netlist for timing, with every cell named inside its own module first so that its flat name
+# keeps the unit
+yosys rename -enumerate -pattern _%_ t:*
 flatten
 opt_clean -purge
 hilomap -singleton -hicell sg13g2_tiehi L_HI -locell sg13g2_tielo L_LO

@@ -97,25 +97,85 @@ close $endpoints
 set setup_slack [worst_slack -max]
 set hold_slack [worst_slack -min]
 
-# Violations on nets driven by a tie cell are counted apart, because those nets are constants and
-# carry no transition that could reach a timing check.
+# driver of a net, an input port or an output pin
+proc net_driver {net} {
+  foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
+    return $pin
+  }
+  foreach port [get_ports -quiet -of_objects $net -filter "direction == input"] {
+    return $port
+  }
+  return ""
+}
+
+# Buffers and inverters placed by the timing steps sit at the top with no unit in their name, so
+# the unit of a violation is taken from the first cell behind them.
+proc unit_driver {driver} {
+  for {set step 0} {$step < 64} {incr step} {
+    if {$driver eq "" || [sta::object_type $driver] ne "Pin"} {
+      return $driver
+    }
+    set cell [get_cells -of_objects $driver]
+    set library_cell [get_lib_cells -of_objects $cell]
+    if {[string first . [get_full_name $cell]] >= 0 ||
+        !([get_property $library_cell is_buffer] || [get_property $library_cell is_inverter])} {
+      return $driver
+    }
+    set input [get_pins -of_objects $cell -filter "direction == input"]
+    set driver [net_driver [get_nets -of_objects [lindex $input 0]]]
+  }
+  return $driver
+}
+
+# One row per violation, with its net, driver and load count. Violations on nets driven by a tie
+# cell are counted apart, because those nets are constants and carry no transition that could
+# reach a timing check.
+set kinds {"max slew" slew "max capacitance" load "max fanout" fanout}
+set rule_problems {}
 set violations 0
 set tie_violations 0
+array set parsed {slew 0 load 0 fanout 0}
+set kind ""
 set rules [open $build/design_rules.txt]
+set rows [open $build/design_rules.tsv w]
+puts $rows "kind\tpin\tlimit\tvalue\tslack\tnet\tdriver\tdriver_cell\tloads\tunit_driver\ttied"
 while {[gets $rules line] >= 0} {
+  if {[dict exists $kinds [string trim $line]]} {
+    set kind [dict get $kinds [string trim $line]]
+    continue
+  }
   if {![string match "*VIOLATED*" $line]} {
     continue
   }
-  set pin [get_pins -quiet [lindex $line 0]]
-  set tied 0
-  if {$pin ne ""} {
-    foreach driver [get_pins -quiet -of_objects [get_nets -of_objects $pin] \
-                      -filter "direction == output"] {
-      if {[string match sg13g2_tie* [get_property [get_cells -of_objects $driver] ref_name]]} {
-        set tied 1
-      }
-    }
+  if {$kind eq "" || ![regexp {^(\S+)\s+(\S+)\s+(\S+)\s+(\S+) \(VIOLATED\)$} [string trim $line] \
+                          -> name limit value slack]} {
+    lappend rule_problems "cannot read the design rule line: $line"
+    continue
   }
+  incr parsed($kind)
+  set pattern [string map {[ \\[ ] \\] * \\* ? \\?} $name]
+  set object [get_pins -quiet $pattern]
+  if {$object eq ""} {
+    set object [get_ports -quiet $pattern]
+  }
+  if {[llength $object] != 1} {
+    lappend rule_problems "design rule pin $name not found"
+    continue
+  }
+  set net [get_nets -of_objects $object]
+  set driver [net_driver $net]
+  set driver_cell "(port)"
+  set tied 0
+  if {$driver ne "" && [sta::object_type $driver] eq "Pin"} {
+    set driver_cell [get_property [get_cells -of_objects $driver] ref_name]
+    set tied [string match sg13g2_tie* $driver_cell]
+  }
+  set loads [llength [get_pins -quiet -of_objects $net -filter "direction == input"]]
+  incr loads [llength [get_ports -quiet -of_objects $net -filter "direction == output"]]
+  set source [unit_driver $driver]
+  puts $rows [join [list $kind $name $limit $value $slack [get_full_name $net] \
+    [expr {$driver eq "" ? "(none)" : [get_full_name $driver]}] $driver_cell $loads \
+    [expr {$source eq "" ? "(none)" : [get_full_name $source]}] $tied] "\t"]
   if {$tied} {
     incr tie_violations
   } else {
@@ -123,6 +183,16 @@ while {[gets $rules line] >= 0} {
   }
 }
 close $rules
+close $rows
+
+# the list must hold every violation that the timer counts
+foreach {kind count} [list slew [sta::max_slew_violation_count] \
+                        load [sta::max_capacitance_violation_count] \
+                        fanout [sta::max_fanout_violation_count]] {
+  if {$parsed($kind) != $count} {
+    lappend rule_problems "design rule list has $parsed($kind) $kind violations, the timer counts $count"
+  }
+}
 set negative_slack [total_negative_slack -max]
 
 # Sizing and buffering for timing, as the layout flow does after clock tree synthesis, shows how
@@ -158,6 +228,12 @@ if {$placed} {
     $repaired_slack $repaired_negative_slack $repaired_failing]
 }
 close $summary
+
+# the list is written whole or the run fails
+if {$rule_problems ne ""} {
+  puts [join $rule_problems "\n"]
+  exit 1
+}
 
 set problems [string trim [read [open $build/check_setup.txt]]]
 if {$problems ne ""} {

@@ -182,7 +182,8 @@ SRAM_MODELS = $(foreach model,RM_IHPSG13_1P_core_behavioral_bm_bist RM_IHPSG13_1
 	RM_IHPSG13_2P_core_behavioral_bm_bist_ideal RM_IHPSG13_2P_256x32_c2_bm_bist,\
 	$(SG13G2)/sg13g2_sram/verilog/$(model).v)
 GATE_NETLIST = $(BUILD)/synth/netlist_ports.v
-GATE_SEED ?= 1
+# an append with a durable barrier, a power cut with its scan, a program fail and its retry
+GATE_TESTS ?= top_smoke_one_append top_power_cut_basic top_program_fail_l1
 
 gate:
 	@$(call need_tools,yosys verilator iverilog vvp)
@@ -203,12 +204,22 @@ gate:
 	  --x-assign unique --x-initial unique -j 2 --top-module rfdr_tb_top -Mdir $(BUILD)/gate/obj \
 	  -o rfdr_tb_top -f dv/gate/rfdr_gate_top.f rtl/lint.vlt > $(BUILD)/gate/build.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/gate/build.log; exit 1; }
-	$(BUILD)/gate/obj/rfdr_tb_top +verilator+rand+reset+2 +verilator+seed+$(GATE_SEED) \
-	  +test=smoke_one_append > $(BUILD)/gate/smoke_one_append.log 2>&1 \
-	  || { tail -n 20 $(BUILD)/gate/smoke_one_append.log; exit 1; }
-	! grep -E "%Error|%Fatal|Assertion failed|TEST FAILED" $(BUILD)/gate/smoke_one_append.log
-	grep -qx "TEST PASSED" $(BUILD)/gate/smoke_one_append.log
-	@echo "gate passed: reset from unknown values and smoke_one_append on the synthesized netlist"
+	@for test in $(GATE_TESTS); do \
+	  ( set -- $$(awk -v name=$$test '$$1 == name && $$2 == "dv/tb/rfdr_tb_top.f"' dv/tests.list); \
+	    test $$# -ge 3 || { echo "FAIL $$test: no top-level entry in dv/tests.list" \
+	      > $(BUILD)/gate/$$test.verdict; exit 1; }; \
+	    shift 2; seed=$${@: -1}; log=$(BUILD)/gate/$$test.log; start=$$(date +%s); \
+	    $(BUILD)/gate/obj/rfdr_tb_top +verilator+rand+reset+2 +verilator+seed+$$seed $${@:1:$$#-1} \
+	      > $$log 2>&1 && ! grep -qE "%Error|%Fatal|Assertion failed|TEST FAILED" $$log && \
+	      grep -qx "TEST PASSED" $$log && verdict=PASS || verdict=FAIL; \
+	    echo "$$verdict $$test, seed $$seed, $$(( $$(date +%s) - start )) s" \
+	      > $(BUILD)/gate/$$test.verdict ) & \
+	done; wait
+	@failed=0; for test in $(GATE_TESTS); do \
+	  cat $(BUILD)/gate/$$test.verdict 2>/dev/null || { echo "FAIL $$test: no verdict"; failed=1; }; \
+	  grep -q ^PASS $(BUILD)/gate/$$test.verdict 2>/dev/null || failed=1; \
+	done; test $$failed -eq 0
+	@echo "gate passed: reset from unknown values and $(GATE_TESTS) on the synthesized netlist"
 
 model:
 	@test -f dv/model/Makefile || { echo "dv/model/Makefile not found, no model to run"; exit 1; }

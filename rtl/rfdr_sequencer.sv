@@ -57,6 +57,7 @@ module rfdr_sequencer
   localparam int unsigned CommitRoom = 2 * RecOverhead;
   localparam int unsigned AbortBytes = RecOverhead + 4;
   localparam int unsigned BlockKib = Cfg.PagesPerBlock * PageBytes / 1024;
+  localparam int unsigned LsnSplit = $bits(lsn_t) / 2;
 
   function automatic logic segment_ok(input logic [15:0] segment_kib);
     logic ok;
@@ -118,11 +119,15 @@ module rfdr_sequencer
   // log state
   lsn_t next_lsn_q;
   lsn_t last_lsn_q;
+  logic [LsnSplit:0] lsn_low_next_q;
+  logic [$bits(lsn_t)-LsnSplit-1:0] lsn_high_next_q;
+  lsn_t lsn_after;
   logic has_cover_q;
   pos_t cover_end_q;
   pos_t seq_pos;
   pos_t append_end;
   pos_t commit_end;
+  pos_t header_pos;
   pos_t admit_pos;
   pos_t fetch_pos;
   logic durable_open_q;
@@ -277,6 +282,7 @@ module rfdr_sequencer
       .seq_pos_o     (seq_pos),
       .append_end_o  (append_end),
       .commit_end_o  (commit_end),
+      .header_pos_o  (header_pos),
       .admit_pos_o   (admit_pos),
       .fetch_pos_o   (fetch_pos),
       .stepping_o    (catching_up),
@@ -314,11 +320,7 @@ module rfdr_sequencer
 
   assign rec_push = dispatch.eob || dispatch.commit || dispatch.abort_marker || dispatch.append;
   assign pay_push = dispatch.append && head_q.desc.w1[15:0] != '0;
-  assign pay_push_data = '{
-          addr: head_q.desc.w2,
-          len: head_q.desc.w1[15:0],
-          pos: seq_pos + pos_t'(HeaderBytes)
-      };
+  assign pay_push_data = '{addr: head_q.desc.w2, len: head_q.desc.w1[15:0], pos: header_pos};
 
   // completions decided here
   always_comb begin
@@ -398,6 +400,23 @@ module rfdr_sequencer
       .data_o (abort_req)
   );
 
+  // The next lsn is incremented in halves a cycle ahead, and the low carry picks the upper half
+  // at the append. No append is carried out in the cycle after the lsn moves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsn_low_next_q  <= '0;
+      lsn_high_next_q <= '0;
+    end else begin
+      lsn_low_next_q  <= {1'b0, next_lsn_q[LsnSplit-1:0]} + 1'b1;
+      lsn_high_next_q <= next_lsn_q[$bits(lsn_t)-1:LsnSplit] + 1'b1;
+    end
+  end
+
+  assign lsn_after = {
+    lsn_low_next_q[LsnSplit] ? lsn_high_next_q : next_lsn_q[$bits(lsn_t)-1:LsnSplit],
+    lsn_low_next_q[LsnSplit-1:0]
+  };
+
   // lsn register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -410,7 +429,7 @@ module rfdr_sequencer
       last_lsn_q  <= minus_one(lsn_wdata_i);
       has_cover_q <= 1'b0;
     end else if (dispatch.append) begin
-      next_lsn_q  <= next_lsn_q + 1'b1;
+      next_lsn_q  <= lsn_after;
       last_lsn_q  <= next_lsn_q;
       has_cover_q <= 1'b1;
       cover_end_q <= append_end;

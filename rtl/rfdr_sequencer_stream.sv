@@ -19,6 +19,7 @@ module rfdr_sequencer_stream
     output pos_t                        seq_pos_o,
     output pos_t                        append_end_o,
     output pos_t                        commit_end_o,
+    output pos_t                        header_pos_o,
     output pos_t                        admit_pos_o,
     output pos_t                        fetch_pos_o,
     output logic                        stepping_o,
@@ -38,10 +39,14 @@ module rfdr_sequencer_stream
   localparam int unsigned CapacityWidth = $clog2(MaxLanes * UnitBodyBytes + 1);
   localparam int unsigned SpanWidth = CapacityWidth + 1;
   localparam int unsigned HighWidth = $bits(pos_t) - SpanWidth;
+  localparam int unsigned SumSplit = SizeWidth;
+  localparam int unsigned SumHighWidth = $bits(pos_t) - SumSplit;
 
   typedef logic signed [RoomWidth-1:0] room_t;
   typedef logic signed [WideWidth-1:0] wide_t;
   typedef logic [CapacityWidth-1:0] capacity_t;
+  typedef logic [SumSplit:0] low_sum_t;
+  typedef logic [SumHighWidth-1:0] sum_high_t;
 
   function automatic room_t capacity_of(input logic [2:0] lanes);
     room_t capacity;
@@ -72,6 +77,22 @@ module rfdr_sequencer_stream
     return {low[SpanWidth] ? high_next : high, low[SpanWidth-1:0]};
   endfunction
 
+  // low half of a record end, with its carry into the upper half
+  function automatic low_sum_t low_sum(input logic [SumSplit-1:0] low,
+                                       input logic [SumSplit-1:0] addend);
+    return {1'b0, low} + {1'b0, addend};
+  endfunction
+
+  function automatic low_sum_t align_low(input low_sum_t sum);
+    return sum & ~low_sum_t'(LineBytes - 1);
+  endfunction
+
+  // the upper half of a record end, picked by the carry of the low half
+  function automatic pos_t join_sum(input low_sum_t low, input sum_high_t high,
+                                    input sum_high_t high_next);
+    return {low[SumSplit] ? high_next : high, low[SumSplit-1:0]};
+  endfunction
+
   function automatic logic reached(input pos_t pos, input pos_t target);
     return $signed(pos - target) >= 0;
   endfunction
@@ -96,11 +117,20 @@ module rfdr_sequencer_stream
   logic put_record;
 
   // next positions and rooms, from the state of the cycle before
-  pos_t append_end_q;
-  pos_t abort_end_q;
-  pos_t fixed_end_q;
-  pos_t eob_next_q;
-  pos_t line_pos_q;
+  low_sum_t append_low_q;
+  low_sum_t abort_low_q;
+  low_sum_t fixed_low_q;
+  low_sum_t eob_low_q;
+  low_sum_t line_low_q;
+  low_sum_t header_low_q;
+  sum_high_t high_next_q;
+  logic [SumSplit-1:0] seq_low;
+  sum_high_t seq_high;
+  pos_t append_end;
+  pos_t abort_end;
+  pos_t fixed_end;
+  pos_t eob_next;
+  pos_t line_pos;
   room_t append_room_q;
   room_t abort_room_q;
   room_t fixed_room_q;
@@ -125,7 +155,6 @@ module rfdr_sequencer_stream
   logic [1:0] restart_q;
   pos_t admit_pos_q;
   pos_t fetch_pos_q;
-  pos_t header_end;
 
   // head flags
   wide_t end_room;
@@ -141,25 +170,34 @@ module rfdr_sequencer_stream
   logic commit_close_q;
   logic header_ok_q;
 
+  assign {seq_high, seq_low} = seq_pos_q;
+
   // Every dispatch follows a cycle in which neither the open stripe nor the head moved, so the
-  // record ends and rooms are summed a cycle ahead and a put only selects among registers.
+  // record ends and rooms are summed a cycle ahead and a put only selects among registers. The
+  // ends are summed in two halves, the upper one as it stands and incremented, and the low
+  // carry picks between them at the put, because a whole 32-bit sum from seq_pos was near
+  // critical once placed.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      append_end_q    <= '0;
-      abort_end_q     <= '0;
-      fixed_end_q     <= '0;
-      eob_next_q      <= '0;
-      line_pos_q      <= '0;
+      append_low_q    <= '0;
+      abort_low_q     <= '0;
+      fixed_low_q     <= '0;
+      eob_low_q       <= '0;
+      line_low_q      <= '0;
+      header_low_q    <= '0;
+      high_next_q     <= '0;
       append_room_q   <= '0;
       abort_room_q    <= '0;
       fixed_room_q    <= '0;
       mode_capacity_q <= capacity_of(3'd1);
     end else begin
-      append_end_q    <= seq_pos_q + pos_t'(head_size_i);
-      abort_end_q     <= seq_pos_q + pos_t'(AbortBytes);
-      fixed_end_q     <= seq_pos_q + pos_t'(RecOverhead);
-      eob_next_q      <= align_line(seq_pos_q + pos_t'(RecOverhead + LineBytes - 1));
-      line_pos_q      <= align_line(seq_pos_q + pos_t'(LineBytes - 1));
+      append_low_q    <= low_sum(seq_low, head_size_i);
+      abort_low_q     <= low_sum(seq_low, SumSplit'(AbortBytes));
+      fixed_low_q     <= low_sum(seq_low, SumSplit'(RecOverhead));
+      eob_low_q       <= align_low(low_sum(seq_low, SumSplit'(RecOverhead + LineBytes - 1)));
+      line_low_q      <= align_low(low_sum(seq_low, SumSplit'(LineBytes - 1)));
+      header_low_q    <= low_sum(seq_low, SumSplit'(HeaderBytes));
+      high_next_q     <= seq_high + 1'b1;
       append_room_q   <= room_q - room_t'(head_size_i);
       abort_room_q    <= room_q - room_t'(AbortBytes);
       fixed_room_q    <= room_q - room_t'(RecOverhead);
@@ -167,11 +205,19 @@ module rfdr_sequencer_stream
     end
   end
 
+  // record ends
+  assign append_end = join_sum(append_low_q, seq_high, high_next_q);
+  assign abort_end = join_sum(abort_low_q, seq_high, high_next_q);
+  assign fixed_end = join_sum(fixed_low_q, seq_high, high_next_q);
+  assign eob_next = join_sum(eob_low_q, seq_high, high_next_q);
+  assign line_pos = join_sum(line_low_q, seq_high, high_next_q);
+  assign header_pos_o = join_sum(header_low_q, seq_high, high_next_q);
+
   // the drop comes late in the cycle and is applied here, so it drives only this unit's loads
-  assign put_append   = put_append_i && !drop_append_i;
-  assign put_record   = put_append || put_commit_i || put_abort_i;
-  assign append_end_o = append_end_q;
-  assign commit_end_o = fixed_end_q;
+  assign put_append = put_append_i && !drop_append_i;
+  assign put_record = put_append || put_commit_i || put_abort_i;
+  assign append_end_o = append_end;
+  assign commit_end_o = fixed_end;
 
   // open stripe
   always_comb begin
@@ -180,25 +226,25 @@ module rfdr_sequencer_stream
     room_d         = room_q;
     // the puts are one-hot, and an append comes first because it can be dropped late in the cycle
     if (put_append) begin
-      seq_pos_d = append_end_q;
+      seq_pos_d = append_end;
       room_d    = append_room_q;
     end else if (put_eob_i) begin
-      seq_pos_d      = eob_next_q;
-      stripe_start_d = eob_next_q;
+      seq_pos_d      = eob_next;
+      stripe_start_d = eob_next;
       room_d         = capacity_q;
     end else if (put_abort_i) begin
-      seq_pos_d = abort_end_q;
+      seq_pos_d = abort_end;
       room_d    = abort_room_q;
     end else if (put_commit_i) begin
-      seq_pos_d = fixed_end_q;
+      seq_pos_d = fixed_end;
       room_d    = fixed_room_q;
     end else if (put_mode_i) begin
-      seq_pos_d      = line_pos_q;
-      stripe_start_d = line_pos_q;
+      seq_pos_d      = line_pos;
+      stripe_start_d = line_pos;
       room_d         = mode_capacity_q;
     end else if (stepping_q) begin
       // a full stripe closes and the next one opens C bytes on
-      stripe_start_d = stripe_start_q + pos_t'(capacity_pos_q);
+      stripe_start_d = add_span(stripe_start_q, SpanWidth'(capacity_pos_q));
       room_d         = room_q + capacity_q;
     end
   end
@@ -260,7 +306,7 @@ module rfdr_sequencer_stream
       end
     end
     if (flush_push) begin
-      flush_end_q[flush_slot] <= eob_next_q;
+      flush_end_q[flush_slot] <= eob_next;
     end
   end
 
@@ -287,7 +333,7 @@ module rfdr_sequencer_stream
       one_ahead_q    <= add_span(prog_pos_i, SpanWidth'(capacity_pos_q));
       first_flush_q  <= flush_end_q[0];
       second_flush_q <= flush_end_q[1];
-      after_first_q  <= flush_end_q[0] + pos_t'(capacity_pos_q);
+      after_first_q  <= add_span(flush_end_q[0], SpanWidth'(capacity_pos_q));
       first_valid_q  <= flush_count_q != '0;
       second_valid_q <= flush_count_q > FlushCountWidth'(1);
       // the pipeline still holds the old capacity for two cycles after a mode
@@ -307,12 +353,14 @@ module rfdr_sequencer_stream
 
   // A host record never ends in the last bytes of a stripe, where its commit would not fit,
   // unless it does so from an empty stripe too. A record spans at most two stripe ends here.
+  // Each room is summed from the registers on its own rather than from the one before, so that
+  // synthesis merges its terms into one carry-save sum instead of chaining three adders.
   assign end_room = wide_t'(room_q) - wide_t'(head_size_i);
-  assign end_room_next = end_room + wide_t'(capacity_q);
-  assign end_room_last = end_room_next + wide_t'(capacity_q);
+  assign end_room_next = wide_t'(room_q) + wide_t'(capacity_q) - wide_t'(head_size_i);
+  assign end_room_last = wide_t'(room_q) + (wide_t'(capacity_q) <<< 1) - wide_t'(head_size_i);
   assign fresh_room = wide_t'(capacity_q) - wide_t'(head_size_i);
-  assign fresh_room_next = fresh_room + wide_t'(capacity_q);
-  assign fresh_room_last = fresh_room_next + wide_t'(capacity_q);
+  assign fresh_room_next = (wide_t'(capacity_q) <<< 1) - wide_t'(head_size_i);
+  assign fresh_room_last = wide_t'(capacity_q) + (wide_t'(capacity_q) <<< 1) - wide_t'(head_size_i);
   assign short_end = short_of_commit(
       end_room
   ) || short_of_commit(
@@ -328,7 +376,6 @@ module rfdr_sequencer_stream
       fresh_room_last
   );
 
-  assign header_end = seq_pos_q + pos_t'(HeaderBytes);
 
   // flags for the head as it stands, read a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -342,7 +389,7 @@ module rfdr_sequencer_stream
       idle_close_q <= room_q != capacity_q && room_q < room_t'(head_size_i) &&
           room_t'(head_size_i) <= capacity_q;
       commit_close_q <= room_q != capacity_q && short_end && !short_fresh;
-      header_ok_q <= reached(fetch_pos_q, header_end);
+      header_ok_q <= $signed(fetch_pos_q - seq_pos_q - pos_t'(HeaderBytes)) >= 0;
     end
   end
 
@@ -374,22 +421,23 @@ module rfdr_sequencer_stream
   always_comb begin
     sums_current = 1'b1;
     if (put_append) begin
-      sums_current = append_end_q == seq_pos_q + pos_t'(head_size_i) &&
+      sums_current = append_end == seq_pos_q + pos_t'(head_size_i) &&
+          header_pos_o == seq_pos_q + pos_t'(HeaderBytes) &&
           append_room_q == room_q - room_t'(head_size_i);
     end
     if (put_abort_i) begin
-      sums_current = abort_end_q == seq_pos_q + pos_t'(AbortBytes) &&
+      sums_current = abort_end == seq_pos_q + pos_t'(AbortBytes) &&
           abort_room_q == room_q - room_t'(AbortBytes);
     end
     if (put_commit_i) begin
-      sums_current = fixed_end_q == seq_pos_q + pos_t'(RecOverhead) &&
+      sums_current = fixed_end == seq_pos_q + pos_t'(RecOverhead) &&
           fixed_room_q == room_q - room_t'(RecOverhead);
     end
     if (put_eob_i) begin
-      sums_current = eob_next_q == align_line(seq_pos_q + pos_t'(RecOverhead + LineBytes - 1));
+      sums_current = eob_next == align_line(seq_pos_q + pos_t'(RecOverhead + LineBytes - 1));
     end
     if (put_mode_i) begin
-      sums_current = line_pos_q == align_line(seq_pos_q + pos_t'(LineBytes - 1)) &&
+      sums_current = line_pos == align_line(seq_pos_q + pos_t'(LineBytes - 1)) &&
           mode_capacity_q == capacity_of(mode_lanes_i);
     end
   end
@@ -427,6 +475,7 @@ module rfdr_sequencer_stream
   // the split sums against plain ones
   assert property (1'b1 |=> fetch_pos_q == $past(prog_pos_i + (pos_t'(capacity_pos_q) << 1)));
   assert property (1'b1 |=> one_ahead_q == $past(prog_pos_i + pos_t'(capacity_pos_q)));
+  assert property (1'b1 |=> after_first_q == first_flush_q + $past(pos_t'(capacity_pos_q)));
 
   // staging never reaches past the fetch limit, two stripes on from the oldest unprogrammed one
   assert property (reached(fetch_pos_q, admit_pos_q));

@@ -153,10 +153,15 @@ while {[gets $rules line] >= 0} {
     continue
   }
   incr parsed($kind)
-  set pattern [string map {[ \\[ ] \\] * \\* ? \\?} $name]
-  set object [get_pins -quiet $pattern]
-  if {$object eq ""} {
-    set object [get_ports -quiet $pattern]
+  # the name as printed finds macro bus bits, the escaped one a flop named with an index
+  set object {}
+  foreach pattern [list $name [string map {[ \\[ ] \\] * \\* ? \\?} $name]] {
+    if {[llength $object] != 1} {
+      set object [get_pins -quiet $pattern]
+    }
+    if {[llength $object] != 1} {
+      set object [get_ports -quiet $pattern]
+    }
   }
   if {[llength $object] != 1} {
     lappend rule_problems "design rule pin $name not found"

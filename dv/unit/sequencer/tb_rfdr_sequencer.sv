@@ -379,6 +379,7 @@ module tb_rfdr_sequencer;
   int unsigned push_capacity;
   int idle_close_checks;
   int commit_room_checks;
+  bit idle_at_push[int];
 
   // room left after a record in the stripe where it ends, for records spanning up to two ends
   function automatic int end_room(input pos_t stripe, input int unsigned capacity, input pos_t stop);
@@ -413,6 +414,7 @@ module tb_rfdr_sequencer;
             errors++;
           end
           if (writer_idle && r.pos != push_stripe) idle_close_checks++;
+          idle_at_push[int'(r.tag)] = writer_idle;
           // a record may end where no commit fits only if it would from an empty stripe too
           if (r.pos != push_stripe) begin
             int room;
@@ -861,6 +863,142 @@ module tb_rfdr_sequencer;
     model_mode = '{lanes: 3'd1, segment_kib: 16'd256, group_commit: 32'd0, epoch: 16'd0};
   endtask
 
+  function automatic int stream_at(input int tag, input int from);
+    for (int i = from; i < stream.size(); i++) begin
+      if (stream[i].rec.rtype < RecCommit && int'(stream[i].rec.tag) == tag) return i;
+    end
+    return -1;
+  endfunction
+
+  // record ending short of a commit at one lane, left in place because it would from an empty
+  // stripe too
+  task automatic place_short_end();
+    int from;
+    int host_from;
+    int full_tag;
+    int short_tag;
+    int spill_tag;
+    int full_at;
+    int short_at;
+    int spill_at;
+    pos_t short_end;
+    from = stream.size();
+    host_from = host_records;
+    rec_ready_pct = 100;
+    pay_ready_pct = 100;
+    desc_gap_pct = 0;
+    program_cycles = 3000;
+
+    // a full stripe, then one that keeps 10 bytes
+    full_tag = next_tag;
+    post_append(UnitBodyBytes - RecOverhead, 4'd1);
+    short_tag = next_tag;
+    post_append(UnitBodyBytes - RecOverhead - 10, 4'd2);
+
+    // The writer must be busy with the full stripe when the third record is sequenced, because
+    // on an idle log the stripe is closed before a record that does not fit in it.
+    wait (!writer_idle);
+    spill_tag = next_tag;
+    post_append(UnitBodyBytes - RecOverhead - 1, 4'd3);
+
+    // the barrier waits for the record, as a durable one right behind it closes the stripe too
+    wait (host_records == host_from + 3);
+    post(OpDurable);
+    wait_drained(200000);
+    check_phase(0);
+
+    full_at  = stream_at(full_tag, from);
+    short_at = stream_at(short_tag, from);
+    spill_at = stream_at(spill_tag, from);
+    if (full_at < 0 || short_at != full_at + 1 || spill_at < 0) begin
+      $display("ERROR: short-end records missing or out of order (%0d %0d %0d)", full_at,
+               short_at, spill_at);
+      errors++;
+      return;
+    end
+    if (!idle_at_push.exists(spill_tag) || idle_at_push[spill_tag]) begin
+      $display("ERROR: the record after the short stripe was sequenced on an idle log");
+      errors++;
+    end
+
+    // 4051 bytes from 10 short of the end end 11 bytes short of the next end, and from an empty
+    // stripe 1 byte short
+    short_end = stream[short_at].rec.pos + pos_t'(RecOverhead) + pos_t'(stream[short_at].rec.len);
+    if (spill_at != short_at + 1 || stream[spill_at].rec.pos != short_end) begin
+      $display("ERROR: record of %0d bytes at %0h after %0d other records, expected at %0h",
+               stream[spill_at].rec.len, stream[spill_at].rec.pos, spill_at - short_at - 1,
+               short_end);
+      errors++;
+    end
+    program_cycles = 200;
+  endtask
+
+  // one durable barrier ahead of a run of appends, then one at its end
+  task automatic place_group_commit(input int unsigned window);
+    localparam int unsigned RecordBytes = 100;
+    localparam int unsigned RunRecords = 30;
+    localparam int unsigned LagRecords = 3;
+    int from;
+    int cover_tag;
+    int cover_at;
+    int last_tag;
+    int commits[$];
+    int run_before;
+    pos_t window_start;
+    int unsigned fill;
+    int unsigned needed;
+
+    post_mode(3'd4, 16'd1024, 32'(window), 16'd1);
+    wait_drained(100000);
+    check_phase(0);
+    from = stream.size();
+
+    post_append(200, 4'd1);
+    cover_tag = next_tag;
+    post_append(200, 4'd1);
+    post(OpDurable);
+    for (int i = 0; i < RunRecords; i++) begin
+      last_tag = next_tag;
+      post_append(RecordBytes, 4'd2);
+    end
+    post(OpDurable);
+    wait_drained(200000);
+    check_phase(0);
+
+    for (int i = from; i < stream.size(); i++) begin
+      if (stream[i].rec.rtype == RecCommit) commits.push_back(i);
+    end
+    cover_at = stream_at(cover_tag, from);
+    if (commits.size() != 2 || cover_at < 0) begin
+      $display("ERROR: %0d commit records for two durable barriers a run apart, expected 2",
+               commits.size());
+      errors++;
+      return;
+    end
+
+    // the first commit waits for the window, and the fill lags a few records
+    window_start = stream[cover_at].rec.pos + pos_t'(RecOverhead) + pos_t'(stream[cover_at].rec.len);
+    fill = 32'(stream[commits[0]].rec.pos - window_start);
+    run_before = 0;
+    for (int i = cover_at + 1; i < commits[0]; i++) begin
+      if (stream[i].rec.rtype < RecCommit) run_before++;
+    end
+    needed = (window + RecordBytes + RecOverhead - 1) / (RecordBytes + RecOverhead);
+    $display("group commit: window %0d, first commit after %0d bytes and %0d records", window,
+             fill, run_before);
+    if (fill < window || run_before > int'(needed + LagRecords)) begin
+      $display("ERROR: commit after %0d bytes (%0d records) of a %0d byte window", fill,
+               run_before, window);
+      errors++;
+    end
+
+    // the second commit follows the last record, as no append waits behind its barrier
+    if (commits[1] < stream_at(last_tag, from)) begin
+      $display("ERROR: second commit placed ahead of the end of the run");
+      errors++;
+    end
+  endtask
+
   // watchdog
   always @(posedge clk) begin
     cycle++;
@@ -875,24 +1013,7 @@ module tb_rfdr_sequencer;
   int unsigned measured_records;
   int unsigned measured_cycles;
 
-  initial begin
-    errors = 0;
-    cycle = 0;
-    lsn_wr = 1'b0;
-    lsn_wdata = '0;
-    fault_start = 1'b0;
-    next_tag = 1;
-    rec_ready_pct = 80;
-    pay_ready_pct = 80;
-    cpl_ready_pct = 80;
-    desc_gap_pct = 20;
-    program_cycles = 200;
-    abort_pct = 0;
-    instant_framer = 0;
-    rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    run_reset();
-
+  task automatic run_traffic();
     phase = "directed";
     // directed: commit room, a barrier right behind its cover, a record that spans stripes
     post_append(4000, 4'd1);
@@ -1020,6 +1141,35 @@ module tb_rfdr_sequencer;
       $display("ERROR: a case this test is for did not happen");
       errors++;
     end
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    lsn_wr = 1'b0;
+    lsn_wdata = '0;
+    fault_start = 1'b0;
+    next_tag = 1;
+    rec_ready_pct = 80;
+    pay_ready_pct = 80;
+    cpl_ready_pct = 80;
+    desc_gap_pct = 20;
+    program_cycles = 200;
+    abort_pct = 0;
+    instant_framer = 0;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    run_reset();
+
+    if ($test$plusargs("placement")) begin
+      phase = "short end";
+      place_short_end();
+      phase = "group commit";
+      place_group_commit(1024);
+    end else begin
+      run_traffic();
+    end
+
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -134,6 +134,10 @@ Features and cases
      - ``top_mode_not_quiesced``
    * - durable and lazy barriers interleaved with appends under backpressure
      - ``top_barrier_order*``, ``sequencer_tracker*``
+   * - first commit of a 1,024-byte group-commit window under a run of
+       appends, a one-lane record that ends short of a commit from an
+       empty stripe too and is placed without a close
+     - ``sequencer_placement``
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid_traffic*``, ``top_regs_reset``, ``regs_map*``
    * - reset in mid-burst with a host bus that keeps its bursts: no address
@@ -744,15 +748,17 @@ an equivalence under that contract only.
      - 0
    * - 2 (seed 2)
      - 24
-     - 19
+     - 21
      - 0
      - 1
      - 0
-     - 4
+     - 2
 
-The four survivors of the second draw are listed in the known issues as
-``mutant:M32``, ``mutant:M43``, ``mutant:M44`` and ``mutant:M46``, each with
-what a test would need to kill it. Row M37 names ``replay_dma_seed2``, because
+The two survivors of the second draw are listed in the known issues as
+``mutant:M43`` and ``mutant:M46``, each with what a test would need to kill
+it. Rows M32 and M44 name ``sequencer_placement``, which was written for them
+after they survived ``sequencer_tracker``. A run of those two rows on their
+own at two jobs took 108 s. Row M37 names ``replay_dma_seed2``, because
 its fault passes ``replay_dma``. The second seed fails with it only on the
 testbench's check that the stimulus reached every required case, not on a
 data mismatch. The first draw's figures are from the last full

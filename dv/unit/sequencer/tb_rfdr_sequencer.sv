@@ -911,8 +911,8 @@ module tb_rfdr_sequencer;
     short_at = stream_at(short_tag, from);
     spill_at = stream_at(spill_tag, from);
     if (full_at < 0 || short_at != full_at + 1 || spill_at < 0) begin
-      $display("ERROR: short-end records missing or out of order (%0d %0d %0d)", full_at,
-               short_at, spill_at);
+      $display("ERROR: short-end records missing or out of order (%0d %0d %0d)", full_at, short_at,
+               spill_at);
       errors++;
       return;
     end
@@ -921,8 +921,8 @@ module tb_rfdr_sequencer;
       errors++;
     end
 
-    // 4051 bytes from 10 short of the end end 11 bytes short of the next end, and from an empty
-    // stripe 1 byte short
+    // placed 10 bytes before the stripe end the record stops 11 bytes short of the next end, and
+    // from an empty stripe 1 byte short of its end
     short_end = stream[short_at].rec.pos + pos_t'(RecOverhead) + pos_t'(stream[short_at].rec.len);
     if (spill_at != short_at + 1 || stream[spill_at].rec.pos != short_end) begin
       $display("ERROR: record of %0d bytes at %0h after %0d other records, expected at %0h",
@@ -977,7 +977,8 @@ module tb_rfdr_sequencer;
     end
 
     // the first commit waits for the window, and the fill lags a few records
-    window_start = stream[cover_at].rec.pos + pos_t'(RecOverhead) + pos_t'(stream[cover_at].rec.len);
+    window_start = stream[cover_at].rec.pos + pos_t'(RecOverhead) +
+        pos_t'(stream[cover_at].rec.len);
     fill = 32'(stream[commits[0]].rec.pos - window_start);
     run_before = 0;
     for (int i = cover_at + 1; i < commits[0]; i++) begin

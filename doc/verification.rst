@@ -724,6 +724,18 @@ an equivalence under that contract only.
      - the stripe writer sizes a pass as ceil(V / 4N) groups, so only the
        last group takes ``remain_q`` that low, and it is loaded again before
        the next pass reads it
+   * - M43
+     - the sequencer stream's ``first_valid_q`` resets to one
+     - miter, ``first_valid_q`` related
+     - in the first cycle out of reset the flush ends and the fetch position
+       are zero, so either value of the flag loads ``admit_pos_q`` with zero,
+       and the flag is loaded from the flush count in that cycle
+   * - M46
+     - the stripe dealer's lane gates reset to open
+     - miter, ``gate_q`` related
+     - with no pass active a closed gate opens in the next cycle unless
+       ``start_lanes_i`` closes it in both copies, and an open gate shows
+       only what the lane queue holds, which is nothing after reset
 
 .. list-table:: Mutant results
    :header-rows: 1
@@ -746,29 +758,34 @@ an equivalence under that contract only.
      - 24
      - 19
      - 0
-     - 1
+     - 3
      - 0
-     - 4
+     - 2
 
-The four survivors of the second draw are listed in the known issues as
-``mutant:M32``, ``mutant:M43``, ``mutant:M44`` and ``mutant:M46``, each with
-what a test would need to kill it. Row M37 names ``replay_dma_seed2``, because
-its fault passes ``replay_dma``. The second seed fails with it only on the
-testbench's check that the stimulus reached every required case, not on a
-data mismatch. The first draw's figures are from the last full
-``make mutants``, and the second draw's from ``python3 dv/mutants.py run`` on
-its own rows at three jobs on a shared, heavily loaded machine. That run took
-1,776 s, and a second run of rows M37 and M45 with their test and proof took
-71 s.
+The two survivors of the second draw are listed in the known issues as
+``mutant:M32`` and ``mutant:M44``, each with what a test would need to kill
+it. Row M37 names ``replay_dma_seed2``, because its fault passes
+``replay_dma``. The second seed fails with it only on the testbench's check
+that the stimulus reached every required case, not on a data mismatch. The
+first draw's figures are from the last full ``make mutants``, and the second
+draw's from ``python3 dv/mutants.py run`` on its own rows at three jobs on a
+shared, heavily loaded machine. That run took 1,776 s, a second run of rows
+M37 and M45 with their test and proof took 71 s, and a run of rows M43 and M46
+at two jobs took 81 s.
 
 ``make mutants`` prints each proof's time. The miters took 16 to 25
-seconds each in a run at two jobs, and the M45 miter 16 seconds at three.
+seconds each in a run at two jobs, the M45 miter 16 seconds at three, and the
+M43 and M46 miters 2 and 13 seconds at two.
 The M08 and M17 miters were also run with their relations replaced by a
 constant true, and the same machinery was run on the killed rows M02, M11, M18
 and M20. The M45 miter was run with its relation replaced by a constant true
-and, separately, without its input assumption. The induction fails in every
-one of these cases. ``python3 dv/miter.py <row>`` runs one
-miter proof alone, and ``python3 dv/mutants.py run --only <row>`` runs one row.
+and, separately, without its input assumption. The M43 and M46 miters were
+run with their relations replaced by a constant true and by plain equality of
+the mutated register. M43 was also run with each of the four terms of its
+reset state left out in turn, and M46 with an empty lane queue in place of its
+condition on the pass. The induction fails in every one of these cases.
+``python3 dv/miter.py <row>`` runs one miter proof alone, and
+``python3 dv/mutants.py run --only <row>`` runs one row.
 
 Rows are located by their old text. When a line has moved, the only line of
 the file that holds the old text is taken, and an old text that stands on

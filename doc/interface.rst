@@ -399,7 +399,10 @@ is still in the checkpoint's lap, and it is the whole ring once the head has
 come a full lap around to the checkpoint block. The head is in the
 checkpoint's lap from the moment the checkpoint and the head are on the same
 block (after reset, a checkpoint write, a HEAD write or the start of a
-generation) until the head leaves that block. So with the checkpoint on the
+generation) until the head leaves that block. A submission is judged against
+the head as it stood before the cycle of the write, so a submission for the
+block that the head enters in that cycle leaves the head a full lap ahead of
+the checkpoint and the whole ring live. So with the checkpoint on the
 head block, a submission for the head block is always accepted, and one for
 any other log block is accepted only after the head has come a full lap
 around (for example the checkpoint at block 0 and the head wrapped from the

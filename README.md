@@ -56,7 +56,7 @@ memory in LSN order, with a list of the gaps it found.
 | `make model` | the Murphi protocol models (needs rumur, outside CI) |
 | `make synth` | Yosys and OpenSTA on IHP SG13G2 at 96 MHz, timed before and after a global placement (outside CI) |
 | `make pnr` | the OpenROAD flow, unit by unit, from `syn/pnr/config.mk` and `syn/rfdr.sdc` (outside CI) |
-| `make gate` | the netlist of `make synth` from X in Icarus through reset, and one top-level test on it (outside CI) |
+| `make gate` | the netlist of `make synth` from X in Icarus through reset, and three top-level tests on it in Verilator (outside CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
 mutants and formal. The test command is `make test`. On a clean clone on
@@ -103,92 +103,90 @@ per figure), from `make test` of the final tree.
 |---|---|---|---|
 | payload throughput, four lanes | >= 600 MB/s | 625.1 MB/s (6 seeds) | `make test` (`top_perf_throughput_4*`) |
 | payload throughput, one lane | >= 170 MB/s | 194.5 MB/s (7 seeds) | `make test` (`top_perf_throughput_1*`) |
-| loaded barrier latency, four lanes | <= 3,932 cycles | 3,485 (3,526 with barriers in pairs) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
-| loaded barrier latency, one lane | <= 3,932 cycles | 3,752 (3,714 with barriers in pairs) | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
+| loaded barrier latency, four lanes | <= 3,932 cycles | 3,485 over 60 barriers (3,526 with barriers in pairs) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
+| loaded barrier latency, one lane | <= 3,932 cycles | 5,380 over 63 barriers, one over the target on seed 113, 3,752 on the other six seeds (3,714 with barriers in pairs) | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
 | idle barrier latency, every lane count | <= 2,062 cycles | 2,004 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
 | scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 743.8 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
-| line and branch coverage, total | >= 90% | 99.4% lines, 99.3% branches, every file >= 91% | `make coverage` |
+| line and branch coverage, total | >= 90% | 99.4% lines, 99.3% branches, every file at 90% or more | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` |
-| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -0.847 ns, 8 failing endpoints (+0.079 ns after `repair_timing`, for reference) | `make synth` |
-| cells, flops and macros, full size | | 175,606 cells, 36,179 flops, 11 macros | `make synth` |
+| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -1.398 ns, 27 failing endpoints (+0.188 ns after `repair_timing`, for reference) | `make synth` |
+| cells, flops and macros, full size | | 170,632 cells, 36,251 flops, 11 macros | `make synth` |
 
-`make formal` proves the sequencer and the barrier tracker by k-induction at
-depth 8 with a reset allowed in any cycle (covers to depth 16 and 24), the
-stripe dealer at one to four lanes by k-induction at depth 2 with the lane
-count changing between stripes (covers to depth 32), and the space manager's
-erase, program, bad-block, checkpoint segment and epoch rules at one lane of
-20 log blocks by k-induction at depth 4 with a reset allowed in any cycle
-(covers to depth 16, and 18 on a ring of 17 blocks). Its bounded `wrap` task
-keeps a checkpoint written for the block that the head enters in the cycle it
-enters it, which erased log before the fix it found.
+The loaded-latency tests keep the throughput load running past the 1 ms
+throughput window until each seed has completed its set count of durable
+barriers (nine at four lanes, eight at one). Barriers that complete after the
+load stops are held to the same target.
 
-The planted-fault table holds 29 rows (five left it when timing changes
-removed their lines). `make mutants` catches 22 with their tests, proves M30
-equivalent with eqy, and proves M08 and M17 equivalent by k-induction at
-depth 1 on a miter of the unchanged and the mutated module that
-`dv/miter.py` builds at run time, with the registers the mutation touches
-related by `dv/equiv/<row>.sv`. No row is waived. The four rows of the space
-manager proof (M71 to M74) name its `bmc` task as their test, which
-`make mutants` does not run yet. Planted by hand in a copy of `rtl/`, each
-makes that task fail with a counterexample.
+`make formal` runs these proofs, each with a cover task that reaches the
+antecedents of its properties:
+
+| unit | properties | proof |
+|---|---|---|
+| sequencer, barrier tracker | no LSN issued twice or skipped, issue order, no completion before its commit is programmed | k-induction at depth 8, reset in any cycle |
+| stripe dealer, one to four lanes | byte k to lane k mod N, pad bytes, nothing lost, lane count changing between stripes | k-induction at depth 2 |
+| completion ring | no unconsumed entry overwritten, phase bit once per lap, completions in acceptance order, every ring size | k-induction at depth 8, reset and ring moves in any cycle |
+| space manager, one and two lanes of 20 log blocks | no erase of log, no program before erase, no program or erase of a retired block, head never past the checkpoint's segment, one epoch step per wrap | k-induction at depth 4, reset in any cycle |
+| fetch DMA, two IDs | bursts of at most 256 bytes inside 4 KiB, AR held, every beat to the framer once and in order, no reorder entry overwritten before it is drained | bounded, 9 cycles |
+| replay DMA | AWLEN + 1 beats with WLAST on the last, no burst across 4 KiB, AW and W held, completion after every earlier write response | bounded, 11 cycles |
+
+The space manager's bounded `wrap` task (20 cycles on a ring of 17 blocks)
+looks for a checkpoint written for the block that the head enters, in the
+cycle it enters it. The proof found that the manager took such a checkpoint
+as the head's own lap, so the whole ring counted as free and the erase-ahead
+erased log. The checkpoint now counts as a lap behind. The fetch and replay
+proofs by k-induction did not close (see the known issues). Every property is
+also a concurrent assertion that the unit testbenches run in Verilator.
+
+The planted-fault table (deliberate test bugs, applied to copies only) holds
+62 rows: 25 of the first draw, 24 of a second draw that takes one control and
+one datapath line from each of twelve units the first draw missed, and 13
+placed by hand for the new proofs. @MUTANTS@ No row is waived.
 
 The idle-latency tests also report three cases that need a second program
 time (see the known issues), up to 3,986 cycles.
 
 Layout (`make pnr`) runs unit by unit at full size, because the whole block
-is about four times what one run takes, and reduced sizes would shrink the
-very tables and buffers whose timing matters. The scanner is laid out as its
-four parts. The ports are now timed against the clock at one of the unit's
-own registers rather than at the clock port, which took `rfdr_staging`
-through clock tree synthesis, and the macros of `rfdr_staging` and
-`rfdr_scan_report` are placed by hand with their ports off the edges the
-macros line. The first `rfdr_scan_report` run stopped in global routing with
-an overflow of 2,969, with 375 of its 550 ports between the macro and the
-core edge.
+(170,632 cells) is about four times what one run takes, and reduced sizes
+would shrink the very tables and buffers whose timing matters. The scanner is
+laid out as its four parts. The ports are timed against the clock at one of
+the unit's own registers rather than at the clock port. The macros of
+`rfdr_staging` and `rfdr_scan_report` are placed by hand with their ports off
+the edges the macros line. The staging macros stand in pairs whose pin edges
+face a 180 um channel, because pins facing a 40 um gap left global routing
+with an overflow of 99, and the unit is placed without the routability mode of
+global placement, which held it for over 50 minutes.
 
-Every unit was started on the present flow, on a machine loaded by fifteen
-runs at once and the other builds. No run had finished detailed routing when
-these results were taken, so no unit has a `make pnr` result on the present
-RTL. The flow's own worst figures after global routing (estimated
-parasitics, both corners, not the sign-off check) were as below. A present
-revision has the logic of the final RTL; an intermediate one lacks the later
-sequencer or scan parser changes.
+The top-level assembly of the units is not laid out. It needs a floorplan of
+unit blocks with their macros and a top-level route of the wide buses between
+them, and no run of the whole block fits the time a layout run may take here.
+Before that assembly, the block's area is the sum of its units: 5.72 mm2 of
+cells and macros after synthesis (`make synth`), of which the eleven macros
+are 2.40 mm2.
 
-| unit | revision | setup / hold after global routing |
-|---|---|---|
-| `rfdr_regs` | present | +2.705 / +0.205 ns |
-| `rfdr_rings` | present | +2.166 / +0.200 ns |
-| `rfdr_replay_dma` | present | +3.877 / +0.200 ns |
-| `rfdr_fetch_dma` | present | +0.339 / +0.201 ns |
-| `rfdr_lane_engine` | present | +3.579 / +0.201 ns |
-| `rfdr_framer` | present | +1.816 / +0.204 ns |
-| `rfdr_stripe_writer` | present | +2.101 / +0.201 ns |
-| `rfdr_scan_ctrl` | present | +2.331 / +0.200 ns |
-| `rfdr_scan_destripe` | present | +3.561 / +0.200 ns |
-| `rfdr_scan_report` | present, second attempt | +2.633 / +0.207 ns |
-| `rfdr_sequencer` | intermediate | +2.209 / +0.200 ns |
-| `rfdr_space_mgr` | present | +1.465 / +0.204 ns |
-| `rfdr_staging` | present, both attempts | first in global routing, second in placement |
-| `rfdr_scan_parse` | intermediate | +2.474 / +0.203 ns |
-| `rfdr_barrier_tracker` | none | stopped, its RTL changed during the run |
+Results of `make pnr` on the present RTL, each run with two cores beside two
+other runs (utilization is of the core, set at 30%):
 
-Four units passed every check of `make pnr` (all nets routed, no router DRC
-violation, no negative setup or hold slack at either corner) in an earlier
-run, on the revision before the timing changes and with the ports timed
-against the ideal clock:
+| unit | revision | cells | cell area | macros | slow setup / hold | fast setup / hold | routing | wall time | result |
+|---|---|---|---|---|---|---|---|---|---|
+| `rfdr_regs` | 46acf35 | 3,134 | 0.053 mm2 | 0 | +2.956 / +0.430 ns | +5.598 / +0.174 ns | 3,498 nets, 0 DRC | 0.59 h | passes every check |
+| `rfdr_staging` | e92c68d | 7,961 | 0.115 mm2 | 8 (2.11 mm2) | +1.331 / -0.093 ns | +5.440 / +0.012 ns | 9,323 nets, 0 DRC | 1.40 h | fails on slow-corner hold |
 
-| unit | cells | area | macros | slow setup / hold | fast setup / hold | routing | wall time |
-|---|---|---|---|---|---|---|---|
-| `rfdr_regs` | 2,900 | 0.047 mm2 | 0 | +0.603 / +0.280 ns | +2.761 / +0.193 ns | 3,267 nets, 0 DRC | 0.8 h |
-| `rfdr_lane_engine` | 5,438 | 0.095 mm2 | 0 | +3.061 / +0.317 ns | +3.730 / +0.193 ns | 5,772 nets, 0 DRC | 2.0 h |
-| `rfdr_replay_dma` | 9,825 | 0.172 mm2 | 0 | +3.486 / +0.311 ns | +6.324 / +0.180 ns | 9,967 nets, 0 DRC | 4.0 h |
-| `rfdr_rings` | 14,682 | 0.281 mm2 | 0 | +2.010 / +0.450 ns | +5.250 / +0.193 ns | 15,214 nets, 0 DRC | 4.1 h |
+Both revisions hold the present RTL of their unit. `rfdr_rings` (revision
+44944b3, the same logic) was still in detailed routing with 38 violations
+after three hours when these results were taken, and `rfdr_space_mgr` was
+stopped in its first detailed routing pass after two hours with 18,254
+violations, on the revision before its checkpoint fix. The other units were
+not laid out on the present RTL. An earlier run, on the revision before the
+timing changes and with the ports timed against the ideal clock, passed
+every check for `rfdr_lane_engine` (5,438 cells, 0.095 mm2), `rfdr_replay_dma`
+(9,825 cells, 0.172 mm2) and `rfdr_rings` (14,682 cells, 0.281 mm2).
 
-`make gate` passed on the netlist of `make synth` of an intermediate revision
-of the present changes (the lane engine, dealer, framer and first scanner and
-sequencer changes, without the later scanner, sequencer and barrier tracker
-changes): the reset from X in Icarus with every control output known, and
-the top-level test `smoke_one_append` on seed 1 in Verilator.
+`make gate` passed on the netlist of `make synth` of the final RTL: the reset
+from X in Icarus with every control output known, and `top_smoke_one_append`
+(an append and a durable barrier), `top_power_cut_basic` (a power cut and its
+scan) and `top_program_fail_l1` (a program fail and its retry) in Verilator,
+each checked by the testbench's reference model and scoreboard as at RTL. The
+run took 20 minutes.
 
 ## Known issues
 
@@ -199,14 +197,32 @@ failing.
 
 - The barrier whose cover ends within 12 bytes of a stripe end
   (`top_barrier_stripe_end`) takes two program times plus up to 54 cycles
-  (3,986 cycles) against the architecture's two program times plus 30,
-  because each stripe costs about 20 cycles of turnaround (release to launch,
-  the lane prefill, status to release). The same turnaround can put a loaded
-  barrier whose cover is staged just after its stripe window opens about 30
-  cycles over the target; no registered seed reaches it since commit stripes
-  count in the staging window. Dealing the next stripe during the current
-  one's array time would remove it, which changes the lockstep rule and the
-  dealer proof.
+  (3,986 cycles) against the architecture's two program times plus 30. A
+  single stripe takes one program time plus 30 to 33 cycles from the cover,
+  and the second adds about 20 cycles of turnaround: 3 from the last status
+  to the release, 2 or 3 to size the next stripe, 1 to launch it, about 4 for
+  the lane's map lookup, up to 8 for the prefill and 2 for the command
+  register and the channel's registered ready. Removing the turnaround alone
+  would leave about 4 to 6 cycles over the budget, so the single-stripe
+  pipeline must also shrink. Dealing the next stripe during the current one's
+  array time, with a next-command slot in each lane engine and a way to
+  withdraw it after a media fault or a retry, has not been built. The same
+  turnaround puts a loaded barrier whose cover is staged just after its
+  stripe window opens about 40 cycles over the target:
+  `top_loaded_turnaround_1_*` reach that case at one lane (up to 3,975
+  cycles against 3,932) and fail.
+- A loaded durable barrier posted after its cover was placed, where the cover
+  ends 1 to 24 bytes into the next stripe, takes 3,963 to 3,975 cycles
+  against 3,932. The stripe is closed before a cover that does not fit only
+  while the barrier follows the cover in the input queue, so here the cover's
+  CRC waits for the next stripe and holds back the stripe ahead of it. At
+  four lanes the lanes then stand idle for 254 to 479 cycles
+  (`top_loaded_turnaround_4_*`, which also fail because they never reach the
+  turnaround case above).
+- With eight or more loaded barriers per seed, one barrier of
+  `top_perf_throughput_1_s113` takes 5,380 cycles against 3,932. The figure
+  is close to the full-unit case below, but the test does not print the
+  cover's length, so the cause is not confirmed.
 - At one lane, a durable barrier right behind a record of 4,041 to 4,052
   payload bytes that starts its stripe leaves no room for the commit, so the
   commit's stripe is programmed after the cover's
@@ -235,39 +251,59 @@ failing.
   step, and if that erase fails, the spare is entered for the new head block
   instead of the failed one. The space manager proof asks for the idle output
   in the cycle of the write and does not reach this window.
+- The fetch and replay DMA proofs are bounded (9 and 11 cycles after reset).
+  k-induction with the relations it needs (stream counters against the ring
+  pointers, every ring flag against the beat its slot holds, the bursts
+  waiting in each queue) did not finish within five minutes a task, so no
+  unbounded result is claimed. The fetch proof runs with two IDs, and its
+  reorder-ring rule is far from a ring wrap at that depth. The unit
+  testbenches check the same rules on every beat, burst and response.
+- The microarchitecture says that a host record ends in the last 11 bytes of
+  a stripe from an empty stripe as well only at one lane, for 4,041 to 4,052
+  payload bytes. It does so whenever the record with its 12 bytes of
+  overhead is 0 to 11 bytes short of a whole number of stripes (for example
+  8,105 to 8,116 payload bytes at one or two lanes). Only the one-lane case is
+  simulated (`sequencer_placement`).
 - Two cover bins of the gap cause crossed with the closed flag cannot be
   reached by the specification's rules (a closed stale epoch, an open
   dropped-at-media-fault entry) and are listed.
 - Timing after a global placement of the whole design fails at 96 MHz by
-  0.847 ns with 8 failing endpoints (`make synth`, after `repair_design`).
-  Every one is a start load of the stripe dealer (`gate_q`, `lanes_q`,
-  `mask_q`, `need_mask_q`) behind the stripe writer's `deal_start_q`, whose
-  fanout `repair_design` buffers as a chain of ten `sg13g2_buf_1` cells. The
-  same placement after `repair_timing`, which the layout flow also runs,
-  meets timing with +0.079 ns; the check stays on the stricter figure. The
-  timing changes in the lane engines (write queue with a registered ready,
-  status taken at the port), the dealer, the scanner (registered lane
-  readiness and quiet flag, parser step split), the framer and the sequencer
-  took the figure from -2.451 ns with 560 failing endpoints to -0.355 ns with
-  14 on an intermediate revision and -0.847 ns with 8 on the final one. The
-  scanner's parser (+0.079 ns) and the sequencer's position sums (+0.099 ns)
-  passed with little margin. The parser's CRC step has since been split so
-  that its register needs no byte count select, and the de-striper sends its
-  groups through a one-hot word pointer. Timed alone after a global placement
-  (`make synth TOP=<unit>`), the parser now keeps +1.306 ns against +0.730 ns
-  before, and the de-striper +2.836 ns against +0.910 ns. The whole design has
-  not been placed again since these changes. Replicating the dealer's start
-  register, or loading the dealer's pass registers from their own copy of the
-  launch, is the next step and has not been timed.
-- Layout: no unit has finished `make pnr` on the present RTL. Fifteen runs
-  started together on a loaded machine were still in global or detailed
-  routing when these results were taken, and the barrier tracker's run was
-  stopped because its RTL changed. After global routing every unit with a
-  figure has positive setup and hold slack (estimated parasitics). The
-  passing runs of `rfdr_regs`, `rfdr_lane_engine`, `rfdr_replay_dma` and
-  `rfdr_rings` are on the revision before the timing changes, with the ports
-  timed against the ideal clock. `make gate` ran on an intermediate
-  revision's netlist, not on the final one.
+  1.398 ns with 27 failing endpoints (`make synth`, after `repair_design`,
+  final RTL). The ten worst endpoints are the space manager's checkpoint
+  register (`ckpt_q`, -1.398 to -0.218 ns from the register file's write
+  data through the acceptance compare, whose enable `repair_design` buffers
+  as a chain). Behind them lie the framer's idle flag (-0.123 ns) and line
+  data (-0.080 ns), then the reset synchronizer to the APB response
+  (+0.188 ns), the scanner's parser to the de-striper's skid (+0.254 ns) and
+  the sequencer's dispatch to its head register (+0.410 ns). The same
+  placement after `repair_timing`, which the layout flow also runs, meets
+  timing with +0.188 ns, and the check stays on the stricter figure. The
+  dealer's start is now registered once per load group, and no dealer path
+  is among the failing ones (the stripe writer's worst is +0.728 ns). The
+  parser's CRC step and the sequencer's position sums are restructured
+  (+0.254 and +0.410 ns for those units now, from +0.079 and +0.099 ns). The
+  previous placement of the earlier RTL failed by 0.847 ns on the dealer's
+  start alone, and the two placements differ by about half a nanosecond on
+  unchanged logic (the framer passed before), so the placed figure is not
+  yet closed. Registering the checkpoint write in the space manager, as its
+  head and table writes are, is the next step and has not been timed.
+  Timed alone (`make synth TOP=<unit>`), the parser keeps +1.306 ns and the
+  de-striper +2.836 ns after their own placement, and the sequencer +1.432
+  ns.
+- The same placed run leaves 123 slew, load and fanout violations after
+  `repair_design` (`rules_by_unit.txt` of `make synth`). 112 are slew on the
+  staging macros' address and data inputs and 4 on the fetch DMA's reorder
+  macros, whose Liberty limit of 0.60 ns the long wires of a free whole-block
+  placement exceed; the unit layouts place these macros by hand beside their
+  drivers. The other 7 are `sg13g2_buf_1` cells that synthesis put behind
+  registers with 10 loads against the default fanout limit of 8 (in the
+  staging, fetch DMA, scanner, lane engine, framer and sequencer), which
+  `repair_design` did not split.
+- Layout: of the units that `make pnr` names, only `rfdr_regs` passes every
+  check on the present RTL. `rfdr_staging` routes with no DRC violation and
+  positive setup at both corners but fails hold at the slow corner by
+  0.093 ns (+0.012 ns at the fast corner), in its third attempt. The other
+  units have no `make pnr` result on the present RTL (see Measured results).
 - Stream byte positions cross 2^32 only in the unit testbenches. At the top
   level it takes 4 GiB of logging, about 690 million cycles. LSNs cross 2^32
   at the top level (`top_lsn_wrap_cut_*`).

@@ -60,11 +60,13 @@ memory in LSN order, with a list of the gaps it found.
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
 mutants and formal. The test command is `make test`. On a clean clone on
-8 cores it took 36 minutes: lint 10 s, elab 15 s, test 1,564 s, coverage
-13 s, mutants 443 s and formal 131 s, with a `make synth`, a gate-level run
-and fifteen layout runs beside it (load average 18 to 38). That run predates
-the space manager proof, whose six tasks alone took 230 s of `make formal`
-on a machine with a load average of about 25.
+8 cores, beside three layout runs at the lowest priority, it took 79 minutes:
+lint 9 s, elab 12 s, test 3,603 s, coverage 14 s, mutants 792 s and formal
+276 s (load average 5 to 22). That run ended with two failures, the scan CRC's
+elaboration-time functions counted as uncovered lines and the M45 miter
+without the dealer's new start copies, which were fixed after it and rerun on
+their own (`make coverage` on that run's data, and row M45). The test stage
+is longer than the 50 minutes CI aims at, see the known issues.
 
 ## Features
 
@@ -140,7 +142,11 @@ also a concurrent assertion that the unit testbenches run in Verilator.
 The planted-fault table (deliberate test bugs, applied to copies only) holds
 62 rows: 25 of the first draw, 24 of a second draw that takes one control and
 one datapath line from each of twelve units the first draw missed, and 13
-placed by hand for the new proofs. @MUTANTS@ No row is waived.
+placed by hand for the new proofs. In the last `make mutants` run 56 rows were
+caught by their test or proof and 5 proved equivalent (M08, M17, M43 and M46
+by miter, M30 by eqy). The M45 miter failed there and was proved after its
+relation was given the dealer's start copies. No row is
+waived.
 
 The idle-latency tests also report three cases that need a second program
 time (see the known issues), up to 3,986 cycles.
@@ -304,6 +310,10 @@ failing.
   positive setup at both corners but fails hold at the slow corner by
   0.093 ns (+0.012 ns at the fast corner), in its third attempt. The other
   units have no `make pnr` result on the present RTL (see Measured results).
+- CI took 79 minutes on 8 cores beside three layout runs, against the 50
+  it aims at. The test stage alone took 60 minutes, 27 of them building the
+  top-level testbench, and the loaded-latency tests that now run until 50 or
+  more barriers per lane count add about 850 s of simulation.
 - Stream byte positions cross 2^32 only in the unit testbenches. At the top
   level it takes 4 GiB of logging, about 690 million cycles. LSNs cross 2^32
   at the top level (`top_lsn_wrap_cut_*`).

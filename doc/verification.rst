@@ -764,7 +764,14 @@ an equivalence under that contract only.
      - 0
      - 3
      - 0
-     0
+     - 0
+   * - placed by hand for the proofs
+     - 13
+     - 0
+     - 13
+     - 0
+     - 0
+     - 0
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

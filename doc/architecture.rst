@@ -241,8 +241,9 @@ Stripes and lanes
 The stripe writer follows the record reports and ``wr_pos``. A stripe closes
 when the stream reaches its capacity or at the end of an end-of-burst record.
 A closed stripe is programmed when the space manager offers its location and
-every active lane engine is ready. All lanes start together, and the next
-stripe starts only after every lane has reported. The stripe is read from
+every active lane engine is ready. All lanes start together, and a stripe
+starts only after every lane has reported the one before it without a fail.
+The stripe is read from
 staging once, one line every two cycles at most, and its bytes are dealt with
 running counters into per-lane FIFOs of 32-bit beats, so every lane sends one
 beat a cycle from its first beat. The lane engine adds fill, computes the body
@@ -265,6 +266,58 @@ offer does not reach the dealer. The start is registered once for each group of
 the dealer's loads (staging reads, pass counters, lane count and masks, and the
 lane gates), because a single register drove over a hundred loads spread across
 the placed block.
+
+Stripes in series
+~~~~~~~~~~~~~~~~~
+
+A stripe is launched ahead, while the lanes are in the array time of the one
+before it, so that two stripes in series cost two program times and a few
+cycles. Once the dealer's pass of the running stripe has ended and the next
+stripe is sized, staged and offered a location, every active lane engine takes
+the next program command and the dealer deals its beats into the lane FIFOs,
+which fill to their depth and then hold the pass. The location is read from
+the offer when the command is built but taken only when the stripe starts,
+because a stripe that is dropped must leave the head where it was. The
+space manager keeps its offer unchanged until it is taken. Only a mode command
+or a HEAD write changes it otherwise, and both are accepted only while the log
+is quiesced or in media fault, when no stripe is held.
+
+Two lane engine inputs order the programs:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``prog_go``
+     - one-cycle pulse that starts the oldest command the lane has taken and
+       not started. The stripe writer sends it to every active lane once every
+       active lane has taken the stripe's command and the stripe before it,
+       if any, has been released without a fail. It takes the location in the
+       same cycle.
+   * - ``prog_drop``
+     - one-cycle pulse that discards every command the lane has taken and not
+       started, with no report
+
+A lane engine takes a command while it holds no command that has not started,
+so it holds at most one besides the program it runs. It starts a program only
+after ``prog_go`` and after its previous program has ended, and it loads the
+flash command as soon as the first beat is at its port, so the next program
+command follows the last status of the stripe before it within about five
+cycles. The lane looks up the held command's block while its current program
+is in array time, and again after a spare has replaced the current block,
+because the held stripe can lie in the same block.
+
+A program fail that takes a spare needs the running stripe's beats again on
+that lane. The stripe writer then withdraws the stripe dealt ahead. The dealer
+ends its pass, empties its line queue, window and every lane FIFO and drops the
+staging reads still owed. It then deals the running stripe to the failing lane
+and, after that pass, the stripe ahead again to every active lane
+from its first beat. The held commands stay where they are. A program that
+fails with no spare left, an erase fault or a media fault drops the stripe
+ahead. ``prog_drop`` goes to every lane, the dealer is withdrawn and the
+location is not taken. A lane-count change is accepted only while the stripe
+writer is idle, so no stripe is held then.
 
 The lane engine puts each beat into a two-entry queue ahead of the flash
 channel and registers the same beat for the body CRC, so the CRC runs a cycle

@@ -137,8 +137,13 @@ module rfdr_space_mgr
 
   // checkpoint
   ckpt_t                                     ckpt_q;
+  ckpt_t                                     ckpt;
   logic                                      ckpt_accept;
   logic                                      ckpt_current_q;
+  logic                                      ckpt_current;
+  logic                                      ckpt_take_q;
+  ckpt_t                                     ckpt_wdata_q;
+  logic                                      ckpt_leave_q;
   logic                                      erase_in_ckpt_segment;
   logic                                      erase_in_head_segment;
   logic                                      ckpt_in_head_segment;
@@ -274,11 +279,11 @@ module rfdr_space_mgr
 
   // the erase at the pointer is refused while the checkpoint's segment holds it, except for
   // the rest of the head's own segment when the checkpoint is behind the head in this lap
-  assign erase_in_ckpt_segment = same_segment(erase_ptr_q, ckpt_q.block, seg_mask);
+  assign erase_in_ckpt_segment = same_segment(erase_ptr_q, ckpt.block, seg_mask);
   assign erase_in_head_segment = same_segment(erase_ptr_q, head_q.block, seg_mask);
-  assign ckpt_in_head_segment = same_segment(ckpt_q.block, head_q.block, seg_mask);
-  assign ckpt_behind_head = (ckpt_q.block < head_q.block)
-      || ((ckpt_q.block == head_q.block) && ckpt_current_q);
+  assign ckpt_in_head_segment = same_segment(ckpt.block, head_q.block, seg_mask);
+  assign ckpt_behind_head = (ckpt.block < head_q.block)
+      || ((ckpt.block == head_q.block) && ckpt_current);
   assign refused = erase_in_ckpt_segment
       && !(erase_in_head_segment && ckpt_in_head_segment && ckpt_behind_head);
 
@@ -320,20 +325,20 @@ module rfdr_space_mgr
   // head away from, so the start also waits while the checkpoint lies between the head and it
   always_comb begin
     if (cand_q > head_q.block) begin
-      ckpt_skipped = (ckpt_q.block > head_q.block) && (ckpt_q.block < cand_q);
+      ckpt_skipped = (ckpt.block > head_q.block) && (ckpt.block < cand_q);
     end else if (cand_q < head_q.block) begin
-      ckpt_skipped = (ckpt_q.block > head_q.block) || (ckpt_q.block < cand_q);
+      ckpt_skipped = (ckpt.block > head_q.block) || (ckpt.block < cand_q);
     end else begin
       ckpt_skipped = 1'b0;
     end
-    if ((ckpt_q.block == head_q.block) && !ckpt_current_q && (cand_q != head_q.block)) begin
+    if ((ckpt.block == head_q.block) && !ckpt_current && (cand_q != head_q.block)) begin
       ckpt_skipped = 1'b1;
     end
   end
 
   assign cand_free = !ckpt_skipped && (!same_segment(
-      cand_q, ckpt_q.block, seg_mask
-  ) || ((cand_q == ckpt_q.block) && (ckpt_q.block == head_q.block) && ckpt_current_q));
+      cand_q, ckpt.block, seg_mask
+  ) || ((cand_q == ckpt.block) && (ckpt.block == head_q.block) && ckpt_current));
   assign mode_blocked = (mode_state_q == ModeCheck) && !cand_free;
 
   always_comb begin
@@ -461,35 +466,60 @@ module rfdr_space_mgr
   // checkpoint moves forward in ring order and never past the head. a checkpoint on the head
   // block from an earlier lap spans the whole ring, so any block is forward
   always_comb begin
-    if ((ckpt_q.block == head_q.block) && !ckpt_current_q) begin
+    if ((ckpt.block == head_q.block) && !ckpt_current) begin
       ckpt_accept = 1'b1;
-    end else if (ckpt_q.block <= head_q.block) begin
-      ckpt_accept = (ckpt_wdata_i.block >= ckpt_q.block) && (ckpt_wdata_i.block <= head_q.block);
+    end else if (ckpt.block <= head_q.block) begin
+      ckpt_accept = (ckpt_wdata_i.block >= ckpt.block) && (ckpt_wdata_i.block <= head_q.block);
     end else begin
-      ckpt_accept = (ckpt_wdata_i.block >= ckpt_q.block) || (ckpt_wdata_i.block <= head_q.block);
+      ckpt_accept = (ckpt_wdata_i.block >= ckpt.block) || (ckpt_wdata_i.block <= head_q.block);
     end
     if (ckpt_wdata_i.block > LastLogBlock) ckpt_accept = 1'b0;
   end
 
-  // a checkpoint on the head block counts as this lap's, so nothing is live, from reset on and
+  // The decision on a checkpoint write is registered with its data, and the write lands a cycle
+  // later to keep the compare out of the enable of the checkpoint. Until it lands, ckpt and
+  // ckpt_current forward it, so the ports and the erase and mode checks see no delay.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_take_q    <= 1'b0;
+      ckpt_refused_q <= 1'b0;
+    end else begin
+      ckpt_take_q    <= ckpt_wr_i && ckpt_accept;
+      ckpt_refused_q <= ckpt_wr_i && !ckpt_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ckpt_wr_i) begin
+      ckpt_wdata_q <= ckpt_wdata_i;
+      ckpt_leave_q <= leave_block;
+    end
+  end
+
+  // A checkpoint on the head block counts as this lap's, so nothing is live, from reset on and
   // after the head is written onto it. A checkpoint written as the head enters its block was
-  // named a lap earlier, so it leaves the ring full.
+  // named a lap earlier, so it leaves the ring full. head_q is already the head that the cycle
+  // of the write left behind.
+  assign ckpt = ckpt_take_q ? ckpt_wdata_q : ckpt_q;
+  assign ckpt_current = ckpt_take_q ? (ckpt_wdata_q.block == head_q.block) && !ckpt_leave_q
+      : ckpt_current_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ckpt_q         <= '0;
       ckpt_current_q <= 1'b1;
-      ckpt_refused_q <= 1'b0;
     end else begin
-      ckpt_refused_q <= ckpt_wr_i && !ckpt_accept;
-      if (ckpt_wr_i && ckpt_accept) begin
-        ckpt_q         <= ckpt_wdata_i;
-        ckpt_current_q <= (ckpt_wdata_i.block == head_d.block) && !leave_block;
-      end else if (mode_state_q == ModeArm) begin
-        ckpt_current_q <= cand_q == ckpt_q.block;
+      if (ckpt_take_q) begin
+        ckpt_q <= ckpt_wdata_q;
+      end
+      if (mode_state_q == ModeArm) begin
+        ckpt_current_q <= cand_q == ckpt.block;
       end else if (head_write_q) begin
-        ckpt_current_q <= head_wdata_q.block == ckpt_q.block;
+        ckpt_current_q <= head_wdata_q.block == ckpt.block;
       end else if (leave_block) begin
         ckpt_current_q <= 1'b0;
+      end else begin
+        ckpt_current_q <= ckpt_current;
       end
     end
   end
@@ -792,7 +822,7 @@ module rfdr_space_mgr
           seg_log2: seg_log2_q
       };
   assign head_o = head_write_q ? head_wdata_q : head_q;
-  assign ckpt_o = ckpt_q;
+  assign ckpt_o = ckpt;
   assign ckpt_refused_o = ckpt_refused_q;
   assign bad_block_o = bad_block_q;
   assign log_full_o = log_full_q;
@@ -833,6 +863,8 @@ module rfdr_space_mgr
   assert property (loc_valid_o |-> gen_active_q && ready_q != '0);
   assert property (step_start |-> lanes_idle);
   assert property (mode_state_q == ModeArm |-> (cand_q & GenerationMask) == '0);
+  assert property (ckpt_take_q |-> ckpt_wdata_q.block <= LastLogBlock);
+  assert property (ckpt_take_q |-> !ckpt_refused_q);
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_assert
     assert property (erase_valid_o[lane] && !erase_ready_i[lane] |=> erase_valid_o[lane] && $stable(

@@ -303,7 +303,7 @@ module rfdr_space_mgr_formal
 
   assign head_block   = dut.head_q.block;
   assign head_page    = dut.head_q.page;
-  assign ckpt_block   = dut.ckpt_q.block;
+  assign ckpt_block   = dut.ckpt.block;
   assign ahead        = 32'(check.ahead_now);
   assign ready        = 32'(dut.ready_q);
   assign ckpt_offset  = 32'(ckpt_block & dut.seg_mask);
@@ -369,7 +369,7 @@ module rfdr_space_mgr_formal
         assert (ahead <= LogBlocks);
         assert (32'(ckpt_block) + ahead == 32'(head_block)
                 || 32'(ckpt_block) + ahead == 32'(head_block) + LogBlocks);
-        assert (dut.ckpt_current_q == (ahead == 0));
+        assert (dut.ckpt_current == (ahead == 0));
 
         // the erase-ahead stays short of the checkpoint's segment one lap on
         if (dut.gen_active_q) begin

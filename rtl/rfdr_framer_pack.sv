@@ -49,6 +49,8 @@ module rfdr_framer_pack
   // line buffer
   logic     [     LineBits-1:0] line_data_q;
   logic     [    LineBytes-1:0] line_mask_q;
+  logic                         line_empty_q;
+  logic                         line_load;
   line_t                        line_number_q;
   pos_t                         fill_q;
   logic                         line_rec_end_q;
@@ -120,7 +122,7 @@ module rfdr_framer_pack
       gap_q <= 1'b0;
     end else if (placed_take) begin
       gap_q <= seg_valid_i && gap_next;
-    end else if (gap_q && (line_mask_q == '0 || write_free)) begin
+    end else if (gap_q && (line_empty_q || write_free)) begin
       gap_q <= 1'b0;
     end
   end
@@ -155,7 +157,7 @@ module rfdr_framer_pack
     jump      = 1'b0;
     if (placed_valid_q) begin
       if (gap_q) begin
-        if (line_mask_q != '0) begin
+        if (!line_empty_q) begin
           emit     = write_free;
           emit_end = placed_pos_q;
         end else begin
@@ -168,36 +170,50 @@ module rfdr_framer_pack
         emit_line = placed_line_q;
         emit_end  = placed_line_end_q;
       end
-    end else if (line_mask_q != '0 && line_rec_end_q && write_free) begin
+    end else if (!line_empty_q && line_rec_end_q && write_free) begin
       emit = 1'b1;
     end
   end
 
+  // The empty flag mirrors line_mask_q == '0 from flops, for the idle flag and the emit
+  // decisions. A placed segment holds at least one byte, so a merged mask is never empty.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_mask_q    <= '0;
+      line_empty_q   <= 1'b1;
       line_rec_end_q <= 1'b0;
       fill_q         <= '0;
     end else begin
       if (gap_q) begin
-        if (line_mask_q == '0 || write_free) begin
-          line_mask_q <= '0;
-          fill_q      <= placed_pos_q;
+        if (line_empty_q || write_free) begin
+          line_mask_q  <= '0;
+          line_empty_q <= 1'b1;
+          fill_q       <= placed_pos_q;
         end
       end else if (placed_valid_q && placed_take) begin
         line_mask_q    <= completes_q ? {24'd0, overflow_mask} : merged_mask;
+        line_empty_q   <= completes_q && (overflow_mask == '0);
         line_rec_end_q <= placed_end_q;
         fill_q         <= placed_next_q;
       end else if (emit) begin
-        line_mask_q <= '0;
+        line_mask_q  <= '0;
+        line_empty_q <= 1'b1;
       end
     end
   end
 
+  // Only the low word of the line waits for the write register. The rest of the line takes the
+  // merge whenever a segment is placed, because a merge that is not taken is made again with the
+  // same bytes, and the bytes left behind by a completed line are outside its mask.
+  assign line_load = placed_valid_q && !gap_q;
+
   always_ff @(posedge clk_i) begin
-    if (placed_valid_q && !gap_q && placed_take) begin
-      line_data_q   <= completes_q ? {192'd0, overflow_data} : merged_data;
-      line_number_q <= completes_q ? placed_line_q + line_t'(1) : placed_line_q;
+    if (line_load && placed_take) begin
+      line_data_q[63:0] <= completes_q ? overflow_data : merged_data[63:0];
+      line_number_q     <= completes_q ? placed_line_q + line_t'(1) : placed_line_q;
+    end
+    if (line_load) begin
+      line_data_q[LineBits-1:64] <= merged_data[LineBits-1:64];
     end
   end
 
@@ -239,7 +255,7 @@ module rfdr_framer_pack
   assign stg_valid_o = write_valid_q;
   assign stg_o       = write_q;
   assign wr_pos_o    = wr_pos_q;
-  assign idle_o      = !placed_valid_q && line_mask_q == '0 && !write_valid_q;
+  assign idle_o      = !placed_valid_q && line_empty_q && !write_valid_q;
 
   // assertions
   default clocking @(posedge clk_i);
@@ -256,6 +272,7 @@ module rfdr_framer_pack
   assert property (placed_valid_q && !gap_q && line_mask_q != '0 |-> line_number_q == placed_line_q);
   assert property (placed_valid_q && !gap_q |-> (line_mask_q & shifted_mask) == '0);
   assert property (emit |-> emit_mask != '0);
+  assert property (line_empty_q == (line_mask_q == '0));
   assert property (gap_q |-> $signed(placed_pos_q - fill_q) > 0);
   assert property ($signed(wr_pos_q - $past(wr_pos_q)) >= 0);
   assert property ($signed(fill_q - wr_pos_q) >= 0);

@@ -209,7 +209,13 @@ same cycle either. Lines complete at most every fourth cycle, so the empty
 register costs no rate. The packer decides whether a segment leaves a gap
 behind the fill point (after an end-of-burst record) and whether it completes
 its line as it takes the segment, and keeps both in flops, so the line and
-write registers never wait on a position compare. In the same way the word
+write registers never wait on a position compare. Only the first word of the
+line register waits for the write register. The other words take the merged
+bytes whenever a segment is placed, because a merge that is not taken is made
+again from the same bytes, and whatever a completed line leaves behind lies
+outside the new line's mask. A flag kept beside the line mask tells whether
+the line is empty, so the idle flag and the emit decision need no reduction of
+the mask. In the same way the word
 builder works out on entry whether a payload reaches past its first host beat,
 and compares the bytes left a word ahead, so the payload handshake waits on no
 length compare. The record report and the completion compare the head of their
@@ -438,7 +444,12 @@ its result is used once the table and the pointer have held for two cycles.
 The refusal of the erase at the pointer is registered too, so an erase starts
 a cycle after anything that can change it. Firmware writes to the table and
 to the head are registered in the space manager and land a cycle after their
-pulse, and its table read port and head output show them in that cycle. The
+pulse, and its table read port and head output show them in that cycle. A
+checkpoint write is judged in the cycle of its pulse against the head and
+checkpoint of that cycle, and only the decision and the data are registered.
+The checkpoint register is loaded a cycle later, and until then the checkpoint
+output and the erase and mode checks take the new checkpoint from that
+register, so the compare never drives the register's enable. The
 spares in use are kept as
 a bitmap per lane, set on an allocation and rebuilt from the entries of the
 lane that firmware writes, so the spare list needs no compare of its own. An

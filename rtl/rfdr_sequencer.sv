@@ -59,6 +59,9 @@ module rfdr_sequencer
   localparam int unsigned BlockKib = Cfg.PagesPerBlock * PageBytes / 1024;
   localparam int unsigned LsnSplit = $bits(lsn_t) / 2;
 
+  typedef logic [LsnSplit:0] lsn_low_t;
+  typedef logic [$bits(lsn_t)-LsnSplit-1:0] lsn_high_t;
+
   function automatic logic segment_ok(input logic [15:0] segment_kib);
     logic ok;
     ok = 1'b0;
@@ -68,15 +71,6 @@ module rfdr_sequencer
       end
     end
     return ok;
-  endfunction
-
-  // lsn_wdata_i arrives late in the cycle, so each bit's borrow is a reduction of its own
-  function automatic lsn_t minus_one(input lsn_t value);
-    lsn_t result;
-    for (int unsigned k = 0; k < $bits(lsn_t); k++) begin
-      result[k] = value[k] ^ ~|(value & lsn_t'((64'd1 << k) - 64'd1));
-    end
-    return result;
   endfunction
 
   function automatic pos_t align_line(input pos_t pos);
@@ -119,8 +113,8 @@ module rfdr_sequencer
   // log state
   lsn_t next_lsn_q;
   lsn_t last_lsn_q;
-  logic [LsnSplit:0] lsn_low_next_q;
-  logic [$bits(lsn_t)-LsnSplit-1:0] lsn_high_next_q;
+  lsn_low_t lsn_low_next_q;
+  lsn_high_t lsn_high_next_q;
   lsn_t lsn_after;
   logic has_cover_q;
   pos_t cover_end_q;
@@ -407,15 +401,14 @@ module rfdr_sequencer
       lsn_low_next_q  <= '0;
       lsn_high_next_q <= '0;
     end else begin
-      lsn_low_next_q  <= {1'b0, next_lsn_q[LsnSplit-1:0]} + 1'b1;
-      lsn_high_next_q <= next_lsn_q[$bits(lsn_t)-1:LsnSplit] + 1'b1;
+      lsn_low_next_q  <= lsn_low_t'(split_low(word_t'(next_lsn_q), word_t'(1), LsnSplit));
+      lsn_high_next_q <= lsn_high_t'(increment(word_t'(next_lsn_q) >> LsnSplit));
     end
   end
 
-  assign lsn_after = {
-    lsn_low_next_q[LsnSplit] ? lsn_high_next_q : next_lsn_q[$bits(lsn_t)-1:LsnSplit],
-    lsn_low_next_q[LsnSplit-1:0]
-  };
+  assign lsn_after = lsn_t'(split_join(
+      word_t'(lsn_low_next_q), word_t'(next_lsn_q) >> LsnSplit, word_t'(lsn_high_next_q), LsnSplit
+  ));
 
   // lsn register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -426,7 +419,8 @@ module rfdr_sequencer
       cover_end_q <= '0;
     end else if (lsn_wr_i) begin
       next_lsn_q  <= lsn_wdata_i;
-      last_lsn_q  <= minus_one(lsn_wdata_i);
+      // lsn_wdata_i arrives late in the cycle, hence the decrement with a reduction per bit
+      last_lsn_q  <= lsn_t'(decrement(word_t'(lsn_wdata_i)));
       has_cover_q <= 1'b0;
     end else if (dispatch.append) begin
       next_lsn_q  <= lsn_after;

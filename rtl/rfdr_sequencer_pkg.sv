@@ -8,6 +8,43 @@ package rfdr_sequencer_pkg;
   typedef logic signed [RoomWidth-1:0] room_t;
   typedef logic [SizeWidth-1:0] size_t;
 
+  // split sums
+  localparam int unsigned WordWidth = $bits(lsn_t) > $bits(pos_t) ? $bits(lsn_t) : $bits(pos_t);
+
+  typedef logic [WordWidth-1:0] word_t;
+
+  // A sum with a late operand is taken in two halves. The low half is summed with its carry out,
+  // the upper half is kept both as it stands and incremented, and the carry picks between them.
+  // Each caller places its registers between these steps where its own timing needs them.
+  function automatic word_t low_mask(input int unsigned split);
+    return (word_t'(1) << split) - word_t'(1);
+  endfunction
+
+  // low halves summed, the carry out in bit split
+  function automatic word_t split_low(input word_t value, input word_t addend,
+                                      input int unsigned split);
+    return (value & low_mask(split)) + (addend & low_mask(split));
+  endfunction
+
+  // each bit's carry is a reduction of its own, so a late input bit passes few gates
+  function automatic word_t increment(input word_t value);
+    word_t result;
+    for (int unsigned k = 0; k < WordWidth; k++) begin
+      result[k] = value[k] ^ (&(value | ~low_mask(k)));
+    end
+    return result;
+  endfunction
+
+  function automatic word_t decrement(input word_t value);
+    return ~increment(~value);
+  endfunction
+
+  // high and high_next are the upper half as it stands and incremented, shifted down to bit 0
+  function automatic word_t split_join(input word_t low, input word_t high, input word_t high_next,
+                                       input int unsigned split);
+    return ((low[split] ? high_next : high) << split) | (low & low_mask(split));
+  endfunction
+
   typedef enum logic [2:0] {
     KindAppend,
     KindDurable,

@@ -1,9 +1,7 @@
 module rfdr_sequencer_stream
   import rfdr_pkg::*;
-#(
-    localparam int unsigned RoomWidth = 18,
-    localparam int unsigned SizeWidth = 17
-) (
+  import rfdr_sequencer_pkg::*;
+(
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        put_append_i,
@@ -38,11 +36,9 @@ module rfdr_sequencer_stream
   localparam int unsigned WideWidth = RoomWidth + 2;
   localparam int unsigned CapacityWidth = $clog2(MaxLanes * UnitBodyBytes + 1);
   localparam int unsigned SpanWidth = CapacityWidth + 1;
-  localparam int unsigned HighWidth = $bits(pos_t) - SpanWidth;
   localparam int unsigned SumSplit = SizeWidth;
   localparam int unsigned SumHighWidth = $bits(pos_t) - SumSplit;
 
-  typedef logic signed [RoomWidth-1:0] room_t;
   typedef logic signed [WideWidth-1:0] wide_t;
   typedef logic [CapacityWidth-1:0] capacity_t;
   typedef logic [SumSplit:0] low_sum_t;
@@ -63,24 +59,18 @@ module rfdr_sequencer_stream
     return pos & ~pos_t'(LineBytes - 1);
   endfunction
 
-  // prog_pos comes late in the cycle, so the upper bits are incremented beside the low sum and
-  // picked by its carry
+  // prog_pos comes late in the cycle, so the whole split sum is taken in the same cycle
   function automatic pos_t add_span(input pos_t pos, input logic [SpanWidth-1:0] span);
-    logic [  SpanWidth:0] low;
-    logic [HighWidth-1:0] high;
-    logic [HighWidth-1:0] high_next;
-    low  = {1'b0, pos[SpanWidth-1:0]} + {1'b0, span};
-    high = pos[$bits(pos_t)-1:SpanWidth];
-    for (int unsigned k = 0; k < HighWidth; k++) begin
-      high_next[k] = high[k] ^ (&(high | ~HighWidth'((1 << k) - 1)));
-    end
-    return {low[SpanWidth] ? high_next : high, low[SpanWidth-1:0]};
+    word_t high;
+    high = word_t'(pos) >> SpanWidth;
+    return pos_t'(split_join(
+        split_low(word_t'(pos), word_t'(span), SpanWidth), high, increment(high), SpanWidth
+    ));
   endfunction
 
   // low half of a record end, with its carry into the upper half
-  function automatic low_sum_t low_sum(input logic [SumSplit-1:0] low,
-                                       input logic [SumSplit-1:0] addend);
-    return {1'b0, low} + {1'b0, addend};
+  function automatic low_sum_t low_sum(input pos_t pos, input word_t addend);
+    return low_sum_t'(split_low(word_t'(pos), addend, SumSplit));
   endfunction
 
   function automatic low_sum_t align_low(input low_sum_t sum);
@@ -90,7 +80,7 @@ module rfdr_sequencer_stream
   // the upper half of a record end, picked by the carry of the low half
   function automatic pos_t join_sum(input low_sum_t low, input sum_high_t high,
                                     input sum_high_t high_next);
-    return {low[SumSplit] ? high_next : high, low[SumSplit-1:0]};
+    return pos_t'(split_join(word_t'(low), word_t'(high), word_t'(high_next), SumSplit));
   endfunction
 
   function automatic logic reached(input pos_t pos, input pos_t target);
@@ -124,7 +114,6 @@ module rfdr_sequencer_stream
   low_sum_t line_low_q;
   low_sum_t header_low_q;
   sum_high_t high_next_q;
-  logic [SumSplit-1:0] seq_low;
   sum_high_t seq_high;
   pos_t append_end;
   pos_t abort_end;
@@ -170,7 +159,7 @@ module rfdr_sequencer_stream
   logic commit_close_q;
   logic header_ok_q;
 
-  assign {seq_high, seq_low} = seq_pos_q;
+  assign seq_high = seq_pos_q[$bits(pos_t)-1:SumSplit];
 
   // Every dispatch follows a cycle in which neither the open stripe nor the head moved, so the
   // record ends and rooms are summed a cycle ahead and a put only selects among registers. The
@@ -191,13 +180,13 @@ module rfdr_sequencer_stream
       fixed_room_q    <= '0;
       mode_capacity_q <= capacity_of(3'd1);
     end else begin
-      append_low_q    <= low_sum(seq_low, head_size_i);
-      abort_low_q     <= low_sum(seq_low, SumSplit'(AbortBytes));
-      fixed_low_q     <= low_sum(seq_low, SumSplit'(RecOverhead));
-      eob_low_q       <= align_low(low_sum(seq_low, SumSplit'(RecOverhead + LineBytes - 1)));
-      line_low_q      <= align_low(low_sum(seq_low, SumSplit'(LineBytes - 1)));
-      header_low_q    <= low_sum(seq_low, SumSplit'(HeaderBytes));
-      high_next_q     <= seq_high + 1'b1;
+      append_low_q    <= low_sum(seq_pos_q, word_t'(head_size_i));
+      abort_low_q     <= low_sum(seq_pos_q, word_t'(AbortBytes));
+      fixed_low_q     <= low_sum(seq_pos_q, word_t'(RecOverhead));
+      eob_low_q       <= align_low(low_sum(seq_pos_q, word_t'(RecOverhead + LineBytes - 1)));
+      line_low_q      <= align_low(low_sum(seq_pos_q, word_t'(LineBytes - 1)));
+      header_low_q    <= low_sum(seq_pos_q, word_t'(HeaderBytes));
+      high_next_q     <= sum_high_t'(increment(word_t'(seq_high)));
       append_room_q   <= room_q - room_t'(head_size_i);
       abort_room_q    <= room_q - room_t'(AbortBytes);
       fixed_room_q    <= room_q - room_t'(RecOverhead);

@@ -173,6 +173,7 @@ module rfdr_scan_parse
   logic                    next_len_ok;
   logic                    next_in_order;
   logic                    next_bad;
+  logic                    next_replay;
   logic                    hdr_bad_q;
   logic                    hdr_replay_ok_q;
   logic                    hdr_replay_go_q;
@@ -214,11 +215,12 @@ module rfdr_scan_parse
   // lsn order is taken from registers that only a step, a restart or a start can change, and
   // each of these holds the header step off for a cycle.
   assign next_bad = !next_len_ok || !(!field_valid_q || jump_q || next_in_order);
+  assign next_replay = (next_host || (next_type == RecAbort)) && !next_bad;
 
   always_ff @(posedge clk_i) begin
-    hdr_bad_q <= next_bad;
-    hdr_replay_ok_q <= (next_host || (next_type == RecAbort)) && !next_bad;
-    hdr_replay_go_q <= (next_host || (next_type == RecAbort)) && !next_bad && !hdr_dec.uncorrectable;
+    hdr_bad_q       <= next_bad;
+    hdr_replay_ok_q <= next_replay;
+    hdr_replay_go_q <= next_replay && !hdr_dec.uncorrectable;
   end
 
   // gap entries go out one cycle after the record step that found them

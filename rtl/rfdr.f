@@ -1,6 +1,7 @@
 rtl/rfdr_pkg.sv
 rtl/rfdr_scan_pkg.sv
 rtl/rfdr_sequencer_pkg.sv
+rtl/rfdr_crc_pkg.sv
 rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv
 rtl/rfdr_reset_sync.sv

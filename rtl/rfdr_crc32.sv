@@ -1,4 +1,6 @@
-module rfdr_crc32 #(
+module rfdr_crc32
+  import rfdr_crc_pkg::*;
+#(
     parameter  int unsigned Bytes      = 8,
     localparam int unsigned CountWidth = $clog2(Bytes + 1)
 ) (
@@ -11,18 +13,7 @@ module rfdr_crc32 #(
     output logic [          31:0] crc_o
 );
 
-  localparam logic [31:0] Polynomial = 32'hEDB8_8320;
   localparam int unsigned DataBits = 8 * Bytes;
-
-  // one byte of zeros through the reflected register
-  function automatic logic [31:0] zero_byte(input logic [31:0] value);
-    logic [31:0] result;
-    result = value;
-    for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
-      result = (result >> 1) ^ (result[0] ? Polynomial : 32'd0);
-    end
-    return result;
-  endfunction
 
   // The update is linear, so each result bit is the parity of a constant selection of state and
   // data bits, which gives one balanced xor tree per bit. A data bit of byte b over count bytes
@@ -30,7 +21,6 @@ module rfdr_crc32 #(
   // zero-byte chains a word or one count at a time, because a function that fills the whole
   // table bit by bit takes minutes to elaborate at 32 bytes.
   typedef logic [7:0][Bytes-1:0][31:0] data_chain_t;
-  typedef logic [31:0][31:0] state_rows_t;
 
   function automatic data_chain_t make_data_chain();
     data_chain_t chain;
@@ -46,17 +36,6 @@ module rfdr_crc32 #(
   endfunction
 
   localparam data_chain_t DataChain = make_data_chain();
-
-  function automatic state_rows_t state_rows(input int unsigned count);
-    state_rows_t rows;
-    for (int unsigned i = 0; i < 32; i++) begin
-      logic [31:0] column;
-      column = 32'd1 << i;
-      for (int unsigned step = 0; step < count; step++) column = zero_byte(column);
-      for (int unsigned j = 0; j < 32; j++) rows[j][i] = column[j];
-    end
-    return rows;
-  endfunction
 
   // the row over count bytes is the full-width row without its first Bytes - count bytes
   function automatic logic [31:0][DataBits-1:0] make_data_rows();
@@ -94,7 +73,7 @@ module rfdr_crc32 #(
   logic [31:0] restart_term;
 
   for (genvar count = 1; count <= Bytes; count++) begin : g_count
-    localparam state_rows_t StateRows = state_rows(count);
+    localparam rows_t StateRows = zero_rows(count, 1'b0);
 
     for (genvar result_bit = 0; result_bit < 32; result_bit++) begin : g_bit
       localparam logic [DataBits-1:0] CountRow = DataRows[result_bit] >> (8 * (Bytes - count));

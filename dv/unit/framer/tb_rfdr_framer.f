@@ -1,6 +1,7 @@
 --timing
 -LDFLAGS -lz
 rtl/rfdr_pkg.sv
+rtl/rfdr_crc_pkg.sv
 rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv
 rtl/rfdr_crc32.sv

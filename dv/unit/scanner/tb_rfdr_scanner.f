@@ -4,6 +4,7 @@ dv/tb/rfdr_tb.vlt
 dv/unit/scanner/tb_rfdr_scanner.vlt
 rtl/rfdr_pkg.sv
 rtl/rfdr_scan_pkg.sv
+rtl/rfdr_crc_pkg.sv
 rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv
 rtl/rfdr_ram_1p.sv

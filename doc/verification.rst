@@ -479,7 +479,10 @@ that keeps only the tracked beat's word and returns a free value for every
 other address. The same rules are concurrent assertions of
 ``rfdr_fetch_dma_check`` and ``rfdr_replay_dma_check``, which the unit
 testbenches instantiate, and which check every beat, burst and response
-rather than tracked ones.
+rather than tracked ones. The burst rules of the address channel are one
+checker, ``rfdr_axi_burst_check``, which both harnesses and both checkers
+instantiate. It asserts them as immediate assertions in the proofs and as
+concurrent ones in simulation.
 
 Both DMA proofs are bounded. Their ``bmc`` tasks search the first 9
 (fetch) and 11 (replay) cycles after reset for a counterexample, and their
@@ -598,8 +601,10 @@ result is missing or older than their sources) and requires 90% of the lines
 and of the branches, in every RTL file and in total. A missing data file, an
 unparsed line of the data, a figure below 90% or an exclusion that matches
 nothing fails the target. Exclusions are listed with their reasons in
-``dv/coverage_exclusions.list``. The CRC table functions of ``rfdr_crc32`` are
-excluded because they run only at elaboration.
+``dv/coverage_exclusions.list``. The CRC table functions of ``rfdr_crc32`` and
+``rfdr_scan_crc`` are excluded because they run only at elaboration. The
+functions the two share are placed in ``rfdr_crc_pkg``, and Verilator gives
+package functions no line points, so that package needs no exclusion.
 
 Every bin of the cover points below must be hit. A bin that no test reaches yet
 is listed in ``dv/known_issues.list`` as ``coverage:<bin>`` with its reason, and

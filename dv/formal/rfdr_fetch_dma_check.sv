@@ -130,16 +130,20 @@ module rfdr_fetch_dma_check
     end
   end
 
+  rfdr_axi_burst_check u_ar_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ar_valid_i),
+      .ready_i(ar_ready_i),
+      .ax_i   (ar_i)
+  );
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
-  // bursts: INCR of 8-byte beats, at most 32, inside a 4 KiB page, held until taken
-  assert property (ar_valid_i |-> ar_i.len < 8'd32 && ar_i.addr[2:0] == 3'b000);
-  assert property (ar_valid_i |-> 10'(ar_i.addr[11:3]) + 10'(ar_i.len) < 10'd512);
-  assert property (ar_valid_i |-> ar_i.size == 3'd3 && ar_i.burst == 2'b01);
+  // payload ids and the descriptor read's own
   assert property (ar_valid_i |-> ar_payload || ar_i.id == AxiIdDescRead);
-  assert property (ar_valid_i && !ar_ready_i |=> ar_valid_i && $stable(ar_i));
 
   // one payload burst per id in flight, so no more than Ids
   assert property (ar_take && ar_payload |-> !busy_q[ar_i.id[2:0]]);

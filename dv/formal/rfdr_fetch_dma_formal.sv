@@ -81,32 +81,25 @@ module rfdr_fetch_dma_formal
       .idle_o           (idle)
   );
 
-  // reset in the first cycle, and at any later cycle
-  logic initial_q = 1'b1;
-  logic reset_seen_q = 1'b0;
+  // reset and quiet counter
+  logic reset_seen;
 
-  always_ff @(posedge clk_i) begin
-    initial_q <= 1'b0;
-    if (!initial_q && !rst_ni) reset_seen_q <= 1'b1;
-  end
+  rfdr_formal_reset u_reset (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .first_cycle_o(),
+      .reset_seen_o (reset_seen)
+  );
 
-  // The quiet counter is cut to a free value by the proof script, because no search reaches
-  // past 1,024 cycles. It is held high from reset until it first falls, and low from then on.
-  logic quiet_over_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quiet_over_q <= 1'b0;
-    end else if (!dut.quiet) begin
-      quiet_over_q <= 1'b1;
-    end
-  end
+  rfdr_formal_quiet u_quiet (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .running_i(dut.running_q),
+      .quiet_i  (dut.quiet)
+  );
 
   // clients: nonzero payloads, descriptor batches of 1 to 8 within a 4 KiB page
   always_comb begin
-    if (initial_q) assume (!rst_ni);
-    if (quiet_over_q) assume (!dut.quiet);
-    if (!dut.running_q) assume (dut.quiet);
     if (pay_cmd_valid_i) assume (pay_cmd_i.len != '0);
     if (desc_rd_valid_i) begin
       assume (desc_rd_i.count >= 4'd1 && desc_rd_i.count <= 4'd8);
@@ -278,15 +271,18 @@ module rfdr_fetch_dma_formal
   end
 
   // properties
+  rfdr_axi_burst_check u_ar_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(ar_valid),
+      .ready_i(ar_ready_i),
+      .ax_i   (ar)
+  );
+
   always_comb begin
     if (rst_ni) begin
-      // bursts: INCR of 8-byte beats, at most 32, inside a 4 KiB page, ids 0 to Ids - 1 and 8
+      // ids 0 to Ids - 1 and 8
       if (ar_valid) begin
-        assert (ar.len < 8'd32);
-        assert (ar.addr[2:0] == 3'b000);
-        assert (10'(ar.addr[11:3]) + 10'(ar.len) < 10'd512);
-        assert (ar.size == 3'd3 && ar.burst == 2'b01);
-        assert (ar.lock == 1'b0 && ar.cache == '0 && ar.prot == '0 && ar.qos == '0);
         assert (ar_payload || ar.id == AxiIdDescRead);
         assert (!dut.quiet);
       end
@@ -309,12 +305,6 @@ module rfdr_fetch_dma_formal
         assert (!(dut.rob_write && dut.rob_write_addr == watch_slot));
         assert (!(dut.drain_clear_q && dut.drain_clear_addr_q == watch_slot));
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!initial_q && rst_ni && $past(rst_ni)) begin
-      if ($past(ar_valid && !ar_ready_i)) assert (ar_valid && ar == $past(ar));
     end
   end
 
@@ -342,7 +332,7 @@ module rfdr_fetch_dma_formal
       cover (later_first);
       cover (pay_take && watch_q && delivered_q == watch_index_q && watch_last_q);
       cover (pay_take && watch_q && delivered_q == watch_index_q && watch_err_q);
-      cover (pay_take && watch_q && delivered_q == watch_index_q && reset_seen_q);
+      cover (pay_take && watch_q && delivered_q == watch_index_q && reset_seen);
       cover (watch_q && watch_written_q && !watch_drained_q && dut.rob_write);
     end
   end

@@ -14,7 +14,7 @@ cover: depth 14
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top rfdr_replay_dma_formal rfdr_pkg.sv rfdr_fifo.sv rfdr_skid.sv rfdr_replay_dma.sv rfdr_replay_dma_formal.sv
+read_slang -D FORMAL --top rfdr_replay_dma_formal rfdr_pkg.sv rfdr_fifo.sv rfdr_skid.sv rfdr_replay_dma.sv rfdr_formal_reset.sv rfdr_formal_quiet.sv rfdr_axi_burst_check.sv rfdr_replay_dma_formal.sv
 prep -top rfdr_replay_dma_formal
 cutpoint w:dut.quiet_count_q
 
@@ -23,4 +23,7 @@ cutpoint w:dut.quiet_count_q
 ../../rtl/rfdr_fifo.sv
 ../../rtl/rfdr_skid.sv
 ../../rtl/rfdr_replay_dma.sv
+rfdr_formal_reset.sv
+rfdr_formal_quiet.sv
+rfdr_axi_burst_check.sv
 rfdr_replay_dma_formal.sv

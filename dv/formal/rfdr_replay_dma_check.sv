@@ -98,16 +98,20 @@ module rfdr_replay_dma_check
     end
   end
 
+  rfdr_axi_burst_check u_aw_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(aw_valid_i),
+      .ready_i(aw_ready_i),
+      .ax_i   (aw_i)
+  );
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
-  // bursts: INCR of 8-byte beats, at most 32, inside a 4 KiB page, held until taken
-  assert property (aw_valid_i |-> aw_i.len < 8'd32 && aw_i.addr[2:0] == 3'b000);
-  assert property (aw_valid_i |-> 10'(aw_i.addr[11:3]) + 10'(aw_i.len) < 10'd512);
-  assert property (aw_valid_i |-> aw_i.size == 3'd3 && aw_i.burst == 2'b01);
+  // write ids, and write data held until taken
   assert property (aw_valid_i |-> aw_i.id == AxiIdCplWrite || aw_i.id == AxiIdScanWrite);
-  assert property (aw_valid_i && !aw_ready_i |=> aw_valid_i && $stable(aw_i));
   assert property (w_valid_i && !w_ready_i |=> w_valid_i && $stable(w_i));
 
   // AWLEN + 1 beats a burst, WLAST on the last

@@ -70,35 +70,35 @@ module rfdr_replay_dma_formal
       .idle_o            (idle)
   );
 
-  // reset in the first cycle, and at any later cycle
-  logic initial_q = 1'b1;
-  logic reset_seen_q = 1'b0;
-
-  always_ff @(posedge clk_i) begin
-    initial_q <= 1'b0;
-    if (!initial_q && !rst_ni) reset_seen_q <= 1'b1;
-  end
-
-  // The quiet counter is cut to a free value by the proof script, because no search reaches
-  // past 1,024 cycles. It is held high from reset until it first falls, and low from then on.
-  logic quiet_over_q;
+  // reset and quiet counter
+  logic first_cycle;
+  logic reset_seen;
   logic running_q;
+
+  rfdr_formal_reset u_reset (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .first_cycle_o(first_cycle),
+      .reset_seen_o (reset_seen)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quiet_over_q <= 1'b0;
-      running_q    <= 1'b0;
+      running_q <= 1'b0;
     end else begin
       running_q <= 1'b1;
-      if (!dut.quiet) quiet_over_q <= 1'b1;
     end
   end
 
+  rfdr_formal_quiet u_quiet (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .running_i(running_q),
+      .quiet_i  (dut.quiet)
+  );
+
   // clients send 8-byte aligned commands
   always_comb begin
-    if (initial_q) assume (!rst_ni);
-    if (quiet_over_q) assume (!dut.quiet);
-    if (!running_q) assume (dut.quiet);
     for (int unsigned client = 0; client < Clients; client++) begin
       if (cmd_valid_i[client]) assume (cmd_i[client].addr[2:0] == 3'b000);
     end
@@ -227,15 +227,18 @@ module rfdr_replay_dma_formal
   end
 
   // properties
+  rfdr_axi_burst_check u_aw_check (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(aw_valid),
+      .ready_i(aw_ready_i),
+      .ax_i   (aw)
+  );
+
   always_comb begin
     if (rst_ni) begin
-      // bursts: INCR of 8-byte beats, at most 32, inside a 4 KiB page, on ids 9 and 10
+      // ids 9 and 10
       if (aw_valid) begin
-        assert (aw.len < 8'd32);
-        assert (aw.addr[2:0] == 3'b000);
-        assert (10'(aw.addr[11:3]) + 10'(aw.len) < 10'd512);
-        assert (aw.size == 3'd3 && aw.burst == 2'b01);
-        assert (aw.lock == 1'b0 && aw.cache == '0 && aw.prot == '0 && aw.qos == '0);
         assert (aw.id == AxiIdCplWrite || aw.id == AxiIdScanWrite);
         assert (!dut.quiet);
       end
@@ -264,8 +267,7 @@ module rfdr_replay_dma_formal
   end
 
   always_ff @(posedge clk_i) begin
-    if (!initial_q && rst_ni && $past(rst_ni)) begin
-      if ($past(aw_valid && !aw_ready_i)) assert (aw_valid && aw == $past(aw));
+    if (!first_cycle && rst_ni && $past(rst_ni)) begin
       if ($past(w_valid && !w_ready_i)) assert (w_valid && w == $past(w));
     end
   end
@@ -282,7 +284,7 @@ module rfdr_replay_dma_formal
              watch_need_q == 16'd2 && watch_cmd_q == 16'd0);
       cover (rsp_valid[1] && rsps_q[1] == 16'd1 && bursts_q[1] == 16'd1 && cmds_q[1] == 16'd2);
       cover (aw_valid && aw.id == AxiIdScanWrite && dut.split_valid_q[0]);
-      cover (reset_seen_q && rsp_valid[0]);
+      cover (reset_seen && rsp_valid[0]);
     end
   end
 

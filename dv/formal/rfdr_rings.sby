@@ -14,12 +14,13 @@ cover: depth 24
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D FORMAL -G MaxSizeLog2=15 --top rfdr_rings_formal rfdr_pkg.sv rfdr_fifo.sv rfdr_rings.sv rfdr_rings_formal.sv
-cover: read_slang -D FORMAL -G MaxSizeLog2=2 --top rfdr_rings_formal rfdr_pkg.sv rfdr_fifo.sv rfdr_rings.sv rfdr_rings_formal.sv
+prove: read_slang -D FORMAL -G MaxSizeLog2=15 --top rfdr_rings_formal rfdr_pkg.sv rfdr_fifo.sv rfdr_rings.sv rfdr_formal_reset.sv rfdr_rings_formal.sv
+cover: read_slang -D FORMAL -G MaxSizeLog2=2 --top rfdr_rings_formal rfdr_pkg.sv rfdr_fifo.sv rfdr_rings.sv rfdr_formal_reset.sv rfdr_rings_formal.sv
 prep -top rfdr_rings_formal
 
 [files]
 ../../rtl/rfdr_pkg.sv
 ../../rtl/rfdr_fifo.sv
 ../../rtl/rfdr_rings.sv
+rfdr_formal_reset.sv
 rfdr_rings_formal.sv

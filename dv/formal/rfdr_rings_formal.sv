@@ -105,11 +105,14 @@ module rfdr_rings_formal
   endfunction
 
   // reset in the first cycle, and at any later cycle
-  logic initial_q = 1'b1;
+  logic first_cycle;
 
-  always_ff @(posedge clk_i) begin
-    initial_q <= 1'b0;
-  end
+  rfdr_formal_reset u_reset (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .first_cycle_o(first_cycle),
+      .reset_seen_o ()
+  );
 
   // register file side, as the register file drives the ring inputs
   logic [31:4] base_q;
@@ -263,7 +266,6 @@ module rfdr_rings_formal
   // every other cycle (an APB access has two phases), and software moves a head only over
   // entries fully written
   always_comb begin
-    if (initial_q) assume (!rst_ni);
     assume (size_wdata_i <= 5'(MaxSizeLog2));
     assume (32'(base_write_i) + 32'(size_write_i) + 32'(head_write_i) <= 1);
     if (write_q) assume (!write);
@@ -438,7 +440,7 @@ module rfdr_rings_formal
 
   always_ff @(posedge clk_i) begin
     busy_q <= accepted_q != '0;
-    if (!initial_q && !rst_ni && busy_q) cut_q <= 1'b1;
+    if (!first_cycle && !rst_ni && busy_q) cut_q <= 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

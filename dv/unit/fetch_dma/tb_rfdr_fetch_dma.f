@@ -6,5 +6,6 @@ rtl/rfdr_fifo.sv
 rtl/rfdr_skid.sv
 rtl/rfdr_ram_2p.sv
 rtl/rfdr_fetch_dma.sv
+dv/formal/rfdr_axi_burst_check.sv
 dv/formal/rfdr_fetch_dma_check.sv
 dv/unit/fetch_dma/tb_rfdr_fetch_dma.sv

@@ -278,9 +278,10 @@ the next program command and the dealer deals its beats into the lane FIFOs,
 which fill to their depth and then hold the pass. The location is read from
 the offer when the command is built but taken only when the stripe starts,
 because a stripe that is dropped must leave the head where it was. The
-space manager keeps its offer unchanged until it is taken. Only a mode command
-or a HEAD write changes it otherwise, and both are accepted only while the log
-is quiesced or in media fault, when no stripe is held.
+space manager keeps its offer unchanged until it is taken. Only a mode command,
+a HEAD write or an erase fault changes it otherwise. The first two are accepted
+only while the log is quiesced or in media fault, when no stripe is held, and
+an erase fault withdraws the offer and drops the stripe ahead.
 
 Two lane engine inputs order the programs:
 

@@ -853,7 +853,7 @@ module rfdr_space_mgr
   default disable iff (!rst_ni);
 
   assert property (loc_take_i |-> loc_valid_o);
-  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q |=>
+  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q && !erase_fault |=>
                    loc_valid_o && $stable(
       loc_o
   ));

@@ -82,6 +82,11 @@ module rfdr_fetch_dma
   logic                                cand_admitted_q;
   logic                                cand_admitted;
   logic                                cand_fits;
+  logic                                cand_fits_q;
+  logic                                cand_fits_d;
+  logic         [      RobAddrWidth:0] split_beats_m1;
+  logic         [      RobAddrWidth:0] cand_beats_m1;
+  logic         [      RobAddrWidth:0] both_beats_m1;
 
   // descriptor read request
   logic                                desc_req_valid_q;
@@ -277,7 +282,33 @@ module rfdr_fetch_dma
 
   assign cand_admitted = cand_valid_q && cand_admitted_q;
   assign rob_used = alloc_ptr_q - drain_ptr_q;
-  assign cand_fits = (RobAddrWidth + 1)'(cand_q.beats_m1) < rob_free_q;
+  assign cand_fits = cand_fits_q;
+
+  // The fit of the candidate is registered, so the grant never waits on a compare. Every
+  // outcome of the cycle is compared against the free count of the next cycle, and the grant
+  // and the drain only pick one. The free count cannot wrap, because a burst is granted only
+  // while it fits.
+  assign split_beats_m1 = (RobAddrWidth + 1)'(split_burst.beats_m1);
+  assign cand_beats_m1 = (RobAddrWidth + 1)'(cand_q.beats_m1);
+  assign both_beats_m1 = split_beats_m1 + cand_beats_m1;
+
+  always_comb begin
+    if (split_advance && grant_pay) begin
+      cand_fits_d = drain_read ? both_beats_m1 < rob_free_q : both_beats_m1 + 1'b1 < rob_free_q;
+    end else if (split_advance) begin
+      cand_fits_d = drain_read ? split_beats_m1 <= rob_free_q : split_beats_m1 < rob_free_q;
+    end else begin
+      cand_fits_d = drain_read ? cand_beats_m1 <= rob_free_q : cand_beats_m1 < rob_free_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_fits_q <= 1'b0;
+    end else begin
+      cand_fits_q <= cand_fits_d;
+    end
+  end
 
   // free beats of the reorder ring, kept as a register so the grant waits on no subtraction
   assign rob_spend = grant_pay ? (RobAddrWidth + 1)'(cand_q.beats_m1) + 1'b1 : '0;
@@ -603,6 +634,7 @@ module rfdr_fetch_dma
   assert property (rob_write |-> (rob_write_addr - drain_addr) < rob_used[RobAddrWidth-1:0] ||
                    rob_used == (RobAddrWidth + 1)'(RobBeats));
   assert property (drain_read |-> rob_used != '0);
+  assert property (cand_valid_q |-> cand_fits_q == ((RobAddrWidth + 1)'(cand_q.beats_m1) < rob_free_q));
   assert property (pipe_valid_q[1] |-> pay_push_ready);
   assert property (!resp_valid || !resp_stray || resp_ready);
 `endif

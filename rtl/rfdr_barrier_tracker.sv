@@ -60,6 +60,9 @@ module rfdr_barrier_tracker
   pos_t window_start_q;
   pos_t window_start_d;
   pos_t window_fill_q;
+  logic [16:0] fill_low;
+  logic [15:0] fill_high;
+  logic [15:0] fill_high_borrow;
   logic window_moved_q;
   logic window_zero_q;
   logic commit_req_q;
@@ -241,6 +244,12 @@ module rfdr_barrier_tracker
   assign window_start_d = (arrive_durable && (!pending || commit_done_i)) ?
       seq_pos_i : window_start_q;
 
+  // The fill is subtracted in two halves, the upper one for both values of the lower half's borrow,
+  // to keep the ripple short of the period once placed.
+  assign fill_low = {1'b0, seq_pos_q[15:0]} - {1'b0, window_start_q[15:0]};
+  assign fill_high = seq_pos_q[31:16] - window_start_q[31:16];
+  assign fill_high_borrow = seq_pos_q[31:16] - window_start_q[31:16] - 16'd1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seq_pos_q      <= '0;
@@ -252,7 +261,7 @@ module rfdr_barrier_tracker
     end else begin
       seq_pos_q <= seq_pos_i;
       window_start_q <= window_start_d;
-      window_fill_q <= seq_pos_q - window_start_q;
+      window_fill_q <= {fill_low[16] ? fill_high_borrow : fill_high, fill_low[15:0]};
       window_moved_q <= arrive_durable && (!pending || commit_done_i);
       window_zero_q <= mode_i.group_commit == '0;
       commit_req_q <= !commit_done_i && !media_fault_i &&
@@ -306,6 +315,9 @@ module rfdr_barrier_tracker
 
   assert property (cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(cpl_o));
   assert property (barrier_valid_i && !barrier_ready_o |=> barrier_valid_i && $stable(barrier_i));
+
+  // group commit fill
+  assert property (window_fill_q == $past(seq_pos_q - window_start_q));
 
   // no more than Slots in flight, and the table agrees with its pointers
   assert property (in_flight_q <= FullCount);

@@ -349,6 +349,17 @@ load.
      - every 256 KiB, right behind a record of 4,041 to 4,052 payload bytes,
        which starts its stripe and leaves no room for the commit in it
 
+The throughput and ``top_loaded_*`` tests print every loaded barrier over the
+target together with its cover as found on the media. The line gives the
+cover's payload length, the byte at which the cover starts in its stripe, the
+byte after its CRC in the stripe where it ends, the time the barrier was
+posted and the stripe in which the first commit after the cover ends. A second
+line gives the launch (the first program command on any lane) and the last
+program status of each stripe from the one ahead of the cover's stripe to the
+commit's stripe. All times are in cycles from the cover's completion, which
+is posted once its CRC is staged, so a barrier posted before that has a
+negative time.
+
 Flash response timing
 ~~~~~~~~~~~~~~~~~~~~~
 

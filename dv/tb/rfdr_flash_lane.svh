@@ -27,6 +27,7 @@ class rfdr_flash_lane;
   rfdr_page store[int unsigned];
   int last_page[int unsigned];
   longint unsigned programmed_at[int unsigned];
+  longint unsigned launched_at[int unsigned];
   longint unsigned erased_at[int unsigned];
 
   // fault injection
@@ -289,6 +290,7 @@ class rfdr_flash_lane;
         program_fail   = program_fails_at.exists(k) || rng.permille(program_fail_permille);
         if (program_fail) rfdr_coverage::get().injected(rfdr_coverage::FaultProgram);
         programs++;
+        launched_at[k] = now;
       end
       FlRead: begin
         rfdr_flash_read read;

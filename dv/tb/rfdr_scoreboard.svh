@@ -66,6 +66,7 @@ typedef struct {
   longint unsigned cycles;
   int unsigned cover_len;
   longint unsigned at;
+  rfdr_cmd barrier;
 } rfdr_latency_t;
 
 class rfdr_scoreboard;
@@ -361,6 +362,7 @@ class rfdr_scoreboard;
       lat.cycles = cmd.cq_cycle - cmd.cover_cmd.cq_cycle;
       lat.cover_len = cmd.cover_cmd.desc.w1[15:0];
       lat.at = cmd.cq_cycle;
+      lat.barrier = cmd;
       latencies.push_back(lat);
     end
     if (cmd.desc.opcode == OpDurable && cmd.cpl.status == StsOk) begin

@@ -505,6 +505,8 @@ class rfdr_test_power_cut_basic extends rfdr_test;
   endtask
 endclass
 
+typedef class rfdr_late_barriers;
+
 // figures of the requirements, measured with the lane model's timing
 class rfdr_test_perf_throughput extends rfdr_test;
   int unsigned lanes;
@@ -564,6 +566,7 @@ class rfdr_test_perf_throughput extends rfdr_test;
     fw.wait_all();
     void'(rfdr_perf::throughput(sb, window_start, window_end, lanes, 1'b1));
     rfdr_perf::barrier_latency(sb, window_start, 1'b1, lanes, 1'b1);
+    rfdr_late_barriers::explain(env, sb, window_start, lanes);
 
     // barriers that completed while the load ran
     count = 0;

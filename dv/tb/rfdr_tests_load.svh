@@ -1,3 +1,107 @@
+// loaded barriers over their target, placed against the stripes on the media and the lanes'
+// program times, counted in cycles from the cover's completion
+class rfdr_late_barriers;
+  static function longint unsigned launched(rfdr_env env, rfdr_ref_stripe_view stripe);
+    longint unsigned first;
+    first = 0;
+    for (int unsigned lane = 0; lane < stripe.lanes; lane++) begin
+      int unsigned k;
+      k = env.lanes[lane].key(stripe.units[lane].block, stripe.page);
+      if (!env.lanes[lane].launched_at.exists(k)) return 0;
+      if (first == 0 || env.lanes[lane].launched_at[k] < first) first = env.lanes[lane].launched_at[k];
+    end
+    return first;
+  endfunction
+
+  static function longint unsigned programmed(rfdr_env env, rfdr_ref_stripe_view stripe);
+    longint unsigned last;
+    last = 0;
+    for (int unsigned lane = 0; lane < stripe.lanes; lane++) begin
+      int unsigned k;
+      k = env.lanes[lane].key(stripe.units[lane].block, stripe.page);
+      if (!env.lanes[lane].programmed_at.exists(k)) return 0;
+      if (env.lanes[lane].programmed_at[k] > last) last = env.lanes[lane].programmed_at[k];
+    end
+    return last;
+  endfunction
+
+  static function string signed_text(longint value);
+    return value > 0 ? $sformatf("+%0d", value) : $sformatf("%0d", value);
+  endfunction
+
+  static function string since(longint unsigned cycle, longint unsigned staged);
+    if (cycle == 0) return "never";
+    return signed_text(longint'(cycle) - longint'(staged));
+  endfunction
+
+  static function void explain(rfdr_env env, rfdr_scoreboard sb, longint unsigned from_cycle,
+                               int unsigned lanes);
+    rfdr_ref_scan_result walked;
+    int at[lsn_t];
+    int unsigned late;
+    longint unsigned limit;
+    limit = 2 * rfdr_perf::ProgramTime;
+    walked = env.model.walk(0, 0, 0, 1'b0);
+    foreach (walked.parsed[i]) if (walked.parsed[i].host()) at[walked.parsed[i].lsn] = i;
+    late = 0;
+    foreach (sb.latencies[i]) begin
+      rfdr_cmd barrier;
+      rfdr_ref_record record;
+      longint unsigned staged;
+      int unsigned end_at;
+      int commit_stripe;
+      string timeline;
+      if (!sb.latencies[i].durable || sb.latencies[i].at < from_cycle ||
+          sb.latencies[i].cycles <= limit)
+        continue;
+      late++;
+      barrier = sb.latencies[i].barrier;
+      staged = barrier.cover_cmd.cq_cycle;
+      if (!at.exists(barrier.cover_lsn)) begin
+        rfdr_log::error($sformatf("perf: cover 0x%08x of the late %s not found on the media",
+                                  barrier.cover_lsn, barrier.describe()));
+        continue;
+      end
+      record = walked.parsed[at[barrier.cover_lsn]];
+
+      // cover position, from its first header byte to the byte after its CRC
+      end_at = record.offset + record.len + RecOverhead;
+      for (int s = record.stripe_index; s < record.end_stripe; s++)
+        end_at -= walked.stripes[s].data.size();
+      commit_stripe = -1;
+      for (int r = at[barrier.cover_lsn] + 1; r < walked.parsed.size(); r++) begin
+        if (walked.parsed[r].rtype == RecCommit) begin
+          commit_stripe = walked.parsed[r].end_stripe;
+          break;
+        end
+      end
+      rfdr_log::info($sformatf(
+                     "perf: late barrier at %0d lanes, %0d cycles: cover of %0d payload bytes from byte %0d of its stripe to byte %0d of stripe %s (%0d bytes left there), barrier posted %s cycles from the cover's staging, first commit after the cover ends in stripe %s",
+                     lanes, sb.latencies[i].cycles, record.len, record.offset, end_at,
+                     signed_text(record.end_stripe - record.stripe_index),
+                     walked.stripes[record.end_stripe].data.size() - end_at,
+                     signed_text(longint'(barrier.submit_cycle) - longint'(staged)),
+                     commit_stripe < 0 ? "none" : signed_text(commit_stripe - record.stripe_index)));
+      if (commit_stripe < 0)
+        rfdr_log::error($sformatf("perf: no commit on the media after the cover of the late %s",
+                                  barrier.describe()));
+
+      // launch and last program status of each stripe from the one ahead of the cover's
+      timeline = "";
+      for (int s = record.stripe_index - 1; s <= (commit_stripe < 0 ? record.end_stripe : commit_stripe); s++) begin
+        if (s < 0) continue;
+        timeline = {timeline, $sformatf(" stripe %s launched %s programmed %s,",
+                                        signed_text(s - record.stripe_index),
+                                        since(launched(env, walked.stripes[s]), staged),
+                                        since(programmed(env, walked.stripes[s]), staged))};
+      end
+      rfdr_log::info($sformatf("perf: late barrier at %0d lanes, cycles from the cover's staging:%s completed %0d",
+                               lanes, timeline, sb.latencies[i].cycles));
+    end
+    rfdr_log::info($sformatf("perf: %0d loaded barriers over the %0d-cycle target since the warm-up", late, limit));
+  endfunction
+endclass
+
 // loaded durable barriers placed where the staging window is weakest, one per 256 KiB on average
 class rfdr_test_loaded_barrier extends rfdr_test;
   int unsigned lanes;
@@ -111,6 +215,7 @@ class rfdr_test_loaded_barrier extends rfdr_test;
     if (full_unit) check_stripe_starts(measured);
     void'(rfdr_perf::throughput(sb, window_start, load_end, lanes, 1'b0));
     rfdr_perf::barrier_latency(sb, window_start, 1'b1, lanes, 1'b1);
+    rfdr_late_barriers::explain(env, sb, window_start, lanes);
     env.report();
   endtask
 endclass
@@ -314,6 +419,7 @@ class rfdr_test_loaded_turnaround extends rfdr_test;
 
     void'(rfdr_perf::throughput(sb, window_start, load_end, lanes, 1'b0));
     rfdr_perf::barrier_latency(sb, window_start, 1'b1, lanes, 1'b1);
+    rfdr_late_barriers::explain(env, sb, window_start, lanes);
     check_turnaround(measured);
     env.report();
   endtask

@@ -226,9 +226,12 @@ failing.
   (`top_loaded_turnaround_4_*`, which also fail because they never reach the
   turnaround case above).
 - With eight or more loaded barriers per seed, one barrier of
-  `top_perf_throughput_1_s113` takes 5,380 cycles against 3,932. The figure
-  is close to the full-unit case below, but the test does not print the
-  cover's length, so the cause is not confirmed.
+  `top_perf_throughput_1_s113` takes 5,380 cycles against 3,932. It is the
+  full-unit case below, reached by the uniform load: the cover has 4,048
+  payload bytes, starts its one-lane stripe and ends 4 bytes before the
+  stripe end, so the commit ends in the next stripe. The stripe ahead is
+  programmed 1,390 cycles after the cover is staged, and the cover's stripe
+  and the commit's stripe are then programmed one after the other.
 - At one lane, a durable barrier right behind a record of 4,041 to 4,052
   payload bytes that starts its stripe leaves no room for the commit, so the
   commit's stripe is programmed after the cover's

@@ -64,10 +64,11 @@ class rfdr_late_barriers;
       end
       record = walked.parsed[at[barrier.cover_lsn]];
 
-      // cover position, from its first header byte to the byte after its CRC
+      // cover position against full stripes, because a closed stripe's walked data holds only its
+      // valid bytes
       end_at = record.offset + record.len + RecOverhead;
       for (int s = record.stripe_index; s < record.end_stripe; s++)
-        end_at -= walked.stripes[s].data.size();
+        end_at -= walked.stripes[s].lanes * UnitBodyBytes;
       commit_stripe = -1;
       for (int r = at[barrier.cover_lsn] + 1; r < walked.parsed.size(); r++) begin
         if (walked.parsed[r].rtype == RecCommit) begin
@@ -76,10 +77,10 @@ class rfdr_late_barriers;
         end
       end
       rfdr_log::info($sformatf(
-                     "perf: late barrier at %0d lanes, %0d cycles: cover of %0d payload bytes from byte %0d of its stripe to byte %0d of stripe %s (%0d bytes left there), barrier posted %s cycles from the cover's staging, first commit after the cover ends in stripe %s",
+                     "perf: late barrier at %0d lanes, %0d cycles: cover of %0d payload bytes from byte %0d of its stripe to byte %0d of stripe %s (%0d bytes of room left in it), barrier posted %s cycles from the cover's staging, first commit after the cover ends in stripe %s",
                      lanes, sb.latencies[i].cycles, record.len, record.offset, end_at,
                      signed_text(record.end_stripe - record.stripe_index),
-                     walked.stripes[record.end_stripe].data.size() - end_at,
+                     walked.stripes[record.end_stripe].lanes * UnitBodyBytes - end_at,
                      signed_text(longint'(barrier.submit_cycle) - longint'(staged)),
                      commit_stripe < 0 ? "none" : signed_text(commit_stripe - record.stripe_index)));
       if (commit_stripe < 0)

@@ -243,7 +243,7 @@ failing.
   `top_perf_barrier_idle` and `top_barrier_room_idle_*_near` and not held to
   the one-program target: a record that leaves no room for its commit in its
   stripe (up to 3,986 cycles), a record larger than the room left behind a
-  partly filled stripe (up to 3,426), and a record larger than a stripe (up
+  partly filled stripe (up to 3,658), and a record larger than a stripe (up
   to 3,960).
 - The scanner unit test's scan-rate check fails at 701.2 MB/s of log. Its
   lane model has the read timing of the specification, a page every 1,966

@@ -82,6 +82,33 @@ entry. A durable barrier that completes after the fault and whose cover lies
 before it makes no record of the faulted generation durable, because the
 fault has already decided which of them reached the media.
 
+Stripes in series
+~~~~~~~~~~~~~~~~~
+
+The ``top_series_*`` tests meet a stripe with a fault while the stripe behind
+it is staged, which is where a stripe launched ahead must be withdrawn or
+dropped. A steady load keeps the lanes programming back to back. It is either
+free, appends of 256 bytes to 4 KiB with an occasional durable barrier, or
+fitted, groups of appends that each fill one stripe below its end and are
+closed by a durable barrier, so that every stripe holds exactly one group.
+
+A program fail is aimed at a stripe by its records rather than by its page.
+The flash lane model fails the next programs whose trailer names a given last
+LSN or a later one (``fail_from_lsn`` and ``fail_times``), and it keeps every
+failed program with its data and the cycle of its status. Each test checks
+that the fault met a stripe with the next one staged, and fails with the
+scenario not reached otherwise. Under the fitted load the next stripe counts as staged 40 cycles
+after its group's cover has completed, because the commit and end-of-burst
+records follow the cover at once. Under the free load every host record that
+ends in the next stripe must have completed before the fail. The record that
+runs on from there into the stripe after it is not seen, because its CRC
+cannot be staged while the failed stripe is unprogrammed.
+
+``+tail=`` sets the lane model's time from the last write beat of a program to
+its status. The four-lane spare tests use 2,000 cycles instead of 942, because
+at the host's rate with 10% backpressure a four-lane stripe takes about 2,260
+cycles to stage, longer than a program.
+
 Invariants
 ----------
 
@@ -230,6 +257,15 @@ Features and cases
      - ``top_gap_closed_*``
    * - power cut during an erase-ahead and during a program retry
      - ``top_power_cut_erase``, ``top_power_cut_retry``
+   * - faults that meet a stripe while the next one is staged: a program
+       fail that takes a spare, two fails on one stripe, a fail on the
+       stripe right after a retried one, a program fail with no bad-block
+       entry left, an erase-ahead fail with and without an entry left, each
+       fault that ends in media fault followed by a mode command, more
+       records, a power cut and a scan over both generations, a power cut
+       in a stripe's array time, and a durable barrier whose commit lies in
+       the stripe after its cover's with a fail on the cover's stripe
+     - ``top_series_*``
    * - a barrier's completion after those of the appends it covers, with
        slow payload reads, slow completion writes and a small completion
        ring (checked on every barrier of every test)

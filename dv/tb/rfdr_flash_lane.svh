@@ -2,6 +2,13 @@ class rfdr_page;
   logic [31:0] word[UnitBeats];
 endclass
 
+class rfdr_failed_program;
+  block_t block;
+  page_t page;
+  rfdr_page data;
+  longint unsigned reported;
+endclass
+
 class rfdr_flash_read;
   block_t block;
   page_t page;
@@ -40,6 +47,11 @@ class rfdr_flash_lane;
   int tear_keep_bytes = -1;
   // a failed program keeps its data with a damaged body, so that its trailer still decodes
   bit fail_keeps_trailer;
+  // the next fail_times programs whose trailer names fail_from_lsn or a later last LSN fail, so
+  // that a test can aim at a stripe by its records rather than by its page
+  lsn_t fail_from_lsn;
+  int unsigned fail_times;
+  rfdr_failed_program failed[$];
 
   // response timing away from the contract, off by default
   bit jitter;
@@ -336,6 +348,12 @@ class rfdr_flash_lane;
       rfdr_log::error($sformatf("lane %0d: wr.last %0d on beat %0d", lane, beat.last, program_beats
                       ));
     program_data.word[program_beats] = beat.data;
+    if (program_beats == BodyBeats + 2 && fail_times > 0 && !program_fail &&
+        !rfdr_lsn_before(beat.data, fail_from_lsn)) begin
+      program_fail = 1'b1;
+      fail_times--;
+      rfdr_coverage::get().injected(rfdr_coverage::FaultProgram);
+    end
     program_beats++;
     if (program_beats == UnitBeats)
       program_sts_at = now + (jitter ? extreme(program_tail_min, program_tail_max) : program_tail);
@@ -358,6 +376,15 @@ class rfdr_flash_lane;
       store[key(program_block, program_page)] = program_fail ? random_page() : program_data;
     end
     if (!program_fail) programmed_at[key(program_block, program_page)] = rfdr_log::now();
+    if (program_fail) begin
+      rfdr_failed_program failure;
+      failure = new();
+      failure.block = program_block;
+      failure.page = program_page;
+      failure.data = program_data;
+      failure.reported = rfdr_log::now();
+      failed.push_back(failure);
+    end
     last_page[program_block] = program_page;
     push_status('{op: FlProgram, fail: program_fail}, 0);
     program_active = 1'b0;

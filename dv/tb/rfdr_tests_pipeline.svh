@@ -516,6 +516,6 @@ function automatic rfdr_test rfdr_make_pipeline_test(string name, rfdr_env env);
       rfdr_test_barrier_room test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_series_test(name, env);
   endcase
 endfunction

@@ -265,7 +265,8 @@ Features and cases
        records, a power cut and a scan over both generations, a power cut
        in a stripe's array time, and a durable barrier whose commit lies in
        the stripe after its cover's with a fail on the cover's stripe
-     - ``top_series_*``
+     - ``top_series_*`` (``top_series_erase_fault_*`` fail, see the known
+       issues)
    * - a barrier's completion after those of the appends it covers, with
        slow payload reads, slow completion writes and a small completion
        ring (checked on every barrier of every test)

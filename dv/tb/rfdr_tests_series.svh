@@ -57,8 +57,8 @@ class rfdr_series_test extends rfdr_fault_test;
     return rfdr_ref_trailer::parse(bytes, UnitBodyBytes);
   endfunction
 
-  // Fitted load: the group after the one that ends a stripe is staged once its cover has
-  // completed, because its commit and end-of-burst record follow the cover at once.
+  // under the fitted load the group behind a stripe counts as staged once its cover has
+  // completed, because its commit and end-of-burst records follow the cover at once
   function bit group_staged(lsn_t last, longint unsigned at, string what);
     int found;
     found = -1;
@@ -95,9 +95,9 @@ class rfdr_series_test extends rfdr_fault_test;
     return -1;
   endfunction
 
-  // Free load: every host record that ends in the stripe after the failed one had completed
-  // before the fail was reported. The record that runs on into the stripe after that is not
-  // seen, as its CRC cannot be staged while the failed stripe is unprogrammed.
+  // under the free load every host record that ends in the stripe behind the failed one must
+  // have completed before the fail. The record that runs on past that stripe is not seen,
+  // because its CRC cannot be staged while the failed stripe is unprogrammed.
   function bit walk_staged(rfdr_ref_scan_result walked, int index, longint unsigned at,
                            string what);
     int unsigned ending;
@@ -235,7 +235,7 @@ class rfdr_test_series_spare extends rfdr_series_test;
       rfdr_log::error($sformatf("%0d valid bbt entries on lanes %0d and %0d after %0d program fails",
                                 valid_entries(lane), lane, other, fails + (after ? 1 : 0)));
 
-    // where each fail met the stream
+    // where each fail met the load
     walked = walk_saved();
     reached = 0;
     for (int unsigned l = 0; l < lanes; l++) begin
@@ -280,8 +280,8 @@ class rfdr_test_series_spare extends rfdr_series_test;
   endtask
 endclass
 
-// a fault with no spare left, or a fault on an erase, while stripes run in series: the stripe
-// ahead is dropped, then a new generation, a power cut and a scan over both
+// faults that end in media fault while stripes run in series, then a new generation, a power
+// cut and a scan over both
 class rfdr_series_fault_test extends rfdr_series_test;
   lsn_t resume_lsn;
   int unsigned programs[MaxLanes];
@@ -711,9 +711,9 @@ class rfdr_test_series_barrier_end extends rfdr_series_test;
     start_log(lanes, 256, 0, epoch);
     groups(rng.range(6, 10));
 
-    // The last group's barrier closed its stripe, so the next record starts one. At one lane a
-    // cover of 4,041 to 4,052 payload bytes leaves no room for its commit, elsewhere the cover
-    // runs 1 to 24 bytes into the next stripe and its barrier follows once it is placed.
+    // the last group's barrier closed its stripe, so the next record starts one. At one lane a
+    // cover of 4,041 to 4,052 payload bytes leaves no room for its commit. Elsewhere the cover
+    // runs 1 to 24 bytes into the next stripe, and its barrier follows once it is placed.
     if (lanes == 1) begin
       fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(4041, 4052), covering);
       env.lanes[lane].fail_from_lsn = covering.lsn;

@@ -257,6 +257,13 @@ failing.
   step, and if that erase fails, the spare is entered for the new head block
   instead of the failed one. The space manager proof asks for the idle output
   in the cycle of the write and does not reach this window.
+- An erase-ahead fail on a lane whose bad-block table is full ends the run a
+  few cycles after the erase status with an assertion of the space manager
+  (`rfdr_space_mgr.sv` line 826), where the interface specification asks for
+  media fault (`top_series_erase_fault_l2` and `_l4`). The verification plan
+  had this case at unit level only (`space_mgr_ring*`). The same tests' checks
+  after the fault (the stripe ahead dropped, HEAD, the new generation and the
+  scan) are not reached at the top level.
 - The fetch and replay DMA proofs are bounded (9 and 11 cycles after reset).
   k-induction with the relations it needs (stream counters against the ring
   pointers, every ring flag against the beat its slot holds, the bursts

@@ -321,8 +321,9 @@ writer is idle, so no stripe is held then.
 
 The lane engine puts each beat into a two-entry queue ahead of the flash
 channel and registers the same beat for the body CRC, so the CRC runs a cycle
-behind the beats. It packs the trailer from the command in the cycle after
-taking it. The queue's ready is registered, and the channel's ``wr_ready``
+behind the beats. It packs the trailer from the command in the cycle after the
+program starts, because a retry of the running program still needs its own
+trailer. The queue's ready is registered, and the channel's ``wr_ready``
 drives only the queue's pointer and count, because the channel ports can be
 placed far from the lane engine. The engine's ``wdata_ready`` therefore does
 not depend on the channel. While the channel is ready, the queue passes one

@@ -13,6 +13,8 @@ module rfdr_lane_engine
     input  logic               prog_valid_i,
     output logic               prog_ready_o,
     input  prog_cmd_t          prog_i,
+    input  logic               prog_go_i,
+    input  logic               prog_drop_i,
     input  logic               wdata_valid_i,
     output logic               wdata_ready_o,
     input  logic        [31:0] wdata_i,
@@ -51,14 +53,19 @@ module rfdr_lane_engine
 
   typedef enum logic [2:0] {
     PgIdle,
-    PgMap,
-    PgMapWait,
     PgStart,
     PgCmd,
     PgData,
     PgStatus,
     PgSpare
   } prog_state_e;
+
+  typedef enum logic [1:0] {
+    HoldEmpty,
+    HoldMap,
+    HoldMapWait,
+    HoldReady
+  } hold_state_e;
 
   typedef enum logic [1:0] {
     RdIdle,
@@ -88,14 +95,26 @@ module rfdr_lane_engine
   logic                              map_wait_q;
   logic                              map_for_read_q;
   logic                              map_busy;
-  logic                              map_prog;
+  logic                              map_hold;
   logic                              map_read;
   logic                              spare_req_valid_q;
+
+  // command taken and not started
+  hold_state_e                       hold_state_q;
+  trl_fields_t                       hold_fields_q;
+  logic        [          9:0]       hold_body_beats_q;
+  logic        [          1:0]       hold_tail_q;
+  block_t                            hold_block_q;
+  logic                              hold_mapped;
+  logic                              go_q;
 
   // program
   prog_state_e                       pg_state_q;
   logic                              prog_ready_q;
   logic                              prog_fire;
+  logic                              prog_start;
+  logic                              prog_retry;
+  logic                              prog_fail_sts;
   trl_fields_t                       fields_q;
   logic        [          9:0]       body_beats_q;
   logic        [          1:0]       body_tail_q;
@@ -172,14 +191,18 @@ module rfdr_lane_engine
   // command arbitration, program first, then erase, then read
   assign cmd_fire = cmd_valid_q && flash_rsp_i.cmd_ready;
   assign cmd_free = !cmd_valid_q;
-  assign cmd_load_prog = cmd_free && (pg_state_q == PgStart) && (rd_out_q == '0) &&
+  assign prog_start = cmd_free && (pg_state_q == PgIdle) && (hold_state_q == HoldReady) && go_q &&
+      !prog_drop_i && (rd_out_q == '0) && (wdata_valid_i || hold_body_beats_q == '0);
+  assign prog_retry = cmd_free && (pg_state_q == PgStart) && (rd_out_q == '0) &&
       (wdata_valid_i || body_beats_q == '0);
+  assign cmd_load_prog = prog_start || prog_retry;
   assign cmd_load_erase = cmd_free && !cmd_load_prog && erase_held_q;
   assign cmd_load_read = cmd_free && !cmd_load_prog && !cmd_load_erase &&
       (rd_state_q == RdIssue) && rd_issue_ok;
 
   // one read in array time at a time, the next one issued once data is coming
-  assign rd_issue_ok = (pg_state_q == PgIdle) && (rd_array_q == '0) && (rd_out_q < 2'(ReadsAhead));
+  assign rd_issue_ok = (pg_state_q == PgIdle) && (hold_state_q == HoldEmpty) &&
+      (rd_array_q == '0) && (rd_out_q < 2'(ReadsAhead));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -191,7 +214,10 @@ module rfdr_lane_engine
       if (cmd_fire) begin
         cmd_valid_q <= 1'b0;
       end
-      if (cmd_load_prog) begin
+      if (prog_start) begin
+        cmd_valid_q <= 1'b1;
+        cmd_q       <= '{op: FlProgram, block: hold_block_q, page: hold_fields_q.page};
+      end else if (prog_retry) begin
         cmd_valid_q <= 1'b1;
         cmd_q       <= '{op: FlProgram, block: prog_block_q, page: fields_q.page};
       end else if (cmd_load_erase) begin
@@ -219,10 +245,11 @@ module rfdr_lane_engine
   assign sts_erase = sts_valid_q && sts_q.op == FlErase;
   assign sts_read  = sts_valid_q && sts_q.op == FlRead;
 
-  // map port, program first
+  // map port, held command first. No lookup is made while a spare is being taken, because the
+  // spare can remap the held page.
   assign map_busy  = map_req_valid_q || map_wait_q;
-  assign map_prog  = !map_busy && (pg_state_q == PgMap);
-  assign map_read  = !map_busy && !map_prog && (rd_state_q == RdMap);
+  assign map_hold  = !map_busy && (hold_state_q == HoldMap) && (pg_state_q != PgSpare);
+  assign map_read  = !map_busy && !map_hold && (rd_state_q == RdMap);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -231,9 +258,9 @@ module rfdr_lane_engine
       map_wait_q      <= 1'b0;
       map_for_read_q  <= 1'b0;
     end else begin
-      map_req_valid_q <= map_prog || map_read;
-      if (map_prog) begin
-        map_req_q      <= '{block: fields_q.block, page: fields_q.page};
+      map_req_valid_q <= map_hold || map_read;
+      if (map_hold) begin
+        map_req_q      <= '{block: hold_fields_q.block, page: hold_fields_q.page};
         map_for_read_q <= 1'b0;
       end else if (map_read) begin
         map_req_q      <= rd_cmd_q;
@@ -248,8 +275,71 @@ module rfdr_lane_engine
     end
   end
 
-  // program sequence
+  // held command
   assign prog_fire = prog_valid_i && prog_ready_q;
+  assign hold_mapped = (hold_state_q == HoldMapWait) && map_rsp_valid_i && !map_for_read_q;
+  assign prog_fail_sts = (pg_state_q == PgStatus) && sts_prog && sts_q.fail;
+
+  // A fail of the running program sends the held command back to its lookup, and a lookup still
+  // in flight is then ignored. The spare taken next can remap the held page.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_state_q      <= HoldEmpty;
+      go_q              <= 1'b0;
+      prog_ready_q      <= 1'b0;
+      hold_body_beats_q <= '0;
+    end else begin
+      go_q         <= (go_q || prog_go_i) && !prog_start && !prog_drop_i;
+      prog_ready_q <= prog_drop_i || prog_start || (hold_state_q == HoldEmpty && !prog_fire);
+      if (prog_ready_q) begin
+        hold_body_beats_q <= 10'((prog_i.body_bytes + 13'd3) >> 2);
+      end
+
+      case (hold_state_q)
+        HoldEmpty: begin
+          if (prog_fire) begin
+            hold_state_q <= HoldMap;
+          end
+        end
+        HoldMap: begin
+          if (map_hold) begin
+            hold_state_q <= HoldMapWait;
+          end
+        end
+        HoldMapWait: begin
+          if (hold_mapped) begin
+            hold_state_q <= HoldReady;
+          end
+        end
+        HoldReady: begin
+          if (prog_start) begin
+            hold_state_q <= HoldEmpty;
+          end
+        end
+        default: hold_state_q <= HoldEmpty;
+      endcase
+
+      if (prog_fail_sts && hold_state_q inside {HoldMapWait, HoldReady}) begin
+        hold_state_q <= HoldMap;
+      end
+      if (prog_drop_i) begin
+        hold_state_q <= HoldEmpty;
+      end
+    end
+  end
+
+  // the command is captured while the engine is ready, so the last copy is the one taken
+  always_ff @(posedge clk_i) begin
+    if (prog_ready_q) begin
+      hold_fields_q <= prog_i.trailer;
+      hold_tail_q   <= prog_i.body_bytes[1:0];
+    end
+    if (hold_mapped) begin
+      hold_block_q <= map_rsp_block_i;
+    end
+  end
+
+  // program sequence
   assign wr_fire = wr_valid && flash_rsp_i.wr_ready;
   assign from_wdata = {1'b0, beat_q} < {1'b0, body_beats_q};
   assign load_slot = (pg_state_q == PgData) && !unit_fed_q && wr_room;
@@ -273,8 +363,8 @@ module rfdr_lane_engine
     end
   end
 
-  // Packed from the fields a cycle after the command is taken, and word 2 again once the body crc
-  // is known. The crc is not yet valid at the first packing, and word 2 leaves only after the body.
+  // Packed from the fields a cycle after the program starts, and word 2 again once the body crc is
+  // known. The crc is not yet valid at the first packing, and word 2 leaves only after the body.
   always_comb begin
     trailer_source = fields_q;
     trailer_source.body_crc = crc;
@@ -284,7 +374,6 @@ module rfdr_lane_engine
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pg_state_q        <= PgIdle;
-      prog_ready_q      <= 1'b0;
       spares_used_q     <= '0;
       beat_q            <= '0;
       sent_q            <= '0;
@@ -301,10 +390,9 @@ module rfdr_lane_engine
       done_valid_q      <= 1'b0;
       replay_q          <= 1'b0;
       spare_req_valid_q <= 1'b0;
-      pack_q            <= prog_fire;
+      pack_q            <= prog_start;
       prog_crc_last_q   <= load && beat_q == LastBodyBeat;
       prog_crc_done_q   <= prog_crc_last_q;
-      prog_ready_q      <= 1'b0;
 
       if (wr_fire) begin
         sent_q <= sent_q + 1'b1;
@@ -316,25 +404,17 @@ module rfdr_lane_engine
 
       case (pg_state_q)
         PgIdle: begin
-          prog_ready_q <= !prog_fire;
-          if (prog_fire) begin
-            pg_state_q    <= PgMap;
+          if (prog_start) begin
+            pg_state_q    <= PgCmd;
             spares_used_q <= '0;
-            body_beats_q  <= 10'((prog_i.body_bytes + 13'd3) >> 2);
-          end
-        end
-        PgMap: begin
-          if (map_prog) begin
-            pg_state_q <= PgMapWait;
-          end
-        end
-        PgMapWait: begin
-          if (map_rsp_valid_i && !map_for_read_q) begin
-            pg_state_q <= PgStart;
+            body_beats_q  <= hold_body_beats_q;
+            beat_q        <= '0;
+            sent_q        <= '0;
+            unit_fed_q    <= 1'b0;
           end
         end
         PgStart: begin
-          if (cmd_load_prog) begin
+          if (prog_retry) begin
             pg_state_q <= PgCmd;
             beat_q     <= '0;
             sent_q     <= '0;
@@ -355,12 +435,10 @@ module rfdr_lane_engine
           if (sts_prog) begin
             if (!sts_q.fail) begin
               pg_state_q   <= PgIdle;
-              prog_ready_q <= 1'b1;
               done_valid_q <= 1'b1;
               done_fail_q  <= 1'b0;
             end else if (spares_used_q == MaxSpares) begin
               pg_state_q   <= PgIdle;
-              prog_ready_q <= 1'b1;
               done_valid_q <= 1'b1;
               done_fail_q  <= 1'b1;
             end else begin
@@ -377,7 +455,6 @@ module rfdr_lane_engine
               replay_q      <= 1'b1;
             end else begin
               pg_state_q   <= PgIdle;
-              prog_ready_q <= 1'b1;
               done_valid_q <= 1'b1;
               done_fail_q  <= 1'b1;
             end
@@ -388,11 +465,11 @@ module rfdr_lane_engine
     end
   end
 
-  // the command is held while the engine is ready, so the last copy is the one taken
   always_ff @(posedge clk_i) begin
-    if (prog_ready_q) begin
-      fields_q    <= prog_i.trailer;
-      body_tail_q <= prog_i.body_bytes[1:0];
+    if (prog_start) begin
+      fields_q     <= hold_fields_q;
+      body_tail_q  <= hold_tail_q;
+      prog_block_q <= hold_block_q;
     end
     if (pack_q) begin
       for (int unsigned w = 0; w < 4; w++) begin
@@ -401,9 +478,6 @@ module rfdr_lane_engine
     end
     if (prog_crc_done_q) begin
       trailer_q[2] <= {secded_check(trailer_words[2]), trailer_words[2]};
-    end
-    if (pg_state_q == PgMapWait && map_rsp_valid_i && !map_for_read_q) begin
-      prog_block_q <= map_rsp_block_i;
     end
     if (pg_state_q == PgSpare && spare_rsp_valid_i && spare_rsp_i.ok) begin
       prog_block_q <= spare_rsp_i.spare;
@@ -628,9 +702,9 @@ module rfdr_lane_engine
     if (!rst_ni) begin
       idle_q <= 1'b1;
     end else begin
-      idle_q <= (pg_state_q == PgIdle) && (rd_state_q == RdIdle) && (rd_out_q == '0) &&
-          !erase_held_q && !erase_busy_q && !cmd_valid_q && !wr_valid && !rd_valid_o &&
-          !rd_last_out_q && !rd_sts_valid_q && !done_valid_q;
+      idle_q <= (pg_state_q == PgIdle) && (hold_state_q == HoldEmpty) && (rd_state_q == RdIdle) &&
+          (rd_out_q == '0) && !erase_held_q && !erase_busy_q && !cmd_valid_q && !wr_valid &&
+          !rd_valid_o && !rd_last_out_q && !rd_sts_valid_q && !done_valid_q;
     end
   end
 
@@ -687,5 +761,15 @@ module rfdr_lane_engine
   assert property (map_rsp_valid_i |-> map_wait_q);
   assert property (spare_rsp_valid_i |-> pg_state_q == PgSpare);
   assert property (replay_req_o |-> spares_used_q <= MaxSpares);
+
+  // go and drop, at most one command held
+  assert property (prog_go_i |-> hold_state_q != HoldEmpty && !go_q);
+  assert property (go_q |-> hold_state_q != HoldEmpty);
+  assert property (prog_drop_i |=> hold_state_q == HoldEmpty && !go_q);
+  assert property (prog_ready_q |-> hold_state_q == HoldEmpty);
+  assert property (prog_start |-> go_q && !prog_drop_i && hold_state_q == HoldReady);
+  assert property (cmd_valid_q && cmd_q.op == FlProgram |-> pg_state_q == PgCmd);
+  assert property (pg_state_q == PgCmd |=> pg_state_q inside {PgCmd, PgData});
+  assert property (hold_state_q inside {HoldMapWait, HoldReady} |-> pg_state_q != PgSpare);
 
 endmodule

@@ -15,6 +15,9 @@ module tb_rfdr_lane_engine;
   logic        prog_valid;
   logic        prog_ready;
   prog_cmd_t   prog;
+  logic        prog_go;
+  logic        prog_drop;
+  int unsigned go_wait;
   logic        wdata_valid;
   logic        wdata_ready;
   logic [31:0] wdata;
@@ -92,6 +95,8 @@ module tb_rfdr_lane_engine;
       .prog_valid_i      (prog_valid),
       .prog_ready_o      (prog_ready),
       .prog_i            (prog),
+      .prog_go_i         (prog_go),
+      .prog_drop_i       (prog_drop),
       .wdata_valid_i     (wdata_valid),
       .wdata_ready_o     (wdata_ready),
       .wdata_i           (wdata),
@@ -437,13 +442,24 @@ module tb_rfdr_lane_engine;
     fail_set.delete(page_key(Lane, physical(32'(t.block), 32'(t.page)), 32'(t.page)));
   endtask
 
-  // command drivers
+  // command drivers, go one to twelve cycles after the command is taken
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prog_valid   <= 1'b0;
       rd_cmd_valid <= 1'b0;
+      prog_go      <= 1'b0;
+      prog_drop    <= 1'b0;
+      go_wait = 0;
     end else begin
-      if (prog_valid && prog_ready) prog_valid <= 1'b0;
+      prog_go <= 1'b0;
+      if (go_wait != 0) begin
+        go_wait--;
+        if (go_wait == 0) prog_go <= 1'b1;
+      end
+      if (prog_valid && prog_ready) begin
+        prog_valid <= 1'b0;
+        go_wait = $urandom_range(12, 1);
+      end
       if ((!prog_valid || prog_ready) && prog_queue.size() != 0) begin
         prog       <= prog_queue.pop_front();
         prog_valid <= 1'b1;

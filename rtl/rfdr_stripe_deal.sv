@@ -13,12 +13,15 @@ module rfdr_stripe_deal
     input  logic                             start_pass_i,
     input  logic                             start_mode_i,
     input  logic     [   MaxLanes-1:0]       start_lanes_i,
+    input  logic                             start_hold_i,
+    input  logic                             release_i,
     input  logic     [   MaxLanes-1:0]       mask_i,
     input  logic     [            2:0]       lanes_i,
     input  logic     [  LineWidth-1:0]       line_i,
     input  logic     [           15:0]       valid_bytes_i,
     input  logic     [            9:0]       groups_i,
     input  logic     [            9:0]       lines_i,
+    input  logic                             withdraw_i,
     output logic                             stg_valid_o,
     input  logic                             stg_ready_i,
     output stg_req_t                         stg_o,
@@ -46,6 +49,9 @@ module rfdr_stripe_deal
 
   // pass
   logic                                           active_q;
+  logic                                           drain_q;
+  logic                                           drain_next;
+  logic  [     OwedWidth-1:0]                     owed_next;
   logic  [      MaxLanes-1:0]                     mask_q;
   logic  [               2:0]                     lanes_q;
   logic  [               9:0]                     groups_left_q;
@@ -93,6 +99,13 @@ module rfdr_stripe_deal
   logic  [      MaxLanes-1:0][LaneCountWidth-1:0] lane_count;
   logic  [      MaxLanes-1:0]                     lane_valid;
   logic  [      MaxLanes-1:0]                     gate_q;
+  logic  [      MaxLanes-1:0]                     lane_pop;
+  logic  [      MaxLanes-1:0][LaneCountWidth-1:0] older_q;
+  logic  [      MaxLanes-1:0]                     stale_q;
+  logic  [      MaxLanes-1:0]                     stale_next;
+  logic  [      MaxLanes-1:0]                     lane_flush;
+  logic  [      MaxLanes-1:0]                     lane_open;
+  logic                                           hold_q;
   logic  [   2*LineWords-1:0][              31:0] window_words;
   logic  [      MaxLanes-1:0][              31:0] group_words;
   logic  [    GroupBytes-1:0][               7:0] group_bytes;
@@ -104,7 +117,7 @@ module rfdr_stripe_deal
   // the first read goes out in the cycle the pass starts
   assign read_left = start_i ? (lines_i != '0) : (active_q && lines_left_q != '0);
   assign read_line = start_i ? line_i : next_line_q;
-  assign raise = read_left && (owed_q < OwedWidth'(LineDepth)) && (tokens_q != '0) &&
+  assign raise = read_left && !withdraw_i && (owed_q < OwedWidth'(LineDepth)) && (tokens_q != '0) &&
       (!stg_valid_q || stg_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -130,11 +143,25 @@ module rfdr_stripe_deal
       if (raise) begin
         stg_line_q <= read_line;
       end
-      if (start_i || raise) begin
+      if (withdraw_i) begin
+        lines_left_q <= '0;
+      end else if (start_i || raise) begin
         next_line_q  <= read_line + LineWidth'(raise);
         lines_left_q <= (start_i ? lines_i : lines_left_q) - 10'(raise);
       end
-      owed_q <= owed_q + OwedWidth'(raise) - OwedWidth'(fill_take);
+      owed_q <= owed_next;
+    end
+  end
+
+  // A withdrawn pass drops the lines in its queue, and the reads still owed are counted off as
+  // they return.
+  always_comb begin
+    if (withdraw_i) begin
+      owed_next = owed_q - line_count - OwedWidth'(stg_rvalid_i);
+    end else if (drain_q) begin
+      owed_next = owed_q - OwedWidth'(stg_rvalid_i);
+    end else begin
+      owed_next = owed_q + OwedWidth'(raise) - OwedWidth'(fill_take);
     end
   end
 
@@ -155,7 +182,7 @@ module rfdr_stripe_deal
   ) u_line_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .flush_i(1'b0),
+      .flush_i(withdraw_i),
       .valid_i(line_push),
       .ready_o(line_ready),
       .data_i (stg_rdata_i),
@@ -179,7 +206,7 @@ module rfdr_stripe_deal
   assign need_mask_start = reach_mask(lanes_i, 4'(LineWords + 1));
   assign shift_mask_start = reach_mask(lanes_i, 4'(LineWords));
 
-  assign extract = active_q && a_valid_q && (!need_b_q || b_valid_q) &&
+  assign extract = active_q && !withdraw_i && a_valid_q && (!need_b_q || b_valid_q) &&
       ((lane_ready | ~mask_q) == '1);
 
   // gather one group of 4N stream bytes, pad bytes past the valid count
@@ -267,8 +294,11 @@ module rfdr_stripe_deal
           active_q <= 1'b0;
         end
       end
+      if (withdraw_i) begin
+        active_q <= 1'b0;
+      end
 
-      if (start_pass_i || (extract && last_group_q)) begin
+      if (start_pass_i || (extract && last_group_q) || withdraw_i) begin
         a_valid_q <= 1'b0;
         b_valid_q <= 1'b0;
       end else if (extract && shift_q) begin
@@ -286,11 +316,11 @@ module rfdr_stripe_deal
   assign fill_valid = line_valid || (stg_rvalid_i && !b_valid_q);
   assign fill_data  = line_valid ? line_head : stg_rdata_i;
   assign line_pop   = fill_take && line_valid;
-  assign line_push  = stg_rvalid_i && (line_valid || b_valid_q);
+  assign line_push  = stg_rvalid_i && (line_valid || b_valid_q) && !withdraw_i && !drain_q;
 
   always_comb begin
     fill_take = 1'b0;
-    if (active_q && !(extract && last_group_q)) begin
+    if (active_q && !withdraw_i && !(extract && last_group_q)) begin
       if (extract && shift_q) begin
         fill_take = fill_valid;
       end else begin
@@ -322,12 +352,12 @@ module rfdr_stripe_deal
     ) u_lane_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .flush_i(1'b0),
+        .flush_i(lane_flush[l]),
         .valid_i(extract && mask_q[l]),
         .ready_o(lane_ready[l]),
         .data_i (lane_beat[l]),
         .valid_o(lane_valid[l]),
-        .ready_i(wdata_ready_i[l] && gate_q[l]),
+        .ready_i(wdata_ready_i[l] && lane_open[l]),
         .data_o (wdata_o[l]),
         .count_o(lane_count[l])
     );
@@ -344,10 +374,51 @@ module rfdr_stripe_deal
       end
     end
 
-    assign wdata_valid_o[l] = lane_valid[l] && gate_q[l];
+    // Beats queued before the pass started belong to the stripe the lane is sending, so they pass
+    // the gate, and a withdraw flushes a lane only once they have left.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        older_q[l] <= '0;
+      end else if (start_i) begin
+        older_q[l] <= lane_count[l] - LaneCountWidth'(lane_pop[l]);
+      end else if (lane_pop[l] && older_q[l] != '0) begin
+        older_q[l] <= older_q[l] - 1'b1;
+      end
+    end
+
+    assign lane_flush[l] = stale_q[l] && older_q[l] == '0;
+    assign lane_open[l] = ((gate_q[l] && !hold_q) || older_q[l] != '0) && !lane_flush[l];
+    assign wdata_valid_o[l] = lane_valid[l] && lane_open[l];
+    assign lane_pop[l] = wdata_valid_o[l] && wdata_ready_i[l];
   end
 
-  assign busy_o = active_q;
+  // withdraw
+  assign stale_next = withdraw_i ? mask_q : stale_q & ~lane_flush;
+  assign drain_next = (withdraw_i || drain_q) && (owed_next != '0 || stale_next != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+      stale_q <= '0;
+    end else begin
+      drain_q <= drain_next;
+      stale_q <= stale_next;
+    end
+  end
+
+  // A pass for a stripe that has not started keeps its beats from the lanes until the release,
+  // because a lane retrying the running stripe starts on any beat at its port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+    end else if (start_i) begin
+      hold_q <= start_hold_i;
+    end else if (release_i) begin
+      hold_q <= 1'b0;
+    end
+  end
+
+  assign busy_o = active_q || drain_q;
 
   // assertions
 `ifndef FORMAL
@@ -366,12 +437,16 @@ module rfdr_stripe_deal
   assert property (start_lanes_i == (start_i ? mask_i : '0));
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_o));
   assert property (line_push |-> line_ready);
-  assert property (stg_rvalid_i && !line_push |-> fill_take && !line_valid);
+  assert property (stg_rvalid_i && !line_push && !withdraw_i && !drain_q |-> fill_take &&
+                   !line_valid);
   if (LineDepth + 1 != 2 ** OwedWidth) begin : gen_owed_range
     assert property (owed_q <= OwedWidth'(LineDepth));
   end
   assert property (tokens_q <= TokenWidth'(ReadBurst));
-  assert property (start_i |-> !active_q && owed_q == '0 && !stg_valid_q);
+  assert property (start_i |-> !active_q && !drain_q && owed_q == '0 && !stg_valid_q);
+  assert property (withdraw_i |-> !start_i && !drain_q);
+  assert property (release_i |-> !start_i && hold_q);
+  assert property (drain_q |-> !active_q && line_count == '0 && !a_valid_q && !b_valid_q);
   assert property (start_i |-> groups_i != '0 && lines_i != '0);
   assert property (start_i |-> lanes_i >= 3'd1 && lanes_i <= 3'(MaxLanes));
   assert property (start_i |-> (mask_i & ~((MaxLanes)'((1 << lanes_i) - 1))) == '0);
@@ -385,8 +460,10 @@ module rfdr_stripe_deal
   assert property (extract && last_group_q |-> line_count == '0 && !fill_take && owed_q == '0 &&
                    lines_left_q == '0 && !stg_rvalid_i);
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
-    assert property (start_i && mask_i[l] |-> !lane_valid[l]);
-    assert property (wdata_valid_o[l] && !wdata_ready_i[l] |=> wdata_valid_o[l] && $stable(
+    assert property (start_i && mask_i[l] |-> !stale_q[l]);
+    assert property (older_q[l] <= lane_count[l]);
+    assert property (wdata_valid_o[l] && !wdata_ready_i[l] && !(withdraw_i && older_q[l] == '0)
+                     |=> wdata_valid_o[l] && $stable(
         wdata_o[l]
     ));
   end

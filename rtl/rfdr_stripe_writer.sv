@@ -28,6 +28,8 @@ module rfdr_stripe_writer
     output logic        [MaxLanes-1:0]       prog_valid_o,
     input  logic        [MaxLanes-1:0]       prog_ready_i,
     output prog_cmd_t   [MaxLanes-1:0]       prog_o,
+    output logic        [MaxLanes-1:0]       prog_go_o,
+    output logic        [MaxLanes-1:0]       prog_drop_o,
     output logic        [MaxLanes-1:0]       wdata_valid_o,
     input  logic        [MaxLanes-1:0]       wdata_ready_i,
     output logic        [MaxLanes-1:0][31:0] wdata_o,
@@ -48,7 +50,7 @@ module rfdr_stripe_writer
     StCalc,
     StSize,
     StWait,
-    StRun
+    StHeld
   } state_e;
 
   // mode and positions
@@ -83,7 +85,7 @@ module rfdr_stripe_writer
   logic      [         15:0] seal_first_hdr;
   pos_t                      eob_end;
 
-  // stripe being programmed
+  // stripe being prepared or held ahead
   state_e                    state_q;
   logic      [LineWidth-1:0] cur_line_q;
   pos_t                      cur_end_q;
@@ -108,12 +110,29 @@ module rfdr_stripe_writer
   logic                      lanes_free_q;
   logic                      take_window;
   logic                      launch;
+  logic                      held;
+  logic                      dealt_q;
+  logic                      go;
+  logic                      drop;
+  logic                      withdraw;
+  logic                      redeal;
+
+  // running stripe
+  logic                      run_q;
+  logic      [LineWidth-1:0] run_line_q;
+  pos_t                      run_next_q;
+  logic      [         15:0] run_valid_bytes_q;
+  lsn_t                      run_end_lsn_q;
+  logic      [          9:0] run_groups_q;
+  logic      [          9:0] run_lines_q;
   logic                      release_now;
 
   // lanes
   logic      [ MaxLanes-1:0] active_q;
   logic      [ MaxLanes-1:0] prog_valid_q;
   prog_cmd_t                 prog_q;
+  logic      [ MaxLanes-1:0] prog_go_q;
+  logic      [ MaxLanes-1:0] prog_drop_q;
   logic      [ MaxLanes-1:0] done_mask_q;
   logic                      fail_q;
   logic      [ MaxLanes-1:0] replay_pending_q;
@@ -127,6 +146,13 @@ module rfdr_stripe_writer
   logic                      deal_start_mode_q;
   logic      [ MaxLanes-1:0] deal_start_lanes_q;
   logic      [ MaxLanes-1:0] deal_mask_q;
+  logic      [LineWidth-1:0] deal_line_q;
+  logic      [         15:0] deal_valid_bytes_q;
+  logic      [          9:0] deal_groups_q;
+  logic      [          9:0] deal_lines_q;
+  logic                      deal_withdraw_q;
+  logic                      deal_hold_q;
+  logic                      deal_release_q;
   logic                      deal_running;
   logic                      replay_go;
   logic                      pop;
@@ -222,9 +248,8 @@ module rfdr_stripe_writer
       .lines_o      (size_lines)
   );
 
-  // the next stripe is taken in the release cycle of the one before unless that one failed
-  assign seal_ready = ((state_q == StIdle) || (release_now && !fail_q)) && !fault_q &&
-      !erase_fault_i && !mode_set_i;
+  // the next stripe is taken once the one before has gone to the lanes
+  assign seal_ready = ((state_q == StIdle) || go) && !fault_q && !erase_fault_i && !mode_set_i;
 
   // Program start. The data and lane checks are registered from the ports. The data check is read
   // only in the wait state, a cycle after the stripe end is loaded, and a free lane stays free
@@ -239,21 +264,52 @@ module rfdr_stripe_writer
     end
   end
 
-  assign launch = (state_q == StWait) && data_ready_q && loc_valid_i && lanes_free_q && !deal_busy;
-  assign release_now = (state_q == StRun) && (done_mask_q == active_q) &&
-      (replay_pending_q == '0) && !deal_busy && (prog_valid_q == '0);
+  // A stripe is launched once the dealer is free of the running stripe, and started with go once
+  // the running stripe is released without a fail.
+  assign held = state_q == StHeld;
+  assign release_now = run_q && (done_mask_q == active_q) && (replay_pending_q == '0);
+  assign launch = (state_q == StWait) && data_ready_q && loc_valid_i && lanes_free_q &&
+      !deal_busy && (replay_pending_q == '0) && !(run_q && fail_q) && !fault_q && !erase_fault_i;
+  assign go = held && dealt_q && (prog_valid_q == '0) && !fault_q && !erase_fault_i &&
+      (!run_q || (release_now && !fail_q));
+  assign drop = held && fault_q && (prog_valid_q == '0);
+
+  // A replay of the running stripe needs the dealer, so the stripe ahead is withdrawn and dealt
+  // again from its first beat once the replays are through.
+  assign withdraw = held && dealt_q && ((replay_pending_q != '0) || fault_q);
+  assign redeal = held && !dealt_q && !deal_busy && (replay_pending_q == '0) && !fault_q;
 
   // lowest lane waiting for a replay
   assign replay_pick = replay_pending_q & (~replay_pending_q + 1'b1);
-  assign replay_go = (state_q == StRun) && !deal_busy && (replay_pending_q != '0);
+  assign replay_go = run_q && !deal_busy && !dealt_q && (replay_pending_q != '0);
 
   // A pass starts in the cycle after the decision, so the location offer, which is a port, does
   // not reach the dealer. The lanes wait for the prefill either way.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      deal_mask_q <= '0;
+      deal_mask_q     <= '0;
+      deal_withdraw_q <= 1'b0;
+      deal_hold_q     <= 1'b0;
+      deal_release_q  <= 1'b0;
     end else begin
-      deal_mask_q <= launch ? lane_mask_q : replay_pick;
+      deal_mask_q     <= (launch || redeal) ? lane_mask_q : replay_pick;
+      deal_withdraw_q <= withdraw;
+      deal_hold_q     <= launch || redeal;
+      deal_release_q  <= go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (replay_go) begin
+      deal_line_q        <= run_line_q;
+      deal_valid_bytes_q <= run_valid_bytes_q;
+      deal_groups_q      <= run_groups_q;
+      deal_lines_q       <= run_lines_q;
+    end else begin
+      deal_line_q        <= cur_line_q;
+      deal_valid_bytes_q <= cur_valid_bytes_q;
+      deal_groups_q      <= groups_q;
+      deal_lines_q       <= lines_q;
     end
   end
 
@@ -269,33 +325,35 @@ module rfdr_stripe_writer
       deal_start_mode_q  <= 1'b0;
       deal_start_lanes_q <= '0;
     end else begin
-      deal_start_q       <= launch || replay_go;
-      deal_start_read_q  <= launch || replay_go;
-      deal_start_pass_q  <= launch || replay_go;
-      deal_start_mode_q  <= launch || replay_go;
-      deal_start_lanes_q <= launch ? lane_mask_q : replay_pick & {MaxLanes{replay_go}};
+      deal_start_q       <= launch || redeal || replay_go;
+      deal_start_read_q  <= launch || redeal || replay_go;
+      deal_start_pass_q  <= launch || redeal || replay_go;
+      deal_start_mode_q  <= launch || redeal || replay_go;
+      deal_start_lanes_q <= (launch || redeal) ? lane_mask_q : replay_pick & {MaxLanes{replay_go}};
     end
   end
 
-  assign deal_busy = deal_running || deal_start_q;
+  assign deal_busy = deal_running || deal_start_q || deal_withdraw_q;
   assign pop = seal_valid && seal_ready;
 
   // The stripe fields follow the seal head whenever a pop may come, so the ports that gate the pop
   // drive the state alone. The fields are read only after a pop.
-  assign take_window = (state_q == StIdle) || release_now;
+  assign take_window = (state_q == StIdle) || go;
 
+  // stripe ahead
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q          <= StIdle;
-      active_q         <= '0;
-      prog_valid_q     <= '0;
-      done_mask_q      <= '0;
-      fail_q           <= 1'b0;
-      replay_pending_q <= '0;
-      loc_take_q       <= 1'b0;
-      cur_end_q        <= '0;
-    end else begin
+      state_q      <= StIdle;
+      prog_valid_q <= '0;
+      prog_go_q    <= '0;
+      prog_drop_q  <= '0;
+      dealt_q      <= 1'b0;
       loc_take_q   <= 1'b0;
+      cur_end_q    <= '0;
+    end else begin
+      loc_take_q   <= go;
+      prog_go_q    <= go ? lane_mask_q : '0;
+      prog_drop_q  <= drop ? lane_mask_q : '0;
       prog_valid_q <= prog_valid_q & ~prog_ready_i;
       case (state_q)
         StIdle: begin
@@ -311,40 +369,85 @@ module rfdr_stripe_writer
         end
         StWait: begin
           if (launch) begin
-            state_q          <= StRun;
-            loc_take_q       <= 1'b1;
-            active_q         <= lane_mask_q;
-            prog_valid_q     <= lane_mask_q;
-            done_mask_q      <= '0;
-            fail_q           <= 1'b0;
-            replay_pending_q <= '0;
+            state_q      <= StHeld;
+            prog_valid_q <= lane_mask_q;
           end
         end
-        StRun: begin
-          done_mask_q <= done_mask_q | (done_valid_i & active_q);
-          for (int unsigned l = 0; l < MaxLanes; l++) begin
-            if (done_valid_i[l] && active_q[l] && done_i[l].fail) begin
-              fail_q <= 1'b1;
-            end
-          end
-          if (replay_go) begin
-            replay_pending_q <= (replay_pending_q & ~replay_pick) | (replay_req_i & active_q);
-          end else begin
-            replay_pending_q <= replay_pending_q | (replay_req_i & active_q);
-          end
-          if (release_now) begin
-            state_q  <= pop ? StCalc : StIdle;
-            active_q <= '0;
+        StHeld: begin
+          if (go) begin
+            state_q <= pop ? StCalc : StIdle;
+          end else if (drop) begin
+            state_q <= StIdle;
           end
         end
         default: state_q <= StIdle;
       endcase
+      if (fault_q && (state_q != StHeld)) begin
+        state_q <= StIdle;
+      end
+
+      if (launch || redeal) begin
+        dealt_q <= 1'b1;
+      end else if (withdraw || go) begin
+        dealt_q <= 1'b0;
+      end
+
       if (take_window) begin
         cur_end_q <= seal_end;
       end
       if (mode_set_i) begin
         state_q <= StIdle;
+        dealt_q <= 1'b0;
       end
+    end
+  end
+
+  // running stripe
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q            <= 1'b0;
+      active_q         <= '0;
+      done_mask_q      <= '0;
+      fail_q           <= 1'b0;
+      replay_pending_q <= '0;
+    end else begin
+      done_mask_q <= done_mask_q | (done_valid_i & active_q);
+      for (int unsigned l = 0; l < MaxLanes; l++) begin
+        if (done_valid_i[l] && active_q[l] && done_i[l].fail) begin
+          fail_q <= 1'b1;
+        end
+      end
+      if (replay_go) begin
+        replay_pending_q <= (replay_pending_q & ~replay_pick) | (replay_req_i & active_q);
+      end else begin
+        replay_pending_q <= replay_pending_q | (replay_req_i & active_q);
+      end
+      if (release_now) begin
+        run_q    <= 1'b0;
+        active_q <= '0;
+      end
+      if (go) begin
+        run_q            <= 1'b1;
+        active_q         <= lane_mask_q;
+        done_mask_q      <= '0;
+        fail_q           <= 1'b0;
+        replay_pending_q <= '0;
+      end
+      if (mode_set_i) begin
+        run_q    <= 1'b0;
+        active_q <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (go) begin
+      run_line_q        <= cur_line_q;
+      run_next_q        <= cur_next_q;
+      run_valid_bytes_q <= cur_valid_bytes_q;
+      run_end_lsn_q     <= cur_end_lsn_q;
+      run_groups_q      <= groups_q;
+      run_lines_q       <= lines_q;
     end
   end
 
@@ -399,12 +502,15 @@ module rfdr_stripe_writer
       .start_pass_i (deal_start_pass_q),
       .start_mode_i (deal_start_mode_q),
       .start_lanes_i(deal_start_lanes_q),
+      .start_hold_i (deal_hold_q),
+      .release_i    (deal_release_q),
       .mask_i       (deal_mask_q),
       .lanes_i      (lanes_q),
-      .line_i       (cur_line_q),
-      .valid_bytes_i(cur_valid_bytes_q),
-      .groups_i     (groups_q),
-      .lines_i      (lines_q),
+      .line_i       (deal_line_q),
+      .valid_bytes_i(deal_valid_bytes_q),
+      .groups_i     (deal_groups_q),
+      .lines_i      (deal_lines_q),
+      .withdraw_i   (deal_withdraw_q),
       .stg_valid_o  (stg_valid_o),
       .stg_ready_i  (stg_ready_i),
       .stg_o        (stg_o),
@@ -440,13 +546,13 @@ module rfdr_stripe_writer
           prog_pos_q <= fault_pos_q;
         end
       end else if (release_now && !fail_q) begin
-        prog_pos_q <= cur_next_q;
+        prog_pos_q <= run_next_q;
       end
 
       if (lsn_load_q) begin
         last_prog_lsn_q <= lsn_loaded;
       end else if (release_now && !fail_q) begin
-        last_prog_lsn_q <= cur_end_lsn_q;
+        last_prog_lsn_q <= run_end_lsn_q;
       end
 
       if (mode_set_i) begin
@@ -457,7 +563,7 @@ module rfdr_stripe_writer
 
       if (mode_set_i) begin
         fault_q <= 1'b0;
-      end else if ((release_now && fail_q) || (erase_fault_i && (state_q != StRun))) begin
+      end else if ((release_now && fail_q) || (erase_fault_i && !run_q)) begin
         fault_q <= 1'b1;
       end
 
@@ -467,7 +573,7 @@ module rfdr_stripe_writer
         stale_q <= 1'b0;
       end
 
-      idle_q <= (state_q == StIdle) && (fault_q || !seal_valid) && !deal_busy;
+      idle_q <= (state_q == StIdle) && !run_q && (fault_q || !seal_valid) && !deal_busy;
     end
   end
 
@@ -480,23 +586,35 @@ module rfdr_stripe_writer
   end
 
   assign prog_valid_o  = prog_valid_q;
+  assign prog_go_o     = prog_go_q;
+  assign prog_drop_o   = prog_drop_q;
   assign loc_take_o    = loc_take_q;
   assign prog_pos_o    = prog_pos_q;
   assign media_fault_o = fault_q;
   assign idle_o        = idle_q;
 
   // assertions
+  logic offer_kept;
+
+  assign offer_kept = held && !fault_q && !erase_fault_i;
+
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_ni);
 
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
     assert property (prog_valid_o[l] && !prog_ready_i[l] |=> prog_valid_o[l] && $stable(prog_o[l]));
-    assert property (done_valid_i[l] |-> state_q == StRun && active_q[l] && !done_mask_q[l] &&
-                     !prog_valid_q[l]);
-    assert property (replay_req_i[l] |-> state_q == StRun && active_q[l] && !done_mask_q[l]);
+    assert property (done_valid_i[l] |-> run_q && active_q[l] && !done_mask_q[l]);
+    assert property (replay_req_i[l] |-> run_q && active_q[l] && !done_mask_q[l]);
   end
   assert property (loc_take_o |-> $past(loc_valid_i));
+  assert property (go |-> loc_valid_i && !drop && !launch);
+  assert property (offer_kept ##1 offer_kept |-> loc_valid_i && $stable(loc_i));
+  assert property (withdraw |-> !deal_withdraw_q);
+  assert property (deal_withdraw_q |-> !deal_start_q);
+  assert property (replay_go |-> !launch && !redeal);
+  assert property (run_q |-> active_q == lane_mask_q);
+  assert property (prog_valid_q != '0 |-> held);
   assert property (deal_start_read_q == deal_start_q && deal_start_pass_q == deal_start_q &&
                    deal_start_mode_q == deal_start_q);
   assert property (deal_start_lanes_q == (deal_start_q ? deal_mask_q : '0));
@@ -504,7 +622,8 @@ module rfdr_stripe_writer
   assert property (launch |-> (prog_ready_i | ~lane_mask_q) == '1);
   assert property (launch |-> $signed(wr_pos_q - cur_end_q) >= 0);
   assert property (launch |-> body_bytes_q != '0 && body_bytes_q <= 13'(UnitBodyBytes));
-  assert property (mode_set_i |-> (state_q == StIdle && !seal_valid) || fault_q);
+  assert property (mode_set_i |-> (state_q == StIdle && !run_q && !seal_valid) || fault_q);
+  assert property (mode_set_i |-> !held && !run_q);
   assert property (mode_set_i |-> seq_pos_i[4:0] == '0);
   assert property (mode_set_i && !fault_q |-> seq_pos_i == wr_pos_aligned_q);
   assert property (mode_i.lanes >= 3'd1 && mode_i.lanes <= 3'(Cfg.Lanes));

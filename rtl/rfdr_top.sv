@@ -151,6 +151,8 @@ module rfdr_top
   logic [MaxLanes-1:0] prog_valid;
   logic [MaxLanes-1:0] prog_ready;
   prog_cmd_t [MaxLanes-1:0] prog;
+  logic [MaxLanes-1:0] prog_go;
+  logic [MaxLanes-1:0] prog_drop;
   logic [MaxLanes-1:0] wdata_valid;
   logic [MaxLanes-1:0] wdata_ready;
   logic [MaxLanes-1:0][31:0] wdata;
@@ -531,6 +533,8 @@ module rfdr_top
       .prog_valid_o (prog_valid),
       .prog_ready_i (prog_ready),
       .prog_o       (prog),
+      .prog_go_o    (prog_go),
+      .prog_drop_o  (prog_drop),
       .wdata_valid_o(wdata_valid),
       .wdata_ready_i(wdata_ready),
       .wdata_o      (wdata),
@@ -557,6 +561,8 @@ module rfdr_top
         .prog_valid_i      (prog_valid[lane]),
         .prog_ready_o      (prog_ready[lane]),
         .prog_i            (prog[lane]),
+        .prog_go_i         (prog_go[lane]),
+        .prog_drop_i       (prog_drop[lane]),
         .wdata_valid_i     (wdata_valid[lane]),
         .wdata_ready_o     (wdata_ready[lane]),
         .wdata_i           (wdata[lane]),

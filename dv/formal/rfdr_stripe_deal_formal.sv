@@ -7,6 +7,9 @@ module rfdr_stripe_deal_formal
     input logic                   clk_i,
     input logic                   rst_ni,
     input logic                   start_i,
+    input logic                   hold_i,
+    input logic                   release_i,
+    input logic                   withdraw_i,
     input logic [   MaxLanes-1:0] mask_i,
     input logic [            2:0] lanes_i,
     input logic [  LineWidth-1:0] line_i,
@@ -62,12 +65,15 @@ module rfdr_stripe_deal_formal
       .start_pass_i (start_i),
       .start_mode_i (start_i),
       .start_lanes_i(start_i ? mask_i : '0),
+      .start_hold_i (hold_i),
+      .release_i    (release_i),
       .mask_i       (mask_i),
       .lanes_i      (lanes_i),
       .line_i       (line_i),
       .valid_bytes_i(valid_bytes_i),
       .groups_i     (groups),
       .lines_i      (lines),
+      .withdraw_i   (withdraw_i),
       .stg_valid_o  (stg_valid),
       .stg_ready_i  (stg_ready_i),
       .stg_o        (stg),
@@ -101,6 +107,9 @@ module rfdr_stripe_deal_formal
     if (initial_q) assume (!rst_ni);
     assume (lanes_i >= 3'd1 && 32'(lanes_i) <= Lanes);
     if (!initial_q && rst_ni && !quiet) assume (lanes_i == lanes_q);
+    // a withdraw comes only between starts, a release only for a held pass
+    if (withdraw_i) assume (!start_i && !dut.drain_q);
+    if (release_i) assume (!start_i && dut.hold_q);
     if (start_i) begin
       assume (!busy);
       assume ((dut.lane_valid & mask_i) == '0);
@@ -149,6 +158,7 @@ module rfdr_stripe_deal_formal
       pipe_valid_q == '0;
 
   // pass bookkeeping
+  logic                  withdrawn_q;
   logic                  pass_seen_q;
   logic   [         2:0] pass_lanes_q;
   logic   [        31:0] group_bytes;
@@ -168,6 +178,7 @@ module rfdr_stripe_deal_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      withdrawn_q   <= 1'b0;
       pass_seen_q   <= 1'b0;
       pass_lanes_q  <= 3'd1;
       pass_mask_q   <= '0;
@@ -180,6 +191,7 @@ module rfdr_stripe_deal_formal
       taken_q       <= '0;
       popped_q      <= '0;
     end else if (start_i) begin
+      withdrawn_q   <= 1'b0;
       pass_seen_q   <= 1'b1;
       pass_lanes_q  <= lanes_i;
       pass_mask_q   <= mask_i;
@@ -192,6 +204,7 @@ module rfdr_stripe_deal_formal
       taken_q       <= '0;
       popped_q      <= '0;
     end else begin
+      if (withdraw_i) withdrawn_q <= 1'b1;
       granted_q  <= granted_q + count_t'(grant);
       returned_q <= returned_q + count_t'(stg_rvalid);
       taken_q    <= taken_q + count_t'(dut.fill_take);
@@ -260,9 +273,15 @@ module rfdr_stripe_deal_formal
     end
   end
 
-  // each lane of the pass sends exactly one beat per group
+  // no beat of a withdrawn pass reaches a lane, and a pass that is not withdrawn sends exactly
+  // one beat per group on each of its lanes
   always_comb begin
-    if (rst_ni && pass_seen_q && !busy && (wdata_valid & pass_mask_q) == '0) begin
+    if (rst_ni && withdrawn_q) assert ((wdata_valid & pass_mask_q) == '0);
+  end
+
+  always_comb begin
+    if (rst_ni && pass_seen_q && !withdrawn_q && !dut.hold_q && !busy &&
+        (wdata_valid & pass_mask_q) == '0) begin
       for (int unsigned l = 0; l < MaxLanes; l++) begin
         if (pass_mask_q[l]) assert (popped_q[l] == pass_groups_q);
       end
@@ -280,12 +299,12 @@ module rfdr_stripe_deal_formal
 
   assign pending = busy || (wdata_valid & pass_mask_q) != '0;
   assign moving = grant || stg_rvalid || dut.fill_take || dut.extract || pop != '0;
-  assign fair = stg_ready_i && (wdata_ready_i & pass_mask_q) == pass_mask_q;
+  assign fair = stg_ready_i && (wdata_ready_i & pass_mask_q) == pass_mask_q && !dut.hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_q <= '0;
-    end else if (!pending || moving || !fair || start_i) begin
+    end else if (!pending || moving || !fair || start_i || withdraw_i) begin
       stall_q <= '0;
     end else if (stall_q != '1) begin
       stall_q <= stall_q + 1'b1;
@@ -306,7 +325,17 @@ module rfdr_stripe_deal_formal
         if (dut.active_q && dut.mask_q[l] && dut.lane_count[l] >= 5'(Prefill)) begin
           assert (dut.gate_q[l]);
         end
-        if (dut.lane_valid[l] && !(dut.active_q && dut.mask_q[l])) assert (dut.gate_q[l]);
+        if (dut.lane_valid[l] && !(dut.active_q && dut.mask_q[l]) && !withdrawn_q) begin
+          assert (dut.gate_q[l]);
+        end
+        // lanes of the pass were drained at its start, the others hold beats of earlier passes
+        if (pass_mask_q[l]) begin
+          assert (dut.older_q[l] == '0);
+        end else begin
+          assert (dut.older_q[l] == dut.lane_count[l]);
+        end
+        if (dut.stale_q[l]) assert (pass_mask_q[l] && withdrawn_q);
+        if (withdrawn_q && pass_mask_q[l] && !dut.stale_q[l]) assert (dut.lane_count[l] == '0);
       end
     end
   end
@@ -323,6 +352,10 @@ module rfdr_stripe_deal_formal
       assert (32'(dut.owed_q) <= LineDepth);
       assert (dut.tokens_q <= 4'd8);
       if (start_i) assert (!dut.active_q && dut.owed_q == '0 && !dut.stg_valid_q);
+      if (dut.drain_q) assert (withdrawn_q && !dut.active_q);
+      if (withdrawn_q) assert (!dut.active_q);
+      if (!dut.drain_q) assert (dut.stale_q == '0);
+      assert (dut.mask_q == pass_mask_q);
       if (dut.extract && dut.last_group_q) begin
         assert (dut.line_count == '0 && !dut.fill_take && dut.owed_q == '0);
         assert (dut.lines_left_q == '0 && !stg_rvalid);
@@ -334,7 +367,8 @@ module rfdr_stripe_deal_formal
     if (rst_ni && $past(rst_ni)) begin
       if ($past(stg_valid && !stg_ready_i)) assert (stg_valid && stg == $past(stg));
       for (int unsigned l = 0; l < MaxLanes; l++) begin
-        if ($past(wdata_valid[l] && !wdata_ready_i[l])) begin
+        // a withdraw takes back the beats of its pass
+        if ($past(wdata_valid[l] && !wdata_ready_i[l] && !(withdraw_i && dut.older_q[l] == '0))) begin
           assert (wdata_valid[l] && wdata[l] == $past(wdata[l]));
         end
       end
@@ -372,8 +406,10 @@ module rfdr_stripe_deal_formal
     line = pass_line_q + line_t'(returned_q);
     if (rst_ni) begin
       assert (granted_q == returned_q + pipe_count);
-      assert (32'(dut.line_count) == 32'(returned_q - taken_q));
-      assert (returned_q >= taken_q);
+      if (!withdrawn_q) begin
+        assert (32'(dut.line_count) == 32'(returned_q - taken_q));
+        assert (returned_q >= taken_q);
+      end
       for (int unsigned stage = Latency; stage > 0; stage--) begin
         if (pipe_valid_q[stage-1]) begin
           assert (pipe_line_q[stage-1] == 16'(line));
@@ -416,9 +452,15 @@ module rfdr_stripe_deal_formal
           assert (dut.remain_q == '0);
         end
       end else begin
-        assert (!dut.stg_valid_q && dut.owed_q == '0 && pipe_valid_q == '0);
+        // the reads a withdraw leaves owed are counted off as they return
+        if (dut.drain_q) begin
+          assert (32'(dut.owed_q) == 32'(pipe_count) + 32'(dut.stg_valid_q));
+        end else begin
+          assert (!dut.stg_valid_q && dut.owed_q == '0 && pipe_valid_q == '0);
+        end
         assert (dut.line_count == '0 && !dut.a_valid_q && !dut.b_valid_q);
-        assert (dut.lines_left_q == '0 && dut.groups_left_q == '0);
+        assert (dut.lines_left_q == '0);
+        if (!withdrawn_q) assert (dut.groups_left_q == '0);
       end
     end
   end
@@ -476,7 +518,7 @@ module rfdr_stripe_deal_formal
         end
         assert (dut.g_lane[l].u_lane_fifo.write_ptr_q ==
                 dut.g_lane[l].u_lane_fifo.read_ptr_q + 4'(dut.g_lane[l].u_lane_fifo.count_q));
-        if (pass_mask_q[l]) begin
+        if (pass_mask_q[l] && !withdrawn_q) begin
           assert (32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q) == 32'(done_groups));
           if (tracked && l == 32'(track_lane) && track_beat >= popped_q[l] &&
               32'(track_beat) < 32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q)) begin
@@ -487,9 +529,16 @@ module rfdr_stripe_deal_formal
     end
   end
 
-  // reachability, including a reset in mid-pass followed by a checked byte of a later pass
+  // reachability, including a reset in mid-pass followed by a checked byte of a later pass, and
+  // a withdraw in mid-pass followed by a checked byte of the restarted pass
   logic busy_q;
   logic cut_q = 1'b0;
+  logic again_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) again_q <= 1'b0;
+    else if (withdraw_i && dut.active_q) again_q <= 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     busy_q <= busy;
@@ -512,6 +561,9 @@ module rfdr_stripe_deal_formal
       cover (32'(dut.line_count) >= 2);
       cover (start_i && pass_seen_q);
       cover (stall_q == 3'(StallLimit - 2));
+      cover (dut.drain_q && dut.owed_q != '0);
+      cover (release_i && wdata_valid != '0);
+      cover (again_q && tracked && pop[track_lane] && popped_q[track_lane] == track_beat);
     end
   end
 

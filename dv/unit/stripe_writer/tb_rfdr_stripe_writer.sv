@@ -34,6 +34,8 @@ module tb_rfdr_stripe_writer;
   logic        [Lanes-1:0]               prog_valid;
   logic        [Lanes-1:0]               prog_ready;
   prog_cmd_t   [Lanes-1:0]               prog;
+  logic        [Lanes-1:0]               prog_go;
+  logic        [Lanes-1:0]               prog_drop;
   logic        [Lanes-1:0]               wdata_valid;
   logic        [Lanes-1:0]               wdata_ready;
   logic        [Lanes-1:0][31:0]         wdata;
@@ -88,6 +90,7 @@ module tb_rfdr_stripe_writer;
   bit                                    do_fault_mode;
   bit                                    do_reset_retry;
   bit                                    do_pool;
+  bit                                    do_ahead;
   int unsigned                           resets_in_retry;
   int unsigned                           early_modes;
   bit                                    do_reset;
@@ -153,6 +156,8 @@ module tb_rfdr_stripe_writer;
   int unsigned                           fail_extra    [int unsigned];
   int unsigned                           fail_plan     [int unsigned];
   int unsigned                           replays_seen;
+  int unsigned                           withdraws_seen;
+  int unsigned                           drops_seen;
   int unsigned                           erases_sent   [Lanes];
   int unsigned                           erases_done   [Lanes];
   int unsigned                           erase_gap     [Lanes];
@@ -218,6 +223,8 @@ module tb_rfdr_stripe_writer;
       .prog_valid_o (prog_valid),
       .prog_ready_i (prog_ready),
       .prog_o       (prog),
+      .prog_go_o    (prog_go),
+      .prog_drop_o  (prog_drop),
       .wdata_valid_o(wdata_valid),
       .wdata_ready_i(wdata_ready),
       .wdata_o      (wdata),
@@ -240,6 +247,9 @@ module tb_rfdr_stripe_writer;
       .valid_bytes_i(u_writer.u_deal.valid_bytes_i),
       .groups_i     (u_writer.u_deal.groups_i),
       .lines_i      (u_writer.u_deal.lines_i),
+      .start_hold_i (u_writer.u_deal.start_hold_i),
+      .release_i    (u_writer.u_deal.release_i),
+      .withdraw_i   (u_writer.u_deal.withdraw_i),
       .stg_valid_i  (stg_valid),
       .stg_ready_i  (stg_ready),
       .stg_i        (stg),
@@ -262,6 +272,8 @@ module tb_rfdr_stripe_writer;
         .prog_valid_i      (prog_valid[lane]),
         .prog_ready_o      (prog_ready[lane]),
         .prog_i            (prog[lane]),
+        .prog_go_i         (prog_go[lane]),
+        .prog_drop_i       (prog_drop[lane]),
         .wdata_valid_i     (wdata_valid[lane]),
         .wdata_ready_o     (wdata_ready[lane]),
         .wdata_i           (wdata[lane]),
@@ -414,17 +426,12 @@ module tb_rfdr_stripe_writer;
         last_writer_q   <= 1'b0;
       end
 
-      // a stripe's first read can share the cycle of its location take, so the take is seen first
-      if (loc_take) begin
+      // a pass reads the running stripe (a replay) or the one after the last taken, whose
+      // location is taken only when it starts on the lanes; its first read follows the start
+      if (u_writer.u_deal.start_i) begin
         check_read_pass();
-        stripe_known = take_count >= phase_first_take &&
-            take_count - phase_first_take < expected.size();
-        if (stripe_known) begin
-          stripe_t s;
-          s            = expected[take_count-phase_first_take];
-          stripe_line  = (s.start / 32) & 2047;
-          stripe_lines = (s.valid + 31) / 32 + 1;
-        end
+        pass_for_stripe(int'(loc_log.size()) - int'(phase_first_take),
+                        32'(u_writer.u_deal.line_i), 32'(u_writer.u_deal.lines_i));
         take_count++;
       end
 
@@ -486,7 +493,8 @@ module tb_rfdr_stripe_writer;
           end
         end
       end
-      loc_valid <= $urandom_range(99) < loc_pct;
+      // like the space manager, an offer stays until it is taken
+      if (!loc_valid || loc_take) loc_valid <= $urandom_range(99) < loc_pct;
       if (gen_flag_next) begin
         head.gen_start = 1'b1;
         gen_flag_next  = 1'b0;
@@ -502,15 +510,37 @@ module tb_rfdr_stripe_writer;
     loc.seg_log2  = 4'(head.seg_log2);
   end
 
-  // one read pass per stripe, one more for each replayed lane
+  // each pass reads its stripe's lines once, and only those
   function automatic void check_read_pass();
-    if (stripe_known && reads_this_stripe > (1 + replays_this_stripe) * stripe_lines) begin
-      fail($sformatf("%0d staging reads for a stripe of %0d lines and %0d replays",
-                     reads_this_stripe, stripe_lines - 1, replays_this_stripe));
+    if (stripe_known && reads_this_stripe > stripe_lines) begin
+      fail($sformatf("%0d staging reads in a pass of a stripe of %0d lines", reads_this_stripe,
+                     stripe_lines));
     end
     reads_this_stripe   = 0;
     replays_this_stripe = 0;
     stripe_known        = 1'b0;
+  endfunction
+
+  // the pass is for the running stripe (next index - 1) or the one held ahead (next index)
+  function automatic void pass_for_stripe(int next, int unsigned line, int unsigned lines);
+    bit any;
+    any = 1'b0;
+    for (int index = next - 1; index <= next; index++) begin
+      stripe_t s;
+      if (index < 0 || index >= int'(expected.size())) continue;
+      any = 1'b1;
+      s   = expected[index];
+      if (line == ((s.start / 32) & 2047) && lines >= (s.valid + 31) / 32 &&
+          lines <= (s.valid + 31) / 32 + 1) begin
+        stripe_known = 1'b1;
+        stripe_line  = line;
+        stripe_lines = lines;
+      end
+    end
+    if (any && !stripe_known) begin
+      fail($sformatf("pass from line %0d of %0d lines matches neither the running stripe nor the one ahead",
+                     line, lines));
+    end
   endfunction
 
   function automatic int unsigned remap_block(int unsigned lane, int unsigned block,
@@ -589,6 +619,12 @@ module tb_rfdr_stripe_writer;
     end
   end
 
+  // stripes dealt ahead and withdrawn for a replay or dropped at a fault
+  always @(posedge clk) begin
+    if (rst_n && u_writer.u_deal.withdraw_i) withdraws_seen++;
+    if (rst_n && prog_drop != '0) drops_seen++;
+  end
+
   // read-back driver and checker
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_read
     always @(posedge clk or negedge rst_n) begin
@@ -636,12 +672,13 @@ module tb_rfdr_stripe_writer;
     end
   end
 
-  // lowest lane queue level seen as a lane takes a beat while its bytes are still being dealt
+  // lowest lane queue level seen as a lane takes a beat of the pass while its bytes are still
+  // being dealt
   always @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         if (wdata_valid[lane] && wdata_ready[lane] && u_writer.u_deal.active_q &&
-            u_writer.u_deal.mask_q[lane] &&
+            u_writer.u_deal.mask_q[lane] && u_writer.u_deal.older_q[lane] == '0 &&
             32'(u_writer.u_deal.lane_count[lane]) < queue_low[lane]) begin
           queue_low[lane] = 32'(u_writer.u_deal.lane_count[lane]);
         end
@@ -1263,6 +1300,7 @@ module tb_rfdr_stripe_writer;
     do_fault_mode = $test$plusargs("fault_mode");
     do_reset_retry = $test$plusargs("reset_retry");
     do_pool = $test$plusargs("pool");
+    do_ahead = $test$plusargs("ahead");
     do_reset  = $test$plusargs("reset");
     do_wrap   = $test$plusargs("wrap");
     do_reads  = !$test$plusargs("no_reads");
@@ -1277,6 +1315,8 @@ module tb_rfdr_stripe_writer;
     head           = '{block: 0, page: 0, epoch: 3, gen_start: 1'b0, seg_log2: 1};
     gen_flag_next  = 1'b0;
     replays_seen   = 0;
+    withdraws_seen = 0;
+    drops_seen     = 0;
     early_modes    = 0;
     resets_in_retry = 0;
     read_window_count = 0;
@@ -1393,6 +1433,9 @@ module tb_rfdr_stripe_writer;
       end
     end
     if (do_faults && replays_seen == 0) fail("no replay happened");
+    $display("%0d passes withdrawn, %0d stripes dropped", withdraws_seen, drops_seen);
+    if (do_ahead && withdraws_seen == 0) fail("no program fail met a stripe dealt ahead");
+    if (do_ahead && do_faults && drops_seen == 0) fail("no stripe held ahead was dropped");
     if (do_fault_mode && early_modes == 0) fail("no mode command met a phase still being framed");
     if (do_reset_retry && resets_in_retry == 0) fail("the reset did not land in a retry");
     errors += model_errors;

@@ -21,6 +21,7 @@ module tb_rfdr_lane_engine;
     longint       go_due;
     longint       drop_due;
     bit           go_early;
+    bit           drop_at_start;
     int unsigned  taken_block;
   endclass
 
@@ -92,6 +93,7 @@ module tb_rfdr_lane_engine;
   bit          ready_armed;
   longint      hide_until;
   bit          drop_with_take;
+  bit          drop_starting;
   bit          go_now;
   bit          drop_now;
   int unsigned remap         [int unsigned];
@@ -119,6 +121,7 @@ module tb_rfdr_lane_engine;
   int unsigned drops_after_go;
   int unsigned drops_with_take;
   int unsigned drops_empty;
+  int unsigned drops_at_start;
   int unsigned turnarounds;
   int unsigned turnaround_min;
   int unsigned turnaround_max;
@@ -227,6 +230,10 @@ module tb_rfdr_lane_engine;
   function automatic void fail(string message);
     $display("ERROR at cycle %0d: %s", cycle, message);
     errors++;
+    if (errors >= 50) begin
+      $display("TEST FAILED");
+      $fatal(1, "too many errors");
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -400,14 +407,16 @@ module tb_rfdr_lane_engine;
     plan_attempt(u);
   endfunction
 
-  // go for the held unit, either early while the unit before it runs or up to 20 cycles after
-  // that unit ended
+  // Go for the held unit comes either early, while the unit before it runs, or up to 20 cycles
+  // after that unit ended. A unit whose first beat comes late can be dropped in the cycle of that
+  // beat, when the lane would start it.
   function automatic void plan_take(tb_unit u);
-    u.take_cycle  = cycle;
-    u.taken_block = unit_block(u);
-    u.go_early    = do_ahead && $urandom_range(99) < 40;
-    if (u.go_early) u.go_due = cycle + longint'($urandom_range(3, 1));
-    if (do_drops && $urandom_range(99) < 25) begin
+    u.take_cycle    = cycle;
+    u.taken_block   = unit_block(u);
+    u.go_early      = do_ahead && $urandom_range(99) < 40;
+    u.drop_at_start = do_drops && u.first_beat > cycle + 30 && $urandom_range(99) < 40;
+    if (u.go_early || u.drop_at_start) u.go_due = cycle + longint'($urandom_range(3, 1));
+    if (do_drops && !u.drop_at_start && $urandom_range(99) < 25) begin
       u.drop_due = cycle + longint'($urandom_range(40, 1));
     end
   endfunction
@@ -454,6 +463,7 @@ module tb_rfdr_lane_engine;
       if (prog_drop) begin
         if (pending != null) begin
           if (drop_with_take) drops_with_take++;
+          else if (drop_starting) drops_at_start++;
           else if (pending.go_cycle >= 0) drops_after_go++;
           else drops_held++;
           remove_from_feed(pending);
@@ -514,6 +524,7 @@ module tb_rfdr_lane_engine;
       go_now         = 1'b0;
       drop_now       = 1'b0;
       drop_with_take = 1'b0;
+      drop_starting  = 1'b0;
       if (pending != null && pending.go_cycle < 0) begin
         if (pending.go_due < 0 && running == null) begin
           pending.go_due = cycle;
@@ -532,6 +543,10 @@ module tb_rfdr_lane_engine;
         end
       end else if (pending != null && pending.drop_due >= 0 && cycle >= pending.drop_due) begin
         drop_now = 1'b1;
+      end else if (pending != null && pending.drop_at_start && running == null &&
+                   cycle + 1 == pending.first_beat && cycle > pending.go_cycle + 3) begin
+        drop_now      = 1'b1;
+        drop_starting = 1'b1;
       end else if (do_drops && pending == null && offered == null && $urandom_range(9999) == 0) begin
         drop_now = 1'b1;
       end
@@ -793,8 +808,9 @@ module tb_rfdr_lane_engine;
              units, replays, spares_taken, reads_done, erases_done, cuts, stalled_cycles);
     $display("%0d started, %0d taken ahead, %0d remapped ahead, go %0d before and %0d after ready",
              started, started_ahead, remapped_ahead, go_before_ready, go_after_ready);
-    $display("%0d dropped: %0d held, %0d after go, %0d with the take; %0d drops with none held",
-             dropped, drops_held, drops_after_go, drops_with_take, drops_empty);
+    $display("%0d dropped: %0d held, %0d after go, %0d with the take, %0d at the start",
+             dropped, drops_held, drops_after_go, drops_with_take, drops_at_start);
+    $display("%0d drops with no unit held", drops_empty);
     if (turnarounds != 0) begin
       $display("last status to next program command: %0d to %0d cycles over %0d programs",
                turnaround_min, turnaround_max, turnarounds);
@@ -815,7 +831,8 @@ module tb_rfdr_lane_engine;
       if (turnarounds == 0) fail("no program followed a status with go and data waiting");
     end
     if (do_drops) begin
-      if (drops_held == 0 || drops_after_go == 0 || drops_with_take == 0 || drops_empty == 0) begin
+      if (drops_held == 0 || drops_after_go == 0 || drops_with_take == 0 || drops_at_start == 0 ||
+          drops_empty == 0) begin
         fail("a kind of drop did not happen");
       end
     end

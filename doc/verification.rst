@@ -188,13 +188,27 @@ Features and cases
    * - lane engine alone: units of every body length with fill and trailer
        against an independent encoder, retries on one and two spares, both
        spares failed, an empty pool, read-back by logical and physical
-       address, erases beside programs, reset in mid-unit
+       address, erases beside programs, reset in mid-unit, ``prog_go``
+       before and after the first beat
      - ``lane_engine_units*``
    * - lane engine alone with every flash channel stream held back at
        random in a quarter of the cycles, with and without reset in
        mid-unit: no write beat lost, repeated or changed while stalled, and
        no cycle without a beat inside a unit other than the stalled ones
      - ``lane_engine_stall*``
+   * - lane engine alone with the next command taken while a program runs,
+       in bursts of one to five units on consecutive pages of a block: each
+       program command matches the next unit sent at its remapped location,
+       none comes before its ``prog_go``, ``prog_ready`` is high exactly
+       while no command is held, a held unit behind a retry lands in the
+       spare, and the next program command follows the last status within
+       five cycles when its go and first beat are waiting
+     - ``lane_engine_ahead*``
+   * - ``prog_drop`` of a held unit before and after its go, in the cycle
+       it is taken and in the cycle it would start, and with no unit held,
+       also under channel stalls and reset: a dropped unit is never
+       programmed or reported
+     - ``lane_engine_ahead_drops*``, ``lane_engine_ahead_stall_reset*``
    * - erase fail: the block remapped whole to a spare that is erased
        before use, BAD_BLOCK, the table entry read back over APB
      - ``top_erase_fail_*``, ``space_mgr_ring*``

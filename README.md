@@ -210,9 +210,10 @@ failing.
   the lane's map lookup, up to 8 for the prefill and 2 for the command
   register and the channel's registered ready. Removing the turnaround alone
   would leave about 4 to 6 cycles over the budget, so the single-stripe
-  pipeline must also shrink. Dealing the next stripe during the current one's
-  array time, with a next-command slot in each lane engine and a way to
-  withdraw it after a media fault or a retry, has not been built. The same
+  pipeline must also shrink. Each lane engine holds a next command
+  (Stripes in series in the architecture), but the stripe writer does not
+  yet deal the next stripe during the current one's array time or withdraw
+  it after a media fault or a retry. The same
   turnaround puts a loaded barrier whose cover is staged just after its
   stripe window opens about 40 cycles over the target:
   `top_loaded_turnaround_1_*` reach that case at one lane (up to 3,975

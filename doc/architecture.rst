@@ -304,12 +304,19 @@ so it holds at most one besides the program it runs. It starts a program only
 after ``prog_go`` and after its previous program has ended, and it loads the
 flash command as soon as the first beat is at its port, so the next program
 command follows the last status of the stripe before it within about five
-cycles. The lane looks up the held command's block while its current program
-is in array time, and again after a spare has replaced the current block,
-because the held stripe can lie in the same block.
+cycles. The lane looks up the held command's block once it has taken it,
+which is normally in the array time of the current program. A program fail
+sends the held command back to its lookup, which is made again once the
+spare request has been answered, because a spare that replaces the current
+block can also replace the held stripe's block. ``prog_go`` must come after
+the cycle in which the lane took the command. ``prog_drop`` also discards a
+command taken in its own cycle, and it wins over a start in that cycle.
 
 A program fail that takes a spare needs the running stripe's beats again on
-that lane. The stripe writer then withdraws the stripe dealt ahead. The dealer
+that lane. The stripe writer then withdraws the stripe dealt ahead. The lane
+engine can take the first beat of the retry in the second cycle after its
+``replay_req``, and from that cycle on it must see no beat of the stripe
+ahead. The dealer
 ends its pass, empties its line queue, window and every lane FIFO and drops the
 staging reads still owed. It then deals the running stripe to the failing lane
 and, after that pass, the stripe ahead again to every active lane

@@ -771,5 +771,6 @@ module rfdr_lane_engine
   assert property (cmd_valid_q && cmd_q.op == FlProgram |-> pg_state_q == PgCmd);
   assert property (pg_state_q == PgCmd |=> pg_state_q inside {PgCmd, PgData});
   assert property (hold_state_q inside {HoldMapWait, HoldReady} |-> pg_state_q != PgSpare);
+  assert property (replay_req_o |-> !wdata_ready_o ##1 !wdata_ready_o);
 
 endmodule

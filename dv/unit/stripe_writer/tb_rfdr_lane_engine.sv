@@ -92,6 +92,7 @@ module tb_rfdr_lane_engine;
   bit          cmd_seen;
   bit          ready_armed;
   longint      hide_until;
+  longint      replay_cycle;
   bit          drop_with_take;
   bit          drop_starting;
   bit          go_now;
@@ -439,6 +440,7 @@ module tb_rfdr_lane_engine;
       ready_armed      = 1'b0;
       turnaround_armed = 1'b0;
       hide_until       = 0;
+      replay_cycle     = -2;
       fail_set.delete();
     end else begin
       // program commands at the channel port
@@ -512,11 +514,14 @@ module tb_rfdr_lane_engine;
         end else begin
           running.sent = 0;
           hide_until   = cycle + longint'($urandom_range(4));
+          replay_cycle = cycle;
           replays++;
         end
       end
 
+      // the stripe writer has until the second cycle after a replay to withdraw the unit ahead
       if (wdata_valid && wdata_ready) begin
+        if (cycle < replay_cycle + 2) fail("beat taken less than two cycles after a replay");
         presented.sent++;
       end
 

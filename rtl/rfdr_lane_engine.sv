@@ -404,13 +404,12 @@ module rfdr_lane_engine
 
       case (pg_state_q)
         PgIdle: begin
+          spares_used_q <= '0;
+          body_beats_q  <= hold_body_beats_q;
+          sent_q        <= '0;
+          unit_fed_q    <= 1'b0;
           if (prog_start) begin
-            pg_state_q    <= PgCmd;
-            spares_used_q <= '0;
-            body_beats_q  <= hold_body_beats_q;
-            beat_q        <= '0;
-            sent_q        <= '0;
-            unit_fed_q    <= 1'b0;
+            pg_state_q <= PgCmd;
           end
         end
         PgStart: begin
@@ -465,8 +464,10 @@ module rfdr_lane_engine
     end
   end
 
+  // The held command is copied in every idle cycle, so that the start, which depends on the late
+  // wdata_valid, enables only the command register and the states.
   always_ff @(posedge clk_i) begin
-    if (prog_start) begin
+    if (pg_state_q == PgIdle) begin
       fields_q     <= hold_fields_q;
       body_tail_q  <= hold_tail_q;
       prog_block_q <= hold_block_q;
@@ -747,6 +748,7 @@ module rfdr_lane_engine
   assert property (unit_fed_q && pg_state_q == PgData |-> beat_q == '0);
   assert property (sts_prog |-> pg_state_q == PgStatus && sent_q == (BeatWidth + 1)'(UnitBeats));
   assert property (pg_state_q == PgStatus |-> beat_q == '0 && unit_fed_q && !wr_valid);
+  assert property (pg_state_q == PgIdle |-> beat_q == '0 && !wr_valid);
   assert property (rd_in_fire |-> flash_rsp_i.rd.last == (rd_in_beat_q == LastBeat));
   assert property (rd_in_fire |-> rd_out_q != '0 && pg_state_q == PgIdle);
   assert property (rd_out_fire |-> rd_o.last == (rd_beat_q == LastBeat));

@@ -415,10 +415,17 @@ module tb_rfdr_lane_engine;
     u.take_cycle    = cycle;
     u.taken_block   = unit_block(u);
     u.go_early      = do_ahead && $urandom_range(99) < 40;
-    u.drop_at_start = do_drops && u.first_beat > cycle + 30 && $urandom_range(99) < 40;
+    u.drop_at_start = do_drops && u.first_beat > cycle + 30 && $urandom_range(99) < 60;
     if (u.go_early || u.drop_at_start) u.go_due = cycle + longint'($urandom_range(3, 1));
-    if (do_drops && !u.drop_at_start && $urandom_range(99) < 25) begin
-      u.drop_due = cycle + longint'($urandom_range(40, 1));
+    if (do_drops && !u.drop_at_start && $urandom_range(99) < 30) begin
+      if ($urandom_range(1) == 0) begin
+        u.go_due   = cycle + longint'($urandom_range(3, 1));
+        u.drop_due = u.go_due + longint'($urandom_range(20, 1));
+      end else begin
+        u.go_early = 1'b0;
+        u.go_due   = -1;
+        u.drop_due = cycle + longint'($urandom_range(40, 1));
+      end
     end
   endfunction
 
@@ -561,7 +568,8 @@ module tb_rfdr_lane_engine;
       if (!drop_now && !go_now && offered == null && pending == null && send_queue.size() != 0 &&
           (do_ahead || running == null)) begin
         offered = send_queue.pop_front();
-        if ($urandom_range(99) < 20) begin
+        if ($urandom_range(99) < 20 || (do_drops && running == null && $urandom_range(99) < 30))
+        begin
           offered.first_beat = cycle + longint'($urandom_range(300, 40));
         end else begin
           offered.first_beat = cycle + longint'($urandom_range(12));
@@ -569,7 +577,7 @@ module tb_rfdr_lane_engine;
         feed.push_back(offered);
         prog       <= '{body_bytes: 13'(offered.body.size()), trailer: offered.t};
         prog_valid <= 1'b1;
-        if (do_drops && prog_ready && $urandom_range(99) < 6) begin
+        if (do_drops && prog_ready && $urandom_range(99) < 12) begin
           drop_now       = 1'b1;
           drop_with_take = 1'b1;
         end

@@ -201,8 +201,9 @@ Features and cases
        program command matches the next unit sent at its remapped location,
        none comes before its ``prog_go``, ``prog_ready`` is high exactly
        while no command is held, a held unit behind a retry lands in the
-       spare, and the next program command follows the last status within
-       five cycles when its go and first beat are waiting
+       spare, no beat is taken in the two cycles from a replay request, and
+       the next program command follows the last status within five cycles
+       when its go and first beat are waiting
      - ``lane_engine_ahead*``
    * - ``prog_drop`` of a held unit before and after its go, in the cycle
        it is taken and in the cycle it would start, and with no unit held,

@@ -101,6 +101,8 @@ module tb_rfdr_lane_engine;
   int unsigned spares_left;
   int unsigned spares_taken;
   int unsigned spare_wait;
+  bit          map_staged;
+  map_req_t    map_stage;
   int unsigned replays;
   int unsigned finished;
   int unsigned dropped;
@@ -606,15 +608,31 @@ module tb_rfdr_lane_engine;
     end
   end
 
-  // space manager side: address lookups next cycle, spares after a few cycles
+  // Space manager side. A lookup is answered in the next cycle or, as the space manager does, in
+  // the one after, from the table as it stands in the cycle before the answer. A spare is entered
+  // in the table as its answer is registered, after a few cycles.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_rsp_valid   <= 1'b0;
       spare_rsp_valid <= 1'b0;
       spare_wait = 0;
+      map_staged = 1'b0;
     end else begin
-      map_rsp_valid <= map_req_valid;
-      map_rsp_block <= 16'(physical(32'(map_req.block), 32'(map_req.page)));
+      map_rsp_valid <= 1'b0;
+      if (map_staged) begin
+        map_rsp_valid <= 1'b1;
+        map_rsp_block <= 16'(physical(32'(map_stage.block), 32'(map_stage.page)));
+      end
+      map_staged = 1'b0;
+      if (map_req_valid) begin
+        if ($urandom_range(1) == 0) begin
+          map_rsp_valid <= 1'b1;
+          map_rsp_block <= 16'(physical(32'(map_req.block), 32'(map_req.page)));
+        end else begin
+          map_staged = 1'b1;
+          map_stage  = map_req;
+        end
+      end
       spare_rsp_valid <= 1'b0;
       if (spare_req_valid) begin
         spare_wait = $urandom_range(6, 1);

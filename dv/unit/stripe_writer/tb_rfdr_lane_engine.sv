@@ -21,6 +21,7 @@ module tb_rfdr_lane_engine;
     longint       go_due;
     longint       drop_due;
     bit           go_early;
+    bit           drop_at_start;
     int unsigned  taken_block;
   endclass
 
@@ -91,13 +92,17 @@ module tb_rfdr_lane_engine;
   bit          cmd_seen;
   bit          ready_armed;
   longint      hide_until;
+  longint      replay_cycle;
   bit          drop_with_take;
+  bit          drop_starting;
   bit          go_now;
   bit          drop_now;
   int unsigned remap         [int unsigned];
   int unsigned spares_left;
   int unsigned spares_taken;
   int unsigned spare_wait;
+  bit          map_staged;
+  map_req_t    map_stage;
   int unsigned replays;
   int unsigned finished;
   int unsigned dropped;
@@ -119,6 +124,7 @@ module tb_rfdr_lane_engine;
   int unsigned drops_after_go;
   int unsigned drops_with_take;
   int unsigned drops_empty;
+  int unsigned drops_at_start;
   int unsigned turnarounds;
   int unsigned turnaround_min;
   int unsigned turnaround_max;
@@ -227,6 +233,10 @@ module tb_rfdr_lane_engine;
   function automatic void fail(string message);
     $display("ERROR at cycle %0d: %s", cycle, message);
     errors++;
+    if (errors >= 50) begin
+      $display("TEST FAILED");
+      $fatal(1, "too many errors");
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -400,15 +410,24 @@ module tb_rfdr_lane_engine;
     plan_attempt(u);
   endfunction
 
-  // go for the held unit, either early while the unit before it runs or up to 20 cycles after
-  // that unit ended
+  // Go for the held unit comes either early, while the unit before it runs, or up to 20 cycles
+  // after that unit ended. A unit whose first beat comes late can be dropped in the cycle of that
+  // beat, when the lane would start it.
   function automatic void plan_take(tb_unit u);
-    u.take_cycle  = cycle;
-    u.taken_block = unit_block(u);
-    u.go_early    = do_ahead && $urandom_range(99) < 40;
-    if (u.go_early) u.go_due = cycle + longint'($urandom_range(3, 1));
-    if (do_drops && $urandom_range(99) < 25) begin
-      u.drop_due = cycle + longint'($urandom_range(40, 1));
+    u.take_cycle    = cycle;
+    u.taken_block   = unit_block(u);
+    u.go_early      = do_ahead && $urandom_range(99) < 40;
+    u.drop_at_start = do_drops && u.first_beat > cycle + 30 && $urandom_range(99) < 60;
+    if (u.go_early || u.drop_at_start) u.go_due = cycle + longint'($urandom_range(3, 1));
+    if (do_drops && !u.drop_at_start && $urandom_range(99) < 30) begin
+      if ($urandom_range(1) == 0) begin
+        u.go_due   = cycle + longint'($urandom_range(3, 1));
+        u.drop_due = u.go_due + longint'($urandom_range(20, 1));
+      end else begin
+        u.go_early = 1'b0;
+        u.go_due   = -1;
+        u.drop_due = cycle + longint'($urandom_range(40, 1));
+      end
     end
   endfunction
 
@@ -430,6 +449,7 @@ module tb_rfdr_lane_engine;
       ready_armed      = 1'b0;
       turnaround_armed = 1'b0;
       hide_until       = 0;
+      replay_cycle     = -2;
       fail_set.delete();
     end else begin
       // program commands at the channel port
@@ -454,6 +474,7 @@ module tb_rfdr_lane_engine;
       if (prog_drop) begin
         if (pending != null) begin
           if (drop_with_take) drops_with_take++;
+          else if (drop_starting) drops_at_start++;
           else if (pending.go_cycle >= 0) drops_after_go++;
           else drops_held++;
           remove_from_feed(pending);
@@ -502,11 +523,14 @@ module tb_rfdr_lane_engine;
         end else begin
           running.sent = 0;
           hide_until   = cycle + longint'($urandom_range(4));
+          replay_cycle = cycle;
           replays++;
         end
       end
 
+      // the stripe writer has until the second cycle after a replay to withdraw the unit ahead
       if (wdata_valid && wdata_ready) begin
+        if (cycle < replay_cycle + 2) fail("beat taken less than two cycles after a replay");
         presented.sent++;
       end
 
@@ -514,6 +538,7 @@ module tb_rfdr_lane_engine;
       go_now         = 1'b0;
       drop_now       = 1'b0;
       drop_with_take = 1'b0;
+      drop_starting  = 1'b0;
       if (pending != null && pending.go_cycle < 0) begin
         if (pending.go_due < 0 && running == null) begin
           pending.go_due = cycle;
@@ -532,6 +557,10 @@ module tb_rfdr_lane_engine;
         end
       end else if (pending != null && pending.drop_due >= 0 && cycle >= pending.drop_due) begin
         drop_now = 1'b1;
+      end else if (pending != null && pending.drop_at_start && running == null &&
+                   cycle + 1 == pending.first_beat && cycle > pending.go_cycle + 3) begin
+        drop_now      = 1'b1;
+        drop_starting = 1'b1;
       end else if (do_drops && pending == null && offered == null && $urandom_range(9999) == 0) begin
         drop_now = 1'b1;
       end
@@ -541,7 +570,8 @@ module tb_rfdr_lane_engine;
       if (!drop_now && !go_now && offered == null && pending == null && send_queue.size() != 0 &&
           (do_ahead || running == null)) begin
         offered = send_queue.pop_front();
-        if ($urandom_range(99) < 20) begin
+        if ($urandom_range(99) < 20 || (do_drops && running == null && $urandom_range(99) < 30))
+        begin
           offered.first_beat = cycle + longint'($urandom_range(300, 40));
         end else begin
           offered.first_beat = cycle + longint'($urandom_range(12));
@@ -549,7 +579,7 @@ module tb_rfdr_lane_engine;
         feed.push_back(offered);
         prog       <= '{body_bytes: 13'(offered.body.size()), trailer: offered.t};
         prog_valid <= 1'b1;
-        if (do_drops && prog_ready && $urandom_range(99) < 6) begin
+        if (do_drops && prog_ready && $urandom_range(99) < 12) begin
           drop_now       = 1'b1;
           drop_with_take = 1'b1;
         end
@@ -578,15 +608,31 @@ module tb_rfdr_lane_engine;
     end
   end
 
-  // space manager side: address lookups next cycle, spares after a few cycles
+  // Space manager side. A lookup is answered in the next cycle or, as the space manager does, in
+  // the one after, from the table as it stands in the cycle before the answer. A spare is entered
+  // in the table as its answer is registered, after a few cycles.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       map_rsp_valid   <= 1'b0;
       spare_rsp_valid <= 1'b0;
       spare_wait = 0;
+      map_staged = 1'b0;
     end else begin
-      map_rsp_valid <= map_req_valid;
-      map_rsp_block <= 16'(physical(32'(map_req.block), 32'(map_req.page)));
+      map_rsp_valid <= 1'b0;
+      if (map_staged) begin
+        map_rsp_valid <= 1'b1;
+        map_rsp_block <= 16'(physical(32'(map_stage.block), 32'(map_stage.page)));
+      end
+      map_staged = 1'b0;
+      if (map_req_valid) begin
+        if ($urandom_range(1) == 0) begin
+          map_rsp_valid <= 1'b1;
+          map_rsp_block <= 16'(physical(32'(map_req.block), 32'(map_req.page)));
+        end else begin
+          map_staged = 1'b1;
+          map_stage  = map_req;
+        end
+      end
       spare_rsp_valid <= 1'b0;
       if (spare_req_valid) begin
         spare_wait = $urandom_range(6, 1);
@@ -793,8 +839,9 @@ module tb_rfdr_lane_engine;
              units, replays, spares_taken, reads_done, erases_done, cuts, stalled_cycles);
     $display("%0d started, %0d taken ahead, %0d remapped ahead, go %0d before and %0d after ready",
              started, started_ahead, remapped_ahead, go_before_ready, go_after_ready);
-    $display("%0d dropped: %0d held, %0d after go, %0d with the take; %0d drops with none held",
-             dropped, drops_held, drops_after_go, drops_with_take, drops_empty);
+    $display("%0d dropped: %0d held, %0d after go, %0d with the take, %0d at the start",
+             dropped, drops_held, drops_after_go, drops_with_take, drops_at_start);
+    $display("%0d drops with no unit held", drops_empty);
     if (turnarounds != 0) begin
       $display("last status to next program command: %0d to %0d cycles over %0d programs",
                turnaround_min, turnaround_max, turnarounds);
@@ -815,7 +862,8 @@ module tb_rfdr_lane_engine;
       if (turnarounds == 0) fail("no program followed a status with go and data waiting");
     end
     if (do_drops) begin
-      if (drops_held == 0 || drops_after_go == 0 || drops_with_take == 0 || drops_empty == 0) begin
+      if (drops_held == 0 || drops_after_go == 0 || drops_with_take == 0 || drops_at_start == 0 ||
+          drops_empty == 0) begin
         fail("a kind of drop did not happen");
       end
     end

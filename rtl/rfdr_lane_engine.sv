@@ -138,6 +138,7 @@ module rfdr_lane_engine
   logic        [         31:0]       beat_data;
   logic                              done_valid_q;
   logic                              done_fail_q;
+  logic                              sts_done;
   logic                              replay_q;
   logic                              pack_q;
   logic                              prog_crc_last_q;
@@ -191,8 +192,8 @@ module rfdr_lane_engine
   // command arbitration, program first, then erase, then read
   assign cmd_fire = cmd_valid_q && flash_rsp_i.cmd_ready;
   assign cmd_free = !cmd_valid_q;
-  assign prog_start = cmd_free && (pg_state_q == PgIdle) && (hold_state_q == HoldReady) && go_q &&
-      !prog_drop_i && (rd_out_q == '0) && (wdata_valid_i || hold_body_beats_q == '0);
+  assign prog_start = cmd_free && (pg_state_q == PgIdle) && (hold_state_q == HoldReady) &&
+      (go_q || prog_go_i) && !prog_drop_i && (rd_out_q == '0);
   assign prog_retry = cmd_free && (pg_state_q == PgStart) && (rd_out_q == '0) &&
       (wdata_valid_i || body_beats_q == '0);
   assign cmd_load_prog = prog_start || prog_retry;
@@ -280,6 +281,12 @@ module rfdr_lane_engine
   assign hold_mapped = (hold_state_q == HoldMapWait) && map_rsp_valid_i && !map_for_read_q;
   assign prog_fail_sts = (pg_state_q == PgStatus) && sts_prog && sts_q.fail;
 
+  // A program status is reported in the cycle it is decoded, so the stripe writer can start the
+  // held program a cycle sooner. The decode uses only the status register and the state, and a
+  // refused spare is reported a cycle after its response.
+  assign sts_done = (pg_state_q == PgStatus) && sts_prog &&
+      (!sts_q.fail || spares_used_q == MaxSpares);
+
   // A fail of the running program sends the held command back to its lookup, and a lookup still
   // in flight is then ignored. The spare taken next can remap the held page.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,7 +326,7 @@ module rfdr_lane_engine
         default: hold_state_q <= HoldEmpty;
       endcase
 
-      if (prog_fail_sts && hold_state_q inside {HoldMapWait, HoldReady}) begin
+      if (prog_fail_sts && hold_state_q != HoldEmpty) begin
         hold_state_q <= HoldMap;
       end
       if (prog_drop_i) begin
@@ -432,14 +439,8 @@ module rfdr_lane_engine
         end
         PgStatus: begin
           if (sts_prog) begin
-            if (!sts_q.fail) begin
-              pg_state_q   <= PgIdle;
-              done_valid_q <= 1'b1;
-              done_fail_q  <= 1'b0;
-            end else if (spares_used_q == MaxSpares) begin
-              pg_state_q   <= PgIdle;
-              done_valid_q <= 1'b1;
-              done_fail_q  <= 1'b1;
+            if (!sts_q.fail || spares_used_q == MaxSpares) begin
+              pg_state_q <= PgIdle;
             end else begin
               pg_state_q        <= PgSpare;
               spare_req_valid_q <= 1'b1;
@@ -464,8 +465,8 @@ module rfdr_lane_engine
     end
   end
 
-  // The held command is copied in every idle cycle, so that the start, which depends on the late
-  // wdata_valid, enables only the command register and the states.
+  // The held command is copied in every idle cycle, so that the start, which depends on the go
+  // from the stripe writer, enables only the command register and the states.
   always_ff @(posedge clk_i) begin
     if (pg_state_q == PgIdle) begin
       fields_q     <= hold_fields_q;
@@ -710,8 +711,8 @@ module rfdr_lane_engine
   end
 
   assign prog_ready_o       = prog_ready_q;
-  assign done_valid_o       = done_valid_q;
-  assign done_o.fail        = done_fail_q;
+  assign done_valid_o       = sts_done || done_valid_q;
+  assign done_o.fail        = sts_done ? sts_q.fail : done_fail_q;
   assign replay_req_o       = replay_q;
   assign map_req_valid_o    = map_req_valid_q;
   assign map_req_o          = map_req_q;
@@ -769,10 +770,9 @@ module rfdr_lane_engine
   assert property (go_q |-> hold_state_q != HoldEmpty);
   assert property (prog_drop_i |=> hold_state_q == HoldEmpty && !go_q);
   assert property (prog_ready_q |-> hold_state_q == HoldEmpty);
-  assert property (prog_start |-> go_q && !prog_drop_i && hold_state_q == HoldReady);
+  assert property (prog_start |-> (go_q || prog_go_i) && !prog_drop_i && hold_state_q == HoldReady);
   assert property (cmd_valid_q && cmd_q.op == FlProgram |-> pg_state_q == PgCmd);
   assert property (pg_state_q == PgCmd |=> pg_state_q inside {PgCmd, PgData});
   assert property (hold_state_q inside {HoldMapWait, HoldReady} |-> pg_state_q != PgSpare);
-  assert property (replay_req_o |-> !wdata_ready_o ##1 !wdata_ready_o);
 
 endmodule

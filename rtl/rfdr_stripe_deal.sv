@@ -3,7 +3,7 @@ module rfdr_stripe_deal
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg,
     parameter int unsigned LaneDepth = 16,
-    parameter int unsigned Prefill = 8,
+    parameter int unsigned Prefill = 4,
     parameter int unsigned ReadBurst = 8,
     localparam int unsigned LineWidth = $clog2(Cfg.StagingLines)
 ) (

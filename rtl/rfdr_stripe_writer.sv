@@ -103,6 +103,7 @@ module rfdr_stripe_writer
   logic      [         23:0] third_low_q;
   logic      [         23:0] size_third_high;
   logic      [         23:0] size_third_low;
+  logic      [         15:0] size_valid_bytes;
   logic      [         12:0] size_body_bytes;
   logic      [          9:0] size_groups;
   logic      [          9:0] size_lines;
@@ -152,7 +153,6 @@ module rfdr_stripe_writer
   logic      [          9:0] deal_lines_q;
   logic                      deal_withdraw_q;
   logic                      deal_hold_q;
-  logic                      deal_release_q;
   logic                      deal_running;
   logic                      replay_go;
   logic                      pop;
@@ -233,12 +233,15 @@ module rfdr_stripe_writer
       .eob_end_o         (eob_end)
   );
 
-  // unit sizes of the popped stripe, a cycle later for three lanes, whose products are registered
+  // Unit sizes of the popped stripe, a cycle later for three lanes, whose products are registered.
+  // A stripe popped while idle is sized from the seal head in the pop cycle itself.
+  assign size_valid_bytes = (state_q == StIdle) ? seal_valid_bytes : cur_valid_bytes_q;
+
   rfdr_stripe_size u_size (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .lanes_i      (lanes_q),
-      .valid_bytes_i(cur_valid_bytes_q),
+      .valid_bytes_i(size_valid_bytes),
       .third_high_o (size_third_high),
       .third_low_o  (size_third_low),
       .third_high_i (third_high_q),
@@ -252,14 +255,15 @@ module rfdr_stripe_writer
   assign seal_ready = ((state_q == StIdle) || go) && !fault_q && !erase_fault_i && !mode_set_i;
 
   // Program start. The data and lane checks are registered from the ports. The data check is read
-  // only in the wait state, a cycle after the stripe end is loaded, and a free lane stays free
-  // until it is given a program.
+  // only in the wait state and is made against the seal head while idle, so that a stripe popped
+  // while idle can launch in the cycle after the pop. A free lane stays free until it is given a
+  // program.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_ready_q <= 1'b0;
       lanes_free_q <= 1'b0;
     end else begin
-      data_ready_q <= $signed(wr_pos_i - cur_end_q) >= 0;
+      data_ready_q <= $signed(wr_pos_i - ((state_q == StIdle) ? seal_end : cur_end_q)) >= 0;
       lanes_free_q <= (prog_ready_i | ~lane_mask_q) == '1;
     end
   end
@@ -270,14 +274,15 @@ module rfdr_stripe_writer
   assign release_now = run_q && (done_mask_q == active_q) && (replay_pending_q == '0);
   assign launch = (state_q == StWait) && data_ready_q && loc_valid_i && lanes_free_q &&
       !deal_busy && (replay_pending_q == '0) && !(run_q && fail_q) && !fault_q && !erase_fault_i;
-  assign go = held && dealt_q && (prog_valid_q == '0) && !fault_q && !erase_fault_i &&
-      (!run_q || (release_now && !fail_q));
+  assign go = held && dealt_q && !deal_start_q && (prog_valid_q == '0) && !fault_q &&
+      !erase_fault_i && (!run_q || (release_now && !fail_q));
   assign drop = held && fault_q && (prog_valid_q == '0);
 
   // A replay of the running stripe needs the dealer, so the stripe ahead is withdrawn and dealt
   // again from its first beat once the replays are through.
   assign withdraw = held && dealt_q && ((replay_pending_q != '0) || fault_q);
-  assign redeal = held && !dealt_q && !deal_busy && (replay_pending_q == '0) && !fault_q;
+  assign redeal = held && !dealt_q && !deal_busy && (replay_pending_q == '0) && !(run_q && fail_q) &&
+      !fault_q;
 
   // lowest lane waiting for a replay
   assign replay_pick = replay_pending_q & (~replay_pending_q + 1'b1);
@@ -290,12 +295,10 @@ module rfdr_stripe_writer
       deal_mask_q     <= '0;
       deal_withdraw_q <= 1'b0;
       deal_hold_q     <= 1'b0;
-      deal_release_q  <= 1'b0;
     end else begin
       deal_mask_q     <= (launch || redeal) ? lane_mask_q : replay_pick;
       deal_withdraw_q <= withdraw;
       deal_hold_q     <= launch || redeal;
-      deal_release_q  <= go;
     end
   end
 
@@ -358,7 +361,7 @@ module rfdr_stripe_writer
       case (state_q)
         StIdle: begin
           if (pop) begin
-            state_q <= StCalc;
+            state_q <= (lanes_q == 3'd3) ? StSize : StWait;
           end
         end
         StCalc: begin
@@ -464,12 +467,12 @@ module rfdr_stripe_writer
       cur_first_hdr_q   <= seal_first_hdr;
     end
 
-    if (state_q == StCalc) begin
+    if (state_q == StIdle || state_q == StCalc) begin
       third_high_q <= size_third_high;
       third_low_q  <= size_third_low;
       lines_q      <= size_lines;
     end
-    if (state_q == StCalc || state_q == StSize) begin
+    if (state_q == StIdle || state_q == StCalc || state_q == StSize) begin
       body_bytes_q <= size_body_bytes;
       groups_q     <= size_groups;
     end
@@ -503,7 +506,7 @@ module rfdr_stripe_writer
       .start_mode_i (deal_start_mode_q),
       .start_lanes_i(deal_start_lanes_q),
       .start_hold_i (deal_hold_q),
-      .release_i    (deal_release_q),
+      .release_i    (go),
       .mask_i       (deal_mask_q),
       .lanes_i      (lanes_q),
       .line_i       (deal_line_q),
@@ -606,6 +609,8 @@ module rfdr_stripe_writer
     assert property (prog_valid_o[l] && !prog_ready_i[l] |=> prog_valid_o[l] && $stable(prog_o[l]));
     assert property (done_valid_i[l] |-> run_q && active_q[l] && !done_mask_q[l]);
     assert property (replay_req_i[l] |-> run_q && active_q[l] && !done_mask_q[l]);
+    // a lane waiting for its replay sees no beat, in particular none of the stripe ahead
+    assert property (replay_pending_q[l] |-> !wdata_valid_o[l]);
   end
   assert property (loc_take_o |-> $past(loc_valid_i));
   assert property (go |-> loc_valid_i && !drop && !launch);

@@ -25,7 +25,7 @@ module rfdr_stripe_deal_formal
 
   localparam int unsigned LineDepth = 5;
   localparam int unsigned LaneDepth = 16;
-  localparam int unsigned Prefill = 8;
+  localparam int unsigned Prefill = 4;
   localparam int unsigned Latency = StagingReadLatency;
 
   typedef logic [LineWidth-1:0] line_t;
@@ -96,23 +96,26 @@ module rfdr_stripe_deal_formal
   // and every lane drained
   logic [2:0] lanes_q;
   logic       quiet;
+  logic       withdrawn_q;
+  logic       pass_seen_q;
 
   always_ff @(posedge clk_i) begin
     lanes_q <= lanes_i;
   end
 
-  // the stripe writer starts a pass only on an idle unit with the pass's lanes drained, on all
-  // lanes of the mode or on one of them for a replay
+  // The stripe writer starts a pass only on an idle unit, on all lanes of the mode or on one of
+  // them for a replay. The last beats of the pass before can still wait in the lane queues, and a
+  // held pass is released or withdrawn before the next one starts.
   always_comb begin
     if (initial_q) assume (!rst_ni);
     assume (lanes_i >= 3'd1 && 32'(lanes_i) <= Lanes);
     if (!initial_q && rst_ni && !quiet) assume (lanes_i == lanes_q);
-    // a withdraw comes only between starts, a release only for a held pass
-    if (withdraw_i) assume (!start_i && !dut.drain_q);
+    // a withdraw comes only once for a pass and between starts, a release only for a held pass
+    if (withdraw_i) assume (pass_seen_q && !withdrawn_q && !start_i && !dut.drain_q);
     if (release_i) assume (!start_i && dut.hold_q);
     if (start_i) begin
       assume (!busy);
-      assume ((dut.lane_valid & mask_i) == '0);
+      assume (!dut.hold_q || withdrawn_q);
       assume (mask_i != '0 && (32'(mask_i) >> lanes_i) == 0);
       assume (valid_bytes_i != '0 && 32'(valid_bytes_i) <= 32'(lanes_i) * UnitBodyBytes);
     end
@@ -158,8 +161,6 @@ module rfdr_stripe_deal_formal
       pipe_valid_q == '0;
 
   // pass bookkeeping
-  logic                  withdrawn_q;
-  logic                  pass_seen_q;
   logic   [         2:0] pass_lanes_q;
   logic   [        31:0] group_bytes;
   logic   [MaxLanes-1:0] pass_mask_q;
@@ -173,7 +174,14 @@ module rfdr_stripe_deal_formal
   count_t [MaxLanes-1:0] popped_q;
   logic   [MaxLanes-1:0] pop;
 
-  assign pop = wdata_valid & wdata_ready_i & pass_mask_q;
+  logic [MaxLanes-1:0] older;
+
+  // beats queued before the start belong to the pass before and leave first
+  always_comb begin
+    for (int unsigned l = 0; l < MaxLanes; l++) older[l] = dut.older_q[l] != '0;
+  end
+
+  assign pop = wdata_valid & wdata_ready_i & pass_mask_q & ~older;
   assign group_bytes = 4 * 32'(pass_lanes_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -273,10 +281,20 @@ module rfdr_stripe_deal_formal
     end
   end
 
-  // no beat of a withdrawn pass reaches a lane, and a pass that is not withdrawn sends exactly
-  // one beat per group on each of its lanes
+  // No beat of a withdrawn pass reaches a lane, and once the unit is free again nothing of it is
+  // left in a lane queue or owed by staging. A pass that is not withdrawn sends exactly one beat
+  // per group on each of its lanes.
   always_comb begin
-    if (rst_ni && withdrawn_q) assert ((wdata_valid & pass_mask_q) == '0);
+    if (rst_ni && withdrawn_q) begin
+      assert ((wdata_valid & pass_mask_q & ~older) == '0);
+      if (!busy) begin
+        assert (dut.owed_q == '0 && !dut.stg_valid_q && pipe_valid_q == '0);
+        assert (dut.line_count == '0 && !dut.a_valid_q && !dut.b_valid_q);
+        for (int unsigned l = 0; l < MaxLanes; l++) begin
+          if (pass_mask_q[l]) assert (dut.lane_count[l] == dut.older_q[l]);
+        end
+      end
+    end
   end
 
   always_comb begin
@@ -298,7 +316,8 @@ module rfdr_stripe_deal_formal
   logic [2:0] stall_q;
 
   assign pending = busy || (wdata_valid & pass_mask_q) != '0;
-  assign moving = grant || stg_rvalid || dut.fill_take || dut.extract || pop != '0;
+  assign moving = grant || stg_rvalid || dut.fill_take || dut.extract ||
+      (wdata_valid & wdata_ready_i) != '0;
   assign fair = stg_ready_i && (wdata_ready_i & pass_mask_q) == pass_mask_q && !dut.hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,20 +341,19 @@ module rfdr_stripe_deal_formal
       if (pipe_valid_q[1]) assert (stall_q <= 3'd1);
       if (stall_q >= 3'd2 && dut.active_q) assert (dut.tokens_q != '0 || dut.stg_valid_q);
       for (int unsigned l = 0; l < MaxLanes; l++) begin
-        if (dut.active_q && dut.mask_q[l] && dut.lane_count[l] >= 5'(Prefill)) begin
+        if (dut.active_q && dut.mask_q[l] && dut.older_q[l] == '0 &&
+            dut.lane_count[l] >= 5'(Prefill)) begin
           assert (dut.gate_q[l]);
         end
         if (dut.lane_valid[l] && !(dut.active_q && dut.mask_q[l]) && !withdrawn_q) begin
           assert (dut.gate_q[l]);
         end
-        // lanes of the pass were drained at its start, the others hold beats of earlier passes
-        if (pass_mask_q[l]) begin
-          assert (dut.older_q[l] == '0);
-        end else begin
-          assert (dut.older_q[l] == dut.lane_count[l]);
-        end
+        // lanes outside the pass hold only beats of earlier passes
+        assert (dut.older_q[l] <= dut.lane_count[l]);
+        if (!pass_mask_q[l]) assert (dut.older_q[l] == dut.lane_count[l]);
         if (dut.stale_q[l]) assert (pass_mask_q[l] && withdrawn_q);
         if (withdrawn_q && pass_mask_q[l] && !dut.stale_q[l]) assert (dut.lane_count[l] == '0);
+
       end
     end
   end
@@ -406,6 +424,10 @@ module rfdr_stripe_deal_formal
     line = pass_line_q + line_t'(returned_q);
     if (rst_ni) begin
       assert (granted_q == returned_q + pipe_count);
+      assert (returned_q <= granted_q);
+      if (pass_seen_q) assert (32'(granted_q) + 32'(dut.stg_valid_q) <= 32'(pass_lines_q));
+      else assert (granted_q == '0 && !dut.stg_valid_q && !withdrawn_q);
+      if (dut.stg_valid_q) assert (dut.stg_line_q == pass_line_q + line_t'(granted_q));
       if (!withdrawn_q) begin
         assert (32'(dut.line_count) == 32'(returned_q - taken_q));
         assert (returned_q >= taken_q);
@@ -435,8 +457,7 @@ module rfdr_stripe_deal_formal
         assert (raised <= pass_lines_q);
         assert (dut.lines_left_q == pass_lines_q - raised);
         assert (dut.next_line_q == pass_line_q + line_t'(raised));
-        if (dut.stg_valid_q) assert (dut.stg_line_q == pass_line_q + line_t'(granted_q));
-        assert (32'(dut.owed_q) == 32'(raised - taken_q));
+          assert (32'(dut.owed_q) == 32'(raised - taken_q));
         if (dut.b_valid_q) assert (dut.a_valid_q);
         assert (taken_q >= count_t'(dut.a_valid_q) + count_t'(dut.b_valid_q));
         assert (32'(consumed) == (32'(pass_lanes_q) * 32'(done_groups)) >> 3);
@@ -507,7 +528,8 @@ module rfdr_stripe_deal_formal
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane
     logic [3:0] beat_slot;
 
-    assign beat_slot = dut.g_lane[l].u_lane_fifo.read_ptr_q + 4'(track_beat - popped_q[l]);
+    assign beat_slot = dut.g_lane[l].u_lane_fifo.read_ptr_q + 4'(dut.older_q[l]) +
+        4'(track_beat - popped_q[l]);
 
     always_comb begin
       if (rst_ni) begin
@@ -519,9 +541,11 @@ module rfdr_stripe_deal_formal
         assert (dut.g_lane[l].u_lane_fifo.write_ptr_q ==
                 dut.g_lane[l].u_lane_fifo.read_ptr_q + 4'(dut.g_lane[l].u_lane_fifo.count_q));
         if (pass_mask_q[l] && !withdrawn_q) begin
-          assert (32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q) == 32'(done_groups));
+          assert (32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q) ==
+                  32'(done_groups) + 32'(dut.older_q[l]));
           if (tracked && l == 32'(track_lane) && track_beat >= popped_q[l] &&
-              32'(track_beat) < 32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q)) begin
+              32'(track_beat) < 32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q) -
+              32'(dut.older_q[l])) begin
             assert (dut.g_lane[l].u_lane_fifo.storage_q[beat_slot][8*track_byte+:8] == expected);
           end
         end
@@ -534,10 +558,13 @@ module rfdr_stripe_deal_formal
   logic busy_q;
   logic cut_q = 1'b0;
   logic again_q = 1'b0;
+  logic released_q = 1'b0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) again_q <= 1'b0;
     else if (withdraw_i && dut.active_q) again_q <= 1'b1;
+    if (!rst_ni || start_i) released_q <= 1'b0;
+    else if (release_i) released_q <= 1'b1;
   end
 
   always_ff @(posedge clk_i) begin
@@ -562,7 +589,8 @@ module rfdr_stripe_deal_formal
       cover (start_i && pass_seen_q);
       cover (stall_q == 3'(StallLimit - 2));
       cover (dut.drain_q && dut.owed_q != '0);
-      cover (release_i && wdata_valid != '0);
+      cover (released_q && tracked && pop[track_lane] && popped_q[track_lane] == track_beat);
+      cover (start_i && (dut.lane_valid & mask_i) != '0);
       cover (again_q && tracked && pop[track_lane] && popped_q[track_lane] == track_beat);
     end
   end

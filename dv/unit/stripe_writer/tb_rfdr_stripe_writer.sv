@@ -44,6 +44,7 @@ module tb_rfdr_stripe_writer;
   logic        [Lanes-1:0]               replay_req;
   pos_t                                  prog_pos;
   logic                                  media_fault;
+  logic                                  erase_fault;
   logic                                  writer_idle;
 
   // lane ports
@@ -91,6 +92,8 @@ module tb_rfdr_stripe_writer;
   bit                                    do_reset_retry;
   bit                                    do_pool;
   bit                                    do_ahead;
+  bit                                    do_erase;
+  int unsigned                           erase_drops;
   int unsigned                           resets_in_retry;
   int unsigned                           early_modes;
   bit                                    do_reset;
@@ -231,7 +234,7 @@ module tb_rfdr_stripe_writer;
       .done_valid_i (done_valid),
       .done_i       (done),
       .replay_req_i (replay_req),
-      .erase_fault_i(1'b0),
+      .erase_fault_i(erase_fault),
       .prog_pos_o   (prog_pos),
       .media_fault_o(media_fault),
       .idle_o       (writer_idle)
@@ -493,8 +496,9 @@ module tb_rfdr_stripe_writer;
           end
         end
       end
-      // like the space manager, an offer stays until it is taken
+      // like the space manager, an offer stays until it is taken, and an erase fault withdraws it
       if (!loc_valid || loc_take) loc_valid <= $urandom_range(99) < loc_pct;
+      if (erase_fault) loc_valid <= 1'b0;
       if (gen_flag_next) begin
         head.gen_start = 1'b1;
         gen_flag_next  = 1'b0;
@@ -1056,6 +1060,7 @@ module tb_rfdr_stripe_writer;
     end
     @(posedge clk);
     mode_set      <= 1'b1;
+    erase_fault   <= 1'b0;
     restart_pos   <= align32(seq_pos);
     gen_flag_next = 1'($urandom_range(1));
     @(posedge clk);
@@ -1195,6 +1200,56 @@ module tb_rfdr_stripe_writer;
       return;
     end
 
+    // An erase fault while a stripe is held ahead of the running one. The running stripe is
+    // programmed, the one ahead is dropped without its location, and the rest waits for the mode.
+    if (fault_kind == 5) begin
+      int unsigned held_index;
+      int unsigned drops_before;
+      longint      wait_start;
+      bit          phase_gen;
+      int unsigned phase_prev_lsn;
+      phase_gen      = gen_next;
+      phase_prev_lsn = gen_prev_lsn;
+      drops_before   = drops_seen;
+      held_index     = first_take + expected.size() / 2 + $urandom_range(expected.size() / 4);
+      wait_start = cycle;
+      while (!(loc_log.size() >= held_index && u_writer.held && u_writer.run_q &&
+               !u_writer.release_now)) begin
+        @(posedge clk);
+        if (cycle - wait_start > 2000000) begin
+          $display("ERROR: no stripe held ahead of a running one from stripe %0d",
+                   held_index - first_take);
+          $display("TEST FAILED");
+          $fatal(1, "erase fault phase hang");
+        end
+      end
+      held_index = loc_log.size();
+      erase_fault <= 1'b1;
+      @(posedge clk);
+      while (!media_fault) @(posedge clk);
+      wait_cycles($urandom_range(400, 20));
+      if (drops_seen == drops_before) fail("the stripe held at the erase fault was not dropped");
+      else erase_drops++;
+      if (loc_log.size() != held_index) begin
+        fail($sformatf("%0d stripes taken up to the erase fault, expected %0d",
+                       loc_log.size() - first_take, held_index - first_take));
+      end
+      $display("erase fault at cycle %0d, %0d of %0d stripes taken", cycle, held_index - first_take,
+               expected.size());
+      last_prog_lsn = expected[held_index-first_take-1].end_lsn;
+      mode_command(lanes_now, 1'b0);
+      wait_settled(seq_pos, 1'b0);
+      if (loc_log.size() != held_index) fail("a stripe was taken after the erase fault");
+      gen_next     = phase_gen;
+      gen_prev_lsn = phase_prev_lsn;
+      check_phase(first_take, held_index - first_take, '1, 0);
+      gen_next     = 1'b1;
+      gen_prev_lsn = last_prog_lsn;
+      framer_on = 1'b0;
+      wait_cycles(2);
+      return;
+    end
+
     if (fault_kind == 2 || fault_kind == 4) begin
       wait_settled(seq_pos, 1'b1);
       if (!media_fault) fail("no media fault after both spares failed");
@@ -1301,6 +1356,7 @@ module tb_rfdr_stripe_writer;
     do_reset_retry = $test$plusargs("reset_retry");
     do_pool = $test$plusargs("pool");
     do_ahead = $test$plusargs("ahead");
+    do_erase = $test$plusargs("erase_fault");
     do_reset  = $test$plusargs("reset");
     do_wrap   = $test$plusargs("wrap");
     do_reads  = !$test$plusargs("no_reads");
@@ -1317,6 +1373,8 @@ module tb_rfdr_stripe_writer;
     replays_seen   = 0;
     withdraws_seen = 0;
     drops_seen     = 0;
+    erase_drops    = 0;
+    erase_fault    = 1'b0;
     early_modes    = 0;
     resets_in_retry = 0;
     read_window_count = 0;
@@ -1380,6 +1438,10 @@ module tb_rfdr_stripe_writer;
         run_phase(3, 1'b0);
         run_phase(0, 1'b0);
       end
+      if (do_erase) begin
+        run_phase(5, 1'b0);
+        run_phase(0, 1'b0);
+      end
       if (do_reset && p == lane_plan.len() / 2) begin
         run_phase(do_reset_retry ? 1 : 0, 1'b1);
         mode_command(lanes, 1'b0);
@@ -1437,6 +1499,7 @@ module tb_rfdr_stripe_writer;
     if (do_ahead && withdraws_seen == 0) fail("no program fail met a stripe dealt ahead");
     if (do_ahead && do_faults && drops_seen == 0) fail("no stripe held ahead was dropped");
     if (do_fault_mode && early_modes == 0) fail("no mode command met a phase still being framed");
+    if (do_erase && erase_drops == 0) fail("no erase fault met a stripe held ahead");
     if (do_reset_retry && resets_in_retry == 0) fail("the reset did not land in a retry");
     errors += model_errors;
     if (errors == 0) begin

@@ -256,9 +256,11 @@ bits, which is enough because a record that is stepped starts at most one
 record length before the start and ends at most one record length past the
 end. A close moves the start, so the report behind a close is compared again
 in the cycle after, which costs one cycle per stripe. A closed stripe is taken
-in the cycle its predecessor is released and sized in the next cycle. At three
-lanes the division by three is a product by a reciprocal, whose two halves are
-registered before the rounding sum, so sizing takes a second cycle there. The
+in the cycle its predecessor starts on the lanes and sized in the next cycle.
+A stripe taken while the writer is idle is sized from the head of the sealed
+stripes in the cycle it is taken. At three lanes the division by three is a
+product by a reciprocal, whose two halves are registered before the rounding
+sum, so sizing takes a second cycle there. The
 stripe is launched once its data is staged, its location is offered and its
 lanes are ready. The data and lane checks are registered from their ports, and
 the dealer starts its pass in the cycle after the launch, so that the location
@@ -301,11 +303,15 @@ Two lane engine inputs order the programs:
        started, with no report
 
 A lane engine takes a command while it holds no command that has not started,
-so it holds at most one besides the program it runs. It starts a program only
-after ``prog_go`` and after its previous program has ended, and it loads the
-flash command as soon as the first beat is at its port, so the next program
-command follows the last status of the stripe before it within about five
-cycles. The lane looks up the held command's block once it has taken it,
+so it holds at most one besides the program it runs. It starts a program in
+the cycle of ``prog_go`` or later, once the held command's lookup is answered
+and its previous program has ended. The flash command is loaded without
+waiting for the first beat, because the flash times a program from its last
+beat and the prefill keeps the beats back to back from the first one. A
+program status is reported to the stripe writer in the cycle it is decoded.
+The stripe writer sends ``prog_go`` and releases the beats of the stripe ahead
+in the cycle after the last status reaches it, so the next program command is
+on the flash channel three cycles after the last status is decoded. The lane looks up the held command's block once it has taken it,
 which is normally in the array time of the current program. A program fail
 sends the held command back to its lookup, which is made again once the
 spare request has been answered, because a spare that replaces the current

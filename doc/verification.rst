@@ -210,6 +210,20 @@ Features and cases
        also under channel stalls and reset: a dropped unit is never
        programmed or reported
      - ``lane_engine_ahead_drops*``, ``lane_engine_ahead_stall_reset*``
+   * - a held command handed to the lane 150 cycles, one cycle before, in
+       and one cycle after the cycle its running program's failing status is
+       taken: the held unit is programmed at the block the spare table gives
+       after the spare is entered
+     - ``lane_engine_hold_fail_*``
+   * - stripe writer with stripes dealt ahead of the running one: the stripe
+       ahead withdrawn for every replay and dealt again from its first beat,
+       and dropped with ``prog_drop`` when a fail with no spare left ends the
+       running stripe
+     - ``stripe_writer_ahead*``
+   * - an erase fault while a stripe is held ahead of a running one: the
+       running stripe is programmed, the stripe ahead is dropped without
+       taking its location, and no stripe is taken until the mode command
+     - ``stripe_writer_erase_fault*`` (unit level only)
    * - erase fail: the block remapped whole to a spare that is erased
        before use, BAD_BLOCK, the table entry read back over APB
      - ``top_erase_fail_*``, ``space_mgr_ring*``
@@ -412,7 +426,8 @@ Formal
 skipped, commit and end-of-burst placement, admission), the barrier tracker
 (issue order, no completion before its commit is programmed), the stripe
 writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
-beats, no stall while staging and the lanes are ready), the completion ring
+beats, no stall while staging and the lanes are ready, nothing left of a
+withdrawn pass), the completion ring
 of the rings (no unconsumed entry overwritten, phase bit, completion order)
 and the space manager (erase, program, bad-block, checkpoint segment and
 epoch rules). The sequencer and
@@ -431,7 +446,13 @@ The dealer proof takes its sizes from the stripe writer's own sizing unit
 task fixes the number of lanes built (one to four), and the lane count of
 the run may change between passes whenever no pass, read or beat is in
 flight, as a mode command on a quiesced log does. Reset may be asserted in
-any cycle, and the tracked byte is chosen afresh at each pass. The prove tasks
+any cycle, and the tracked byte is chosen afresh at each pass. A pass can
+start while its lanes still hold beats of the pass before, which leave first,
+and a held pass sends nothing before its release. A pass can be withdrawn
+once, after which none of its beats reaches a lane, and by the time the dealer
+is free again no line of it is queued or owed by staging and its lanes hold
+only the older beats. A pass started after a withdraw delivers byte k to lane
+k mod N from its first beat. The prove tasks
 are complete proofs by k-induction at depth 2 and the cover tasks are bounded
 at 32 cycles. In simulation the same properties are concurrent assertions of
 ``rfdr_stripe_deal_check``, which the stripe writer testbench binds to the

@@ -3,7 +3,7 @@ module rfdr_stripe_deal
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg,
     parameter int unsigned LaneDepth = 16,
-    parameter int unsigned Prefill = 4,
+    parameter int unsigned Prefill = 2,
     parameter int unsigned ReadBurst = 8,
     localparam int unsigned LineWidth = $clog2(Cfg.StagingLines)
 ) (
@@ -462,6 +462,8 @@ module rfdr_stripe_deal
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
     assert property (start_i && mask_i[l] |-> !stale_q[l]);
     assert property (older_q[l] <= lane_count[l]);
+    // a held pass keeps its beats from the lane until its release
+    assert property (hold_q && older_q[l] == '0 |-> !wdata_valid_o[l]);
     assert property (wdata_valid_o[l] && !wdata_ready_i[l] && !(withdraw_i && older_q[l] == '0)
                      |=> wdata_valid_o[l] && $stable(
         wdata_o[l]

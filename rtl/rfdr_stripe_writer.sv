@@ -113,6 +113,7 @@ module rfdr_stripe_writer
   logic                      launch;
   logic                      held;
   logic                      dealt_q;
+  logic                      go_ready;
   logic                      go;
   logic                      drop;
   logic                      withdraw;
@@ -274,8 +275,9 @@ module rfdr_stripe_writer
   assign release_now = run_q && (done_mask_q == active_q) && (replay_pending_q == '0);
   assign launch = (state_q == StWait) && data_ready_q && loc_valid_i && lanes_free_q &&
       !deal_busy && (replay_pending_q == '0) && !(run_q && fail_q) && !fault_q && !erase_fault_i;
-  assign go = held && dealt_q && !deal_start_q && (prog_valid_q == '0) && !fault_q &&
-      !erase_fault_i && (!run_q || (release_now && !fail_q));
+  assign go_ready = held && dealt_q && !deal_start_q && (prog_valid_q == '0) && !fault_q &&
+      (!run_q || (release_now && !fail_q));
+  assign go = go_ready && !erase_fault_i;
   assign drop = held && fault_q && (prog_valid_q == '0);
 
   // A replay of the running stripe needs the dealer, so the stripe ahead is withdrawn and dealt
@@ -340,8 +342,9 @@ module rfdr_stripe_writer
   assign pop = seal_valid && seal_ready;
 
   // The stripe fields follow the seal head whenever a pop may come, so the ports that gate the pop
-  // drive the state alone. The fields are read only after a pop.
-  assign take_window = (state_q == StIdle) || go;
+  // drive the state alone. The fields are read only after a pop. An erase fault that holds back
+  // the go drops the stripe ahead, so its fields and the running stripe's copy may be lost then.
+  assign take_window = (state_q == StIdle) || go_ready;
 
   // stripe ahead
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -444,7 +447,7 @@ module rfdr_stripe_writer
   end
 
   always_ff @(posedge clk_i) begin
-    if (go) begin
+    if (go_ready) begin
       run_line_q        <= cur_line_q;
       run_next_q        <= cur_next_q;
       run_valid_bytes_q <= cur_valid_bytes_q;

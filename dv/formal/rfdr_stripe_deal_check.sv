@@ -172,6 +172,8 @@ module rfdr_stripe_deal_check
     assert property (pop[l] |-> seen_q && mask_q[l] && popped[l] < 32'(groups_q));
     assert property (pop[l] |-> !withdrawn_q)
     else $error("lane %0d took a beat of a withdrawn pass", l);
+    assert property (pop[l] |-> !held_q)
+    else $error("lane %0d took a beat of a held pass before its release", l);
     assert property (pop[l] |-> wdata_i[l] == expected[l])
     else $error("lane %0d beat %0d: %08x, expected %08x", l, popped[l], wdata_i[l], expected[l]);
     assert property (seen_q && mask_q[l] && !withdrawn_q && !held_q && !busy_i &&

@@ -25,7 +25,7 @@ module rfdr_stripe_deal_formal
 
   localparam int unsigned LineDepth = 5;
   localparam int unsigned LaneDepth = 16;
-  localparam int unsigned Prefill = 4;
+  localparam int unsigned Prefill = 2;
   localparam int unsigned Latency = StagingReadLatency;
 
   typedef logic [LineWidth-1:0] line_t;
@@ -279,6 +279,20 @@ module rfdr_stripe_deal_formal
         if (pop[l]) assert (popped_q[l] < pass_groups_q);
       end
     end
+  end
+
+  // a held pass sends nothing before its release, only beats queued before its start leave
+  logic held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_q <= 1'b0;
+    else if (start_i) held_q <= hold_i;
+    else if (release_i) held_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (rst_ni && held_q) assert ((wdata_valid & pass_mask_q & ~older) == '0);
+    if (rst_ni) assert (dut.hold_q == held_q);
   end
 
   // No beat of a withdrawn pass reaches a lane, and once the unit is free again nothing of it is

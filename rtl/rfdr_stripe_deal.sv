@@ -4,6 +4,7 @@ module rfdr_stripe_deal
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg,
     parameter int unsigned LaneDepth = 16,
     parameter int unsigned Prefill = 2,
+    parameter int unsigned PrefillFour = 8,
     parameter int unsigned ReadBurst = 8,
     localparam int unsigned LineWidth = $clog2(Cfg.StagingLines)
 ) (
@@ -106,6 +107,7 @@ module rfdr_stripe_deal
   logic  [      MaxLanes-1:0]                     lane_flush;
   logic  [      MaxLanes-1:0]                     lane_open;
   logic                                           hold_q;
+  logic  [LaneCountWidth-1:0]                     prefill_q;
   logic  [   2*LineWords-1:0][              31:0] window_words;
   logic  [      MaxLanes-1:0][              31:0] group_words;
   logic  [    GroupBytes-1:0][               7:0] group_bytes;
@@ -264,6 +266,7 @@ module rfdr_stripe_deal
       word_hot_q    <= LineWords'(1);
       need_mask_q   <= '0;
       shift_mask_q  <= '0;
+      prefill_q     <= LaneCountWidth'(Prefill);
       need_b_q      <= 1'b0;
       shift_q       <= 1'b0;
       last_group_q  <= 1'b0;
@@ -271,6 +274,7 @@ module rfdr_stripe_deal
       if (start_mode_i) begin
         mask_q       <= mask_i;
         lanes_q      <= lanes_i;
+        prefill_q    <= (lanes_i == 3'd4) ? LaneCountWidth'(PrefillFour) : LaneCountWidth'(Prefill);
         need_mask_q  <= need_mask_start;
         shift_mask_q <= shift_mask_start;
       end
@@ -344,7 +348,10 @@ module rfdr_stripe_deal
     end
   end
 
-  // lane queues, held back until the prefill is in so a lane never waits once it starts
+  // Lane queues, held back until the prefill is in so a lane never waits once it starts. Four
+  // lanes take a line every two cycles, as fast as staging is read, so a group missed for want of
+  // a line is never made up and the prefill is the only margin. Fewer lanes are read ahead of
+  // their use and need only cover the lane's own start.
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane
     rfdr_fifo #(
         .data_t(beat_t),
@@ -368,7 +375,7 @@ module rfdr_stripe_deal
       end else if (start_lanes_i[l]) begin
         gate_q[l] <= 1'b0;
       end else if (lane_count[l] + LaneCountWidth'(extract && mask_q[l]) >=
-                   LaneCountWidth'(Prefill) || (extract && last_group_q) ||
+                   prefill_q || (extract && last_group_q) ||
                    !(active_q && mask_q[l])) begin
         gate_q[l] <= 1'b1;
       end
@@ -426,7 +433,8 @@ module rfdr_stripe_deal
   endclocking
   default disable iff (!rst_ni);
 
-  if (Prefill > LaneDepth || Prefill == 0) begin : gen_prefill_check
+  if (Prefill > LaneDepth || Prefill == 0 || PrefillFour > LaneDepth || PrefillFour == 0)
+  begin : gen_prefill_check
     $error("rfdr_stripe_deal needs a prefill between one and the lane queue depth");
   end
   if (ReadBurst == 0) begin : gen_burst_check

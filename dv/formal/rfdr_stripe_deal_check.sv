@@ -23,7 +23,8 @@ module rfdr_stripe_deal_check
     input logic     [   MaxLanes-1:0]       wdata_valid_i,
     input logic     [   MaxLanes-1:0]       wdata_ready_i,
     input logic     [   MaxLanes-1:0][31:0] wdata_i,
-    input logic                             busy_i
+    input logic                             busy_i,
+    input logic                             extract_i
 );
 
   localparam int unsigned StreamBytes = MaxLanes * UnitBodyBytes + LineBytes;
@@ -144,7 +145,8 @@ module rfdr_stripe_deal_check
 
   // progress while staging and the pass's lanes stay ready
   assign pending = busy_i || (wdata_valid_i & mask_q) != '0;
-  assign moving = (stg_valid_i && stg_ready_i) || stg_rvalid_i || handed != '0;
+  // a group dealt into the lane queues counts, because a lane can wait at its port for the prefill
+  assign moving = (stg_valid_i && stg_ready_i) || stg_rvalid_i || handed != '0 || extract_i;
   assign fair = stg_ready_i && (wdata_ready_i & mask_q) == mask_q && !held_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -25,7 +25,6 @@ module rfdr_stripe_deal_formal
 
   localparam int unsigned LineDepth = 5;
   localparam int unsigned LaneDepth = 16;
-  localparam int unsigned Prefill = 2;
   localparam int unsigned Latency = StagingReadLatency;
 
   typedef logic [LineWidth-1:0] line_t;
@@ -356,7 +355,7 @@ module rfdr_stripe_deal_formal
       if (stall_q >= 3'd2 && dut.active_q) assert (dut.tokens_q != '0 || dut.stg_valid_q);
       for (int unsigned l = 0; l < MaxLanes; l++) begin
         if (dut.active_q && dut.mask_q[l] && dut.older_q[l] == '0 &&
-            dut.lane_count[l] >= 5'(Prefill)) begin
+            dut.lane_count[l] >= dut.prefill_q) begin
           assert (dut.gate_q[l]);
         end
         if (dut.lane_valid[l] && !(dut.active_q && dut.mask_q[l]) && !withdrawn_q) begin
@@ -388,6 +387,7 @@ module rfdr_stripe_deal_formal
       if (withdrawn_q) assert (!dut.active_q);
       if (!dut.drain_q) assert (dut.stale_q == '0);
       assert (dut.mask_q == pass_mask_q);
+      assert (dut.prefill_q == ((dut.lanes_q == 3'd4) ? 5'd8 : 5'd2));
       if (dut.extract && dut.last_group_q) begin
         assert (dut.line_count == '0 && !dut.fill_take && dut.owed_q == '0);
         assert (dut.lines_left_q == '0 && !stg_rvalid);

@@ -377,7 +377,7 @@ module tb_rfdr_lane_engine;
       retry_due = 1'b0;
     end else if (running == null && pending != null) begin
       u = pending;
-      if (u.go_cycle < 0 || cycle < u.go_cycle + 2) begin
+      if (u.go_cycle < 0 || cycle < u.go_cycle + 1) begin
         fail($sformatf("unit %0d programmed without a go", u.index));
       end
       if (unit_block(u) != u.taken_block) remapped_ahead++;
@@ -411,8 +411,8 @@ module tb_rfdr_lane_engine;
   endfunction
 
   // Go for the held unit comes either early, while the unit before it runs, or up to 20 cycles
-  // after that unit ended. A unit whose first beat comes late can be dropped in the cycle of that
-  // beat, when the lane would start it.
+  // after that unit ended. A unit can be dropped in the cycle of its go on an idle lane, when the
+  // lane would start it.
   function automatic void plan_take(tb_unit u);
     u.take_cycle    = cycle;
     u.taken_block   = unit_block(u);
@@ -546,6 +546,11 @@ module tb_rfdr_lane_engine;
         end
         if (pending.drop_due >= 0 && cycle >= pending.drop_due) begin
           drop_now = 1'b1;
+        end else if (pending.go_due >= 0 && cycle >= pending.go_due && pending.drop_at_start &&
+                     running == null) begin
+          go_now        = 1'b1;
+          drop_now      = 1'b1;
+          drop_starting = 1'b1;
         end else if (pending.go_due >= 0 && cycle >= pending.go_due) begin
           go_now = 1'b1;
           pending.go_cycle = cycle + 1;
@@ -555,12 +560,11 @@ module tb_rfdr_lane_engine;
             go_before_ready++;
           end
         end
-      end else if (pending != null && pending.drop_due >= 0 && cycle >= pending.drop_due) begin
+      end else if (pending != null && pending.drop_due >= 0 && cycle >= pending.drop_due &&
+                   running != null) begin
+        // after its go a unit can be dropped only while the unit before it still runs, because
+        // the lane starts it as soon as it is idle
         drop_now = 1'b1;
-      end else if (pending != null && pending.drop_at_start && running == null &&
-                   cycle + 1 == pending.first_beat && cycle > pending.go_cycle + 3) begin
-        drop_now      = 1'b1;
-        drop_starting = 1'b1;
       end else if (do_drops && pending == null && offered == null && $urandom_range(9999) == 0) begin
         drop_now = 1'b1;
       end

@@ -261,7 +261,8 @@ module tb_rfdr_stripe_writer;
       .wdata_valid_i(wdata_valid),
       .wdata_ready_i(wdata_ready),
       .wdata_i      (wdata),
-      .busy_i       (u_writer.u_deal.busy_o)
+      .busy_i       (u_writer.u_deal.busy_o),
+      .extract_i    (u_writer.u_deal.extract)
   );
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
@@ -1211,7 +1212,7 @@ module tb_rfdr_stripe_writer;
       phase_gen      = gen_next;
       phase_prev_lsn = gen_prev_lsn;
       drops_before   = drops_seen;
-      held_index     = first_take + expected.size() / 2 + $urandom_range(expected.size() / 4);
+      held_index     = first_take + 1;
       wait_start = cycle;
       while (!(loc_log.size() >= held_index && u_writer.held && u_writer.run_q &&
                !u_writer.release_now)) begin

@@ -246,8 +246,12 @@ starts only after every lane has reported the one before it without a fail.
 The stripe is read from
 staging once, one line every two cycles at most, and its bytes are dealt with
 running counters into per-lane FIFOs of 32-bit beats, so every lane sends one
-beat a cycle from its first beat. The lane engine adds fill, computes the body
-CRC as the beats go out and appends the four trailer words.
+beat a cycle from its first beat. A lane FIFO passes the beats of a pass once it
+holds two of them, eight at four lanes, or once the pass has been dealt. Four
+lanes use staging lines as fast as they are read, so a group that waits for its
+line is never made up and the prefill is their only margin against a withheld
+read. Fewer lanes are read ahead of their use. The lane engine adds fill,
+computes the body CRC as the beats go out and appends the four trailer words.
 
 The stripe writer steps one record report a cycle. A report is compared with
 the open stripe when it is taken, and the step in the next cycle reads only
@@ -256,11 +260,11 @@ bits, which is enough because a record that is stepped starts at most one
 record length before the start and ends at most one record length past the
 end. A close moves the start, so the report behind a close is compared again
 in the cycle after, which costs one cycle per stripe. A closed stripe is taken
-in the cycle its predecessor starts on the lanes and sized in the next cycle.
-A stripe taken while the writer is idle is sized from the head of the sealed
-stripes in the cycle it is taken. At three lanes the division by three is a
-product by a reciprocal, whose two halves are registered before the rounding
-sum, so sizing takes a second cycle there. The
+in the cycle its predecessor starts on the lanes, or at once while the writer
+is idle, and it is sized from the head of the sealed stripes in that cycle. At
+three lanes the division by three is a product by a reciprocal, whose two
+halves are registered before the rounding sum, so sizing takes a second cycle
+there. The
 stripe is launched once its data is staged, its location is offered and its
 lanes are ready. The data and lane checks are registered from their ports, and
 the dealer starts its pass in the cycle after the launch, so that the location

@@ -45,9 +45,8 @@ module rfdr_stripe_writer
   localparam int unsigned LineWidth = $clog2(Cfg.StagingLines);
   localparam pos_t LineMask = ~pos_t'(LineBytes - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     StIdle,
-    StCalc,
     StSize,
     StWait,
     StHeld
@@ -103,7 +102,6 @@ module rfdr_stripe_writer
   logic      [         23:0] third_low_q;
   logic      [         23:0] size_third_high;
   logic      [         23:0] size_third_low;
-  logic      [         15:0] size_valid_bytes;
   logic      [         12:0] size_body_bytes;
   logic      [          9:0] size_groups;
   logic      [          9:0] size_lines;
@@ -234,15 +232,14 @@ module rfdr_stripe_writer
       .eob_end_o         (eob_end)
   );
 
-  // Unit sizes of the popped stripe, a cycle later for three lanes, whose products are registered.
-  // A stripe popped while idle is sized from the seal head in the pop cycle itself.
-  assign size_valid_bytes = (state_q == StIdle) ? seal_valid_bytes : cur_valid_bytes_q;
+  // Unit sizes are taken from the seal head along with the stripe fields, and a cycle later for
+  // three lanes, whose products are registered. The second step reads only those products.
 
   rfdr_stripe_size u_size (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .lanes_i      (lanes_q),
-      .valid_bytes_i(size_valid_bytes),
+      .valid_bytes_i(seal_valid_bytes),
       .third_high_o (size_third_high),
       .third_low_o  (size_third_low),
       .third_high_i (third_high_q),
@@ -256,15 +253,15 @@ module rfdr_stripe_writer
   assign seal_ready = ((state_q == StIdle) || go) && !fault_q && !erase_fault_i && !mode_set_i;
 
   // Program start. The data and lane checks are registered from the ports. The data check is read
-  // only in the wait state and is made against the seal head while idle, so that a stripe popped
-  // while idle can launch in the cycle after the pop. A free lane stays free until it is given a
+  // only in the wait state and is made against the seal head while a pop may come, so that a
+  // stripe can launch in the cycle after its pop. A free lane stays free until it is given a
   // program.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       data_ready_q <= 1'b0;
       lanes_free_q <= 1'b0;
     end else begin
-      data_ready_q <= $signed(wr_pos_i - ((state_q == StIdle) ? seal_end : cur_end_q)) >= 0;
+      data_ready_q <= $signed(wr_pos_i - (take_window ? seal_end : cur_end_q)) >= 0;
       lanes_free_q <= (prog_ready_i | ~lane_mask_q) == '1;
     end
   end
@@ -367,9 +364,6 @@ module rfdr_stripe_writer
             state_q <= (lanes_q == 3'd3) ? StSize : StWait;
           end
         end
-        StCalc: begin
-          state_q <= (lanes_q == 3'd3) ? StSize : StWait;
-        end
         StSize: begin
           state_q <= StWait;
         end
@@ -381,7 +375,7 @@ module rfdr_stripe_writer
         end
         StHeld: begin
           if (go) begin
-            state_q <= pop ? StCalc : StIdle;
+            state_q <= !pop ? StIdle : (lanes_q == 3'd3) ? StSize : StWait;
           end else if (drop) begin
             state_q <= StIdle;
           end
@@ -470,12 +464,12 @@ module rfdr_stripe_writer
       cur_first_hdr_q   <= seal_first_hdr;
     end
 
-    if (state_q == StIdle || state_q == StCalc) begin
+    if (take_window) begin
       third_high_q <= size_third_high;
       third_low_q  <= size_third_low;
       lines_q      <= size_lines;
     end
-    if (state_q == StIdle || state_q == StCalc || state_q == StSize) begin
+    if (take_window || state_q == StSize) begin
       body_bytes_q <= size_body_bytes;
       groups_q     <= size_groups;
     end
@@ -630,6 +624,13 @@ module rfdr_stripe_writer
   assert property (launch |-> (prog_ready_i | ~lane_mask_q) == '1);
   assert property (launch |-> $signed(wr_pos_q - cur_end_q) >= 0);
   assert property (launch |-> body_bytes_q != '0 && body_bytes_q <= 13'(UnitBodyBytes));
+  // the sizes taken with the seal head belong to the stripe launched
+  assert property (launch |-> 32'(lanes_q) * 32'(body_bytes_q) >= 32'(cur_valid_bytes_q) &&
+                   32'(lanes_q) * 32'(body_bytes_q) < 32'(cur_valid_bytes_q) + 32'(lanes_q));
+  assert property (launch |-> 4 * 32'(lanes_q) * 32'(groups_q) >= 32'(cur_valid_bytes_q) &&
+                   4 * 32'(lanes_q) * 32'(groups_q) < 32'(cur_valid_bytes_q) + 4 * 32'(lanes_q));
+  assert property (launch |-> LineBytes * 32'(lines_q) >= 4 * 32'(lanes_q) * 32'(groups_q) &&
+                   LineBytes * 32'(lines_q) < 4 * 32'(lanes_q) * 32'(groups_q) + LineBytes);
   assert property (mode_set_i |-> (state_q == StIdle && !run_q && !seal_valid) || fault_q);
   assert property (mode_set_i |-> !held && !run_q);
   assert property (mode_set_i |-> seq_pos_i[4:0] == '0);

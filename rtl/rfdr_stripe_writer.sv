@@ -111,7 +111,7 @@ module rfdr_stripe_writer
   logic                      launch;
   logic                      held;
   logic                      dealt_q;
-  logic                      go_ready;
+  logic                      started_q;
   logic                      go;
   logic                      drop;
   logic                      withdraw;
@@ -250,7 +250,7 @@ module rfdr_stripe_writer
   );
 
   // the next stripe is taken once the one before has gone to the lanes
-  assign seal_ready = ((state_q == StIdle) || go) && !fault_q && !erase_fault_i && !mode_set_i;
+  assign seal_ready = (state_q == StIdle) && !fault_q && !erase_fault_i && !mode_set_i;
 
   // Program start. The data and lane checks are registered from the ports. The data check is read
   // only in the wait state and is made against the seal head while a pop may come, so that a
@@ -272,9 +272,8 @@ module rfdr_stripe_writer
   assign release_now = run_q && (done_mask_q == active_q) && (replay_pending_q == '0);
   assign launch = (state_q == StWait) && data_ready_q && loc_valid_i && lanes_free_q &&
       !deal_busy && (replay_pending_q == '0) && !(run_q && fail_q) && !fault_q && !erase_fault_i;
-  assign go_ready = held && dealt_q && !deal_start_q && (prog_valid_q == '0) && !fault_q &&
-      (!run_q || (release_now && !fail_q));
-  assign go = go_ready && !erase_fault_i;
+  assign go = held && dealt_q && !deal_start_q && (prog_valid_q == '0) && !fault_q &&
+      !erase_fault_i && (!run_q || (release_now && !fail_q));
   assign drop = held && fault_q && (prog_valid_q == '0);
 
   // A replay of the running stripe needs the dealer, so the stripe ahead is withdrawn and dealt
@@ -338,10 +337,11 @@ module rfdr_stripe_writer
   assign deal_busy = deal_running || deal_start_q || deal_withdraw_q;
   assign pop = seal_valid && seal_ready;
 
-  // The stripe fields follow the seal head whenever a pop may come, so the ports that gate the pop
-  // drive the state alone. The fields are read only after a pop. An erase fault that holds back
-  // the go drops the stripe ahead, so its fields and the running stripe's copy may be lost then.
-  assign take_window = (state_q == StIdle) || go_ready;
+  // The stripe fields and sizes follow the seal head while idle, so the ports that gate the pop
+  // drive the state alone. The fields are read only after a pop. A stripe that starts leaves its
+  // fields in place for the cycle after its go, when the running copy is taken, and the next
+  // stripe is popped from then on, long before the dealer is free for it.
+  assign take_window = state_q == StIdle;
 
   // stripe ahead
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -375,7 +375,7 @@ module rfdr_stripe_writer
         end
         StHeld: begin
           if (go) begin
-            state_q <= !pop ? StIdle : (lanes_q == 3'd3) ? StSize : StWait;
+            state_q <= StIdle;
           end else if (drop) begin
             state_q <= StIdle;
           end
@@ -440,8 +440,16 @@ module rfdr_stripe_writer
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= go;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (go_ready) begin
+    if (started_q) begin
       run_line_q        <= cur_line_q;
       run_next_q        <= cur_next_q;
       run_valid_bytes_q <= cur_valid_bytes_q;

@@ -260,13 +260,12 @@ bits, which is enough because a record that is stepped starts at most one
 record length before the start and ends at most one record length past the
 end. A close moves the start, so the report behind a close is compared again
 in the cycle after, which costs one cycle per stripe. A closed stripe is taken
-in the cycle its predecessor starts on the lanes, or at once while the writer
-is idle, and it is sized from the head of the sealed stripes in that cycle. At
-three lanes the division by three is a product by a reciprocal, whose two
-halves are registered before the rounding sum, so sizing takes a second cycle
-there. The
-stripe is launched once its data is staged, its location is offered and its
-lanes are ready. The data and lane checks are registered from their ports, and
+while the writer is idle, which it is again from the cycle after its
+predecessor starts on the lanes, and it is sized from the head of the sealed
+stripes in that cycle. At three lanes the division by three is a product by a
+reciprocal, whose two halves are registered before the rounding sum, so sizing
+takes a second cycle there. The stripe is launched once its data is staged, its
+location is offered and its lanes are ready. The data and lane checks are registered from their ports, and
 the dealer starts its pass in the cycle after the launch, so that the location
 offer does not reach the dealer. The start is registered once for each group of
 the dealer's loads (staging reads, pass counters, lane count and masks, and the

@@ -804,8 +804,8 @@ an equivalence under that contract only.
    * - M17
      - ``cur_end_q`` resets to all ones
      - miter, ``cur_end_q`` related
-     - ``cur_end_q`` is loaded as a stripe leaves the idle state and is read
-       only while the stripe waits to start its program
+     - ``cur_end_q`` is loaded in every idle cycle and is read only outside
+       the idle state, where it also sets ``data_ready_q``
    * - M30
      - port A read enable of the two-port RAM tied high
      - eqy, depth 2

@@ -862,6 +862,13 @@ an equivalence under that contract only.
      - 0
      - 0
 
+Rows M90 to M95 were placed by hand in the launch-ahead logic, one control and
+one datapath fault in each of the stripe writer, the dealer and the lane
+engine. The dealer's two rows name ``stripe_writer_ahead``, because the dealer
+proof did not catch them: its prove tasks kill only through their base case at
+depth 2 and ended UNKNOWN, and its cover tasks check the assertions only on
+the traces they find and ended PASS.
+
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for
 them, and rows M43 and M46 are proved equivalent by their miters. A run of

@@ -252,8 +252,12 @@ starts only after every lane has reported the one before it without a fail.
 The stripe is read from
 staging once, one line every two cycles at most, and its bytes are dealt with
 running counters into per-lane FIFOs of 32-bit beats, so every lane sends one
-beat a cycle from its first beat. The lane engine adds fill, computes the body
-CRC as the beats go out and appends the four trailer words.
+beat a cycle from its first beat. A lane FIFO passes the beats of a pass once it
+holds two of them, eight at four lanes, or once the pass has been dealt. Four
+lanes use staging lines as fast as they are read, so a group that waits for its
+line is never made up and the prefill is their only margin against a withheld
+read. Fewer lanes are read ahead of their use. The lane engine adds fill,
+computes the body CRC as the beats go out and appends the four trailer words.
 
 The stripe writer steps one record report a cycle. A report is compared with
 the open stripe when it is taken, and the step in the next cycle reads only
@@ -262,11 +266,12 @@ bits, which is enough because a record that is stepped starts at most one
 record length before the start and ends at most one record length past the
 end. A close moves the start, so the report behind a close is compared again
 in the cycle after, which costs one cycle per stripe. A closed stripe is taken
-in the cycle its predecessor is released and sized in the next cycle. At three
-lanes the division by three is a product by a reciprocal, whose two halves are
-registered before the rounding sum, so sizing takes a second cycle there. The
-stripe is launched once its data is staged, its location is offered and its
-lanes are ready. The data and lane checks are registered from their ports, and
+while the writer is idle, which it is again from the cycle after its
+predecessor starts on the lanes, and it is sized from the head of the sealed
+stripes in that cycle. At three lanes the division by three is a product by a
+reciprocal, whose two halves are registered before the rounding sum, so sizing
+takes a second cycle there. The stripe is launched once its data is staged, its
+location is offered and its lanes are ready. The data and lane checks are registered from their ports, and
 the dealer starts its pass in the cycle after the launch, so that the location
 offer does not reach the dealer. The start is registered once for each group of
 the dealer's loads (staging reads, pass counters, lane count and masks, and the
@@ -307,16 +312,27 @@ Two lane engine inputs order the programs:
        started, with no report
 
 A lane engine takes a command while it holds no command that has not started,
-so it holds at most one besides the program it runs. It starts a program only
-after ``prog_go`` and after its previous program has ended, and it loads the
-flash command as soon as the first beat is at its port, so the next program
-command follows the last status of the stripe before it within about five
-cycles. The lane looks up the held command's block while its current program
-is in array time, and again after a spare has replaced the current block,
-because the held stripe can lie in the same block.
+so it holds at most one besides the program it runs. It starts a program in
+the cycle of ``prog_go`` or later, once the held command's lookup is answered
+and its previous program has ended. The flash command is loaded without
+waiting for the first beat, because the flash times a program from its last
+beat and the prefill keeps the beats back to back from the first one. A
+program status is reported to the stripe writer in the cycle it is decoded.
+The stripe writer sends ``prog_go`` and releases the beats of the stripe ahead
+in the cycle after the last status reaches it, so the next program command is
+on the flash channel three cycles after the last status is decoded. The lane looks up the held command's block once it has taken it,
+which is normally in the array time of the current program. A program fail
+sends the held command back to its lookup, which is made again once the
+spare request has been answered, because a spare that replaces the current
+block can also replace the held stripe's block. ``prog_go`` must come after
+the cycle in which the lane took the command. ``prog_drop`` also discards a
+command taken in its own cycle, and it wins over a start in that cycle.
 
 A program fail that takes a spare needs the running stripe's beats again on
-that lane. The stripe writer then withdraws the stripe dealt ahead. The dealer
+that lane. The stripe writer then withdraws the stripe dealt ahead. The lane
+engine can take the first beat of the retry in the second cycle after its
+``replay_req``, and from that cycle on it must see no beat of the stripe
+ahead. The dealer
 ends its pass, empties its line queue, window and every lane FIFO and drops the
 staging reads still owed. It then deals the running stripe to the failing lane
 and, after that pass, the stripe ahead again to every active lane
@@ -328,8 +344,9 @@ writer is idle, so no stripe is held then.
 
 The lane engine puts each beat into a two-entry queue ahead of the flash
 channel and registers the same beat for the body CRC, so the CRC runs a cycle
-behind the beats. It packs the trailer from the command in the cycle after
-taking it. The queue's ready is registered, and the channel's ``wr_ready``
+behind the beats. It packs the trailer from the command in the cycle after the
+program starts, because a retry of the running program still needs its own
+trailer. The queue's ready is registered, and the channel's ``wr_ready``
 drives only the queue's pointer and count, because the channel ports can be
 placed far from the lane engine. The engine's ``wdata_ready`` therefore does
 not depend on the channel. While the channel is ready, the queue passes one

@@ -215,13 +215,42 @@ Features and cases
    * - lane engine alone: units of every body length with fill and trailer
        against an independent encoder, retries on one and two spares, both
        spares failed, an empty pool, read-back by logical and physical
-       address, erases beside programs, reset in mid-unit
+       address, erases beside programs, reset in mid-unit, ``prog_go``
+       before and after the first beat
      - ``lane_engine_units*``
    * - lane engine alone with every flash channel stream held back at
        random in a quarter of the cycles, with and without reset in
        mid-unit: no write beat lost, repeated or changed while stalled, and
        no cycle without a beat inside a unit other than the stalled ones
      - ``lane_engine_stall*``
+   * - lane engine alone with the next command taken while a program runs,
+       in bursts of one to five units on consecutive pages of a block: each
+       program command matches the next unit sent at its remapped location,
+       none comes before its ``prog_go``, ``prog_ready`` is high exactly
+       while no command is held, a held unit behind a retry lands in the
+       spare, no beat is taken in the two cycles from a replay request, and
+       the next program command follows the last status within five cycles
+       when its go and first beat are waiting
+     - ``lane_engine_ahead*``
+   * - ``prog_drop`` of a held unit before and after its go, in the cycle
+       it is taken and in the cycle it would start, and with no unit held,
+       also under channel stalls and reset: a dropped unit is never
+       programmed or reported
+     - ``lane_engine_ahead_drops*``, ``lane_engine_ahead_stall_reset*``
+   * - a held command handed to the lane 150 cycles, one cycle before, in
+       and one cycle after the cycle its running program's failing status is
+       taken: the held unit is programmed at the block the spare table gives
+       after the spare is entered
+     - ``lane_engine_hold_fail_*``
+   * - stripe writer with stripes dealt ahead of the running one: the stripe
+       ahead withdrawn for every replay and dealt again from its first beat,
+       and dropped with ``prog_drop`` when a fail with no spare left ends the
+       running stripe
+     - ``stripe_writer_ahead*``
+   * - an erase fault while a stripe is held ahead of a running one: the
+       running stripe is programmed, the stripe ahead is dropped without
+       taking its location, and no stripe is taken until the mode command
+     - ``stripe_writer_erase_fault*`` (unit level only)
    * - erase fail: the block remapped whole to a spare that is erased
        before use, BAD_BLOCK, the table entry read back over APB
      - ``top_erase_fail_*``, ``space_mgr_ring*``
@@ -445,7 +474,8 @@ Formal
 skipped, commit and end-of-burst placement, admission), the barrier tracker
 (issue order, no completion before its commit is programmed), the stripe
 writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
-beats, no stall while staging and the lanes are ready), the completion ring
+beats, no stall while staging and the lanes are ready, nothing left of a
+withdrawn pass), the completion ring
 of the rings (no unconsumed entry overwritten, phase bit, completion order)
 and the space manager (erase, program, bad-block, checkpoint segment and
 epoch rules). The sequencer and
@@ -464,7 +494,13 @@ The dealer proof takes its sizes from the stripe writer's own sizing unit
 task fixes the number of lanes built (one to four), and the lane count of
 the run may change between passes whenever no pass, read or beat is in
 flight, as a mode command on a quiesced log does. Reset may be asserted in
-any cycle, and the tracked byte is chosen afresh at each pass. The prove tasks
+any cycle, and the tracked byte is chosen afresh at each pass. A pass can
+start while its lanes still hold beats of the pass before, which leave first,
+and a held pass sends nothing before its release. A pass can be withdrawn
+once, after which none of its beats reaches a lane, and by the time the dealer
+is free again no line of it is queued or owed by staging and its lanes hold
+only the older beats. A pass started after a withdraw delivers byte k to lane
+k mod N from its first beat. The prove tasks
 are complete proofs by k-induction at depth 2 and the cover tasks are bounded
 at 32 cycles. In simulation the same properties are concurrent assertions of
 ``rfdr_stripe_deal_check``, which the stripe writer testbench binds to the
@@ -768,8 +804,8 @@ an equivalence under that contract only.
    * - M17
      - ``cur_end_q`` resets to all ones
      - miter, ``cur_end_q`` related
-     - ``cur_end_q`` is loaded as a stripe leaves the idle state and is read
-       only while the stripe waits to start its program
+     - ``cur_end_q`` is loaded in every idle cycle and is read only outside
+       the idle state, where it also sets ``data_ready_q``
    * - M30
      - port A read enable of the two-port RAM tied high
      - eqy, depth 2
@@ -825,6 +861,13 @@ an equivalence under that contract only.
      - 0
      - 0
      - 0
+
+Rows M90 to M95 were placed by hand in the launch-ahead logic, one control and
+one datapath fault in each of the stripe writer, the dealer and the lane
+engine. The dealer's two rows name ``stripe_writer_ahead``, because the dealer
+proof did not catch them: its prove tasks kill only through their base case at
+depth 2 and ended UNKNOWN, and its cover tasks check the assertions only on
+the traces they find and ended PASS.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

@@ -7,6 +7,9 @@ module rfdr_stripe_deal_formal
     input logic                   clk_i,
     input logic                   rst_ni,
     input logic                   start_i,
+    input logic                   hold_i,
+    input logic                   release_i,
+    input logic                   withdraw_i,
     input logic [   MaxLanes-1:0] mask_i,
     input logic [            2:0] lanes_i,
     input logic [  LineWidth-1:0] line_i,
@@ -22,7 +25,6 @@ module rfdr_stripe_deal_formal
 
   localparam int unsigned LineDepth = 5;
   localparam int unsigned LaneDepth = 16;
-  localparam int unsigned Prefill = 8;
   localparam int unsigned Latency = StagingReadLatency;
 
   typedef logic [LineWidth-1:0] line_t;
@@ -62,12 +64,15 @@ module rfdr_stripe_deal_formal
       .start_pass_i (start_i),
       .start_mode_i (start_i),
       .start_lanes_i(start_i ? mask_i : '0),
+      .start_hold_i (hold_i),
+      .release_i    (release_i),
       .mask_i       (mask_i),
       .lanes_i      (lanes_i),
       .line_i       (line_i),
       .valid_bytes_i(valid_bytes_i),
       .groups_i     (groups),
       .lines_i      (lines),
+      .withdraw_i   (withdraw_i),
       .stg_valid_o  (stg_valid),
       .stg_ready_i  (stg_ready_i),
       .stg_o        (stg),
@@ -90,20 +95,26 @@ module rfdr_stripe_deal_formal
   // and every lane drained
   logic [2:0] lanes_q;
   logic       quiet;
+  logic       withdrawn_q;
+  logic       pass_seen_q;
 
   always_ff @(posedge clk_i) begin
     lanes_q <= lanes_i;
   end
 
-  // the stripe writer starts a pass only on an idle unit with the pass's lanes drained, on all
-  // lanes of the mode or on one of them for a replay
+  // The stripe writer starts a pass only on an idle unit, on all lanes of the mode or on one of
+  // them for a replay. The last beats of the pass before can still wait in the lane queues, and a
+  // held pass is released or withdrawn before the next one starts.
   always_comb begin
     if (initial_q) assume (!rst_ni);
     assume (lanes_i >= 3'd1 && 32'(lanes_i) <= Lanes);
     if (!initial_q && rst_ni && !quiet) assume (lanes_i == lanes_q);
+    // a withdraw comes only once for a pass and between starts, a release only for a held pass
+    if (withdraw_i) assume (pass_seen_q && !withdrawn_q && !start_i && !dut.drain_q);
+    if (release_i) assume (!start_i && dut.hold_q);
     if (start_i) begin
       assume (!busy);
-      assume ((dut.lane_valid & mask_i) == '0);
+      assume (!dut.hold_q || withdrawn_q);
       assume (mask_i != '0 && (32'(mask_i) >> lanes_i) == 0);
       assume (valid_bytes_i != '0 && 32'(valid_bytes_i) <= 32'(lanes_i) * UnitBodyBytes);
     end
@@ -149,7 +160,6 @@ module rfdr_stripe_deal_formal
       pipe_valid_q == '0;
 
   // pass bookkeeping
-  logic                  pass_seen_q;
   logic   [         2:0] pass_lanes_q;
   logic   [        31:0] group_bytes;
   logic   [MaxLanes-1:0] pass_mask_q;
@@ -163,11 +173,19 @@ module rfdr_stripe_deal_formal
   count_t [MaxLanes-1:0] popped_q;
   logic   [MaxLanes-1:0] pop;
 
-  assign pop = wdata_valid & wdata_ready_i & pass_mask_q;
+  logic [MaxLanes-1:0] older;
+
+  // beats queued before the start belong to the pass before and leave first
+  always_comb begin
+    for (int unsigned l = 0; l < MaxLanes; l++) older[l] = dut.older_q[l] != '0;
+  end
+
+  assign pop = wdata_valid & wdata_ready_i & pass_mask_q & ~older;
   assign group_bytes = 4 * 32'(pass_lanes_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      withdrawn_q   <= 1'b0;
       pass_seen_q   <= 1'b0;
       pass_lanes_q  <= 3'd1;
       pass_mask_q   <= '0;
@@ -180,6 +198,7 @@ module rfdr_stripe_deal_formal
       taken_q       <= '0;
       popped_q      <= '0;
     end else if (start_i) begin
+      withdrawn_q   <= 1'b0;
       pass_seen_q   <= 1'b1;
       pass_lanes_q  <= lanes_i;
       pass_mask_q   <= mask_i;
@@ -192,6 +211,7 @@ module rfdr_stripe_deal_formal
       taken_q       <= '0;
       popped_q      <= '0;
     end else begin
+      if (withdraw_i) withdrawn_q <= 1'b1;
       granted_q  <= granted_q + count_t'(grant);
       returned_q <= returned_q + count_t'(stg_rvalid);
       taken_q    <= taken_q + count_t'(dut.fill_take);
@@ -260,9 +280,39 @@ module rfdr_stripe_deal_formal
     end
   end
 
-  // each lane of the pass sends exactly one beat per group
+  // a held pass sends nothing before its release, only beats queued before its start leave
+  logic held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) held_q <= 1'b0;
+    else if (start_i) held_q <= hold_i;
+    else if (release_i) held_q <= 1'b0;
+  end
+
   always_comb begin
-    if (rst_ni && pass_seen_q && !busy && (wdata_valid & pass_mask_q) == '0) begin
+    if (rst_ni && held_q) assert ((wdata_valid & pass_mask_q & ~older) == '0);
+    if (rst_ni) assert (dut.hold_q == held_q);
+  end
+
+  // No beat of a withdrawn pass reaches a lane, and once the unit is free again nothing of it is
+  // left in a lane queue or owed by staging. A pass that is not withdrawn sends exactly one beat
+  // per group on each of its lanes.
+  always_comb begin
+    if (rst_ni && withdrawn_q) begin
+      assert ((wdata_valid & pass_mask_q & ~older) == '0);
+      if (!busy) begin
+        assert (dut.owed_q == '0 && !dut.stg_valid_q && pipe_valid_q == '0);
+        assert (dut.line_count == '0 && !dut.a_valid_q && !dut.b_valid_q);
+        for (int unsigned l = 0; l < MaxLanes; l++) begin
+          if (pass_mask_q[l]) assert (dut.lane_count[l] == dut.older_q[l]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && pass_seen_q && !withdrawn_q && !dut.hold_q && !busy &&
+        (wdata_valid & pass_mask_q) == '0) begin
       for (int unsigned l = 0; l < MaxLanes; l++) begin
         if (pass_mask_q[l]) assert (popped_q[l] == pass_groups_q);
       end
@@ -279,13 +329,14 @@ module rfdr_stripe_deal_formal
   logic [2:0] stall_q;
 
   assign pending = busy || (wdata_valid & pass_mask_q) != '0;
-  assign moving = grant || stg_rvalid || dut.fill_take || dut.extract || pop != '0;
-  assign fair = stg_ready_i && (wdata_ready_i & pass_mask_q) == pass_mask_q;
+  assign moving = grant || stg_rvalid || dut.fill_take || dut.extract ||
+      (wdata_valid & wdata_ready_i) != '0;
+  assign fair = stg_ready_i && (wdata_ready_i & pass_mask_q) == pass_mask_q && !dut.hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stall_q <= '0;
-    end else if (!pending || moving || !fair || start_i) begin
+    end else if (!pending || moving || !fair || start_i || withdraw_i) begin
       stall_q <= '0;
     end else if (stall_q != '1) begin
       stall_q <= stall_q + 1'b1;
@@ -303,10 +354,19 @@ module rfdr_stripe_deal_formal
       if (pipe_valid_q[1]) assert (stall_q <= 3'd1);
       if (stall_q >= 3'd2 && dut.active_q) assert (dut.tokens_q != '0 || dut.stg_valid_q);
       for (int unsigned l = 0; l < MaxLanes; l++) begin
-        if (dut.active_q && dut.mask_q[l] && dut.lane_count[l] >= 5'(Prefill)) begin
+        if (dut.active_q && dut.mask_q[l] && dut.older_q[l] == '0 &&
+            dut.lane_count[l] >= dut.prefill_q) begin
           assert (dut.gate_q[l]);
         end
-        if (dut.lane_valid[l] && !(dut.active_q && dut.mask_q[l])) assert (dut.gate_q[l]);
+        if (dut.lane_valid[l] && !(dut.active_q && dut.mask_q[l]) && !withdrawn_q) begin
+          assert (dut.gate_q[l]);
+        end
+        // lanes outside the pass hold only beats of earlier passes
+        assert (dut.older_q[l] <= dut.lane_count[l]);
+        if (!pass_mask_q[l]) assert (dut.older_q[l] == dut.lane_count[l]);
+        if (dut.stale_q[l]) assert (pass_mask_q[l] && withdrawn_q);
+        if (withdrawn_q && pass_mask_q[l] && !dut.stale_q[l]) assert (dut.lane_count[l] == '0);
+
       end
     end
   end
@@ -323,6 +383,11 @@ module rfdr_stripe_deal_formal
       assert (32'(dut.owed_q) <= LineDepth);
       assert (dut.tokens_q <= 4'd8);
       if (start_i) assert (!dut.active_q && dut.owed_q == '0 && !dut.stg_valid_q);
+      if (dut.drain_q) assert (withdrawn_q && !dut.active_q);
+      if (withdrawn_q) assert (!dut.active_q);
+      if (!dut.drain_q) assert (dut.stale_q == '0);
+      assert (dut.mask_q == pass_mask_q);
+      assert (dut.prefill_q == ((dut.lanes_q == 3'd4) ? 5'd8 : 5'd2));
       if (dut.extract && dut.last_group_q) begin
         assert (dut.line_count == '0 && !dut.fill_take && dut.owed_q == '0);
         assert (dut.lines_left_q == '0 && !stg_rvalid);
@@ -334,7 +399,8 @@ module rfdr_stripe_deal_formal
     if (rst_ni && $past(rst_ni)) begin
       if ($past(stg_valid && !stg_ready_i)) assert (stg_valid && stg == $past(stg));
       for (int unsigned l = 0; l < MaxLanes; l++) begin
-        if ($past(wdata_valid[l] && !wdata_ready_i[l])) begin
+        // a withdraw takes back the beats of its pass
+        if ($past(wdata_valid[l] && !wdata_ready_i[l] && !(withdraw_i && dut.older_q[l] == '0))) begin
           assert (wdata_valid[l] && wdata[l] == $past(wdata[l]));
         end
       end
@@ -372,8 +438,14 @@ module rfdr_stripe_deal_formal
     line = pass_line_q + line_t'(returned_q);
     if (rst_ni) begin
       assert (granted_q == returned_q + pipe_count);
-      assert (32'(dut.line_count) == 32'(returned_q - taken_q));
-      assert (returned_q >= taken_q);
+      assert (returned_q <= granted_q);
+      if (pass_seen_q) assert (32'(granted_q) + 32'(dut.stg_valid_q) <= 32'(pass_lines_q));
+      else assert (granted_q == '0 && !dut.stg_valid_q && !withdrawn_q);
+      if (dut.stg_valid_q) assert (dut.stg_line_q == pass_line_q + line_t'(granted_q));
+      if (!withdrawn_q) begin
+        assert (32'(dut.line_count) == 32'(returned_q - taken_q));
+        assert (returned_q >= taken_q);
+      end
       for (int unsigned stage = Latency; stage > 0; stage--) begin
         if (pipe_valid_q[stage-1]) begin
           assert (pipe_line_q[stage-1] == 16'(line));
@@ -399,8 +471,7 @@ module rfdr_stripe_deal_formal
         assert (raised <= pass_lines_q);
         assert (dut.lines_left_q == pass_lines_q - raised);
         assert (dut.next_line_q == pass_line_q + line_t'(raised));
-        if (dut.stg_valid_q) assert (dut.stg_line_q == pass_line_q + line_t'(granted_q));
-        assert (32'(dut.owed_q) == 32'(raised - taken_q));
+          assert (32'(dut.owed_q) == 32'(raised - taken_q));
         if (dut.b_valid_q) assert (dut.a_valid_q);
         assert (taken_q >= count_t'(dut.a_valid_q) + count_t'(dut.b_valid_q));
         assert (32'(consumed) == (32'(pass_lanes_q) * 32'(done_groups)) >> 3);
@@ -416,9 +487,15 @@ module rfdr_stripe_deal_formal
           assert (dut.remain_q == '0);
         end
       end else begin
-        assert (!dut.stg_valid_q && dut.owed_q == '0 && pipe_valid_q == '0);
+        // the reads a withdraw leaves owed are counted off as they return
+        if (dut.drain_q) begin
+          assert (32'(dut.owed_q) == 32'(pipe_count) + 32'(dut.stg_valid_q));
+        end else begin
+          assert (!dut.stg_valid_q && dut.owed_q == '0 && pipe_valid_q == '0);
+        end
         assert (dut.line_count == '0 && !dut.a_valid_q && !dut.b_valid_q);
-        assert (dut.lines_left_q == '0 && dut.groups_left_q == '0);
+        assert (dut.lines_left_q == '0);
+        if (!withdrawn_q) assert (dut.groups_left_q == '0);
       end
     end
   end
@@ -465,7 +542,8 @@ module rfdr_stripe_deal_formal
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane
     logic [3:0] beat_slot;
 
-    assign beat_slot = dut.g_lane[l].u_lane_fifo.read_ptr_q + 4'(track_beat - popped_q[l]);
+    assign beat_slot = dut.g_lane[l].u_lane_fifo.read_ptr_q + 4'(dut.older_q[l]) +
+        4'(track_beat - popped_q[l]);
 
     always_comb begin
       if (rst_ni) begin
@@ -476,10 +554,12 @@ module rfdr_stripe_deal_formal
         end
         assert (dut.g_lane[l].u_lane_fifo.write_ptr_q ==
                 dut.g_lane[l].u_lane_fifo.read_ptr_q + 4'(dut.g_lane[l].u_lane_fifo.count_q));
-        if (pass_mask_q[l]) begin
-          assert (32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q) == 32'(done_groups));
+        if (pass_mask_q[l] && !withdrawn_q) begin
+          assert (32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q) ==
+                  32'(done_groups) + 32'(dut.older_q[l]));
           if (tracked && l == 32'(track_lane) && track_beat >= popped_q[l] &&
-              32'(track_beat) < 32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q)) begin
+              32'(track_beat) < 32'(popped_q[l]) + 32'(dut.g_lane[l].u_lane_fifo.count_q) -
+              32'(dut.older_q[l])) begin
             assert (dut.g_lane[l].u_lane_fifo.storage_q[beat_slot][8*track_byte+:8] == expected);
           end
         end
@@ -487,9 +567,19 @@ module rfdr_stripe_deal_formal
     end
   end
 
-  // reachability, including a reset in mid-pass followed by a checked byte of a later pass
+  // reachability, including a reset in mid-pass followed by a checked byte of a later pass, and
+  // a withdraw in mid-pass followed by a checked byte of the restarted pass
   logic busy_q;
   logic cut_q = 1'b0;
+  logic again_q = 1'b0;
+  logic released_q = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) again_q <= 1'b0;
+    else if (withdraw_i && dut.active_q) again_q <= 1'b1;
+    if (!rst_ni || start_i) released_q <= 1'b0;
+    else if (release_i) released_q <= 1'b1;
+  end
 
   always_ff @(posedge clk_i) begin
     busy_q <= busy;
@@ -512,6 +602,10 @@ module rfdr_stripe_deal_formal
       cover (32'(dut.line_count) >= 2);
       cover (start_i && pass_seen_q);
       cover (stall_q == 3'(StallLimit - 2));
+      cover (dut.drain_q && dut.owed_q != '0);
+      cover (released_q && tracked && pop[track_lane] && popped_q[track_lane] == track_beat);
+      cover (start_i && (dut.lane_valid & mask_i) != '0);
+      cover (again_q && tracked && pop[track_lane] && popped_q[track_lane] == track_beat);
     end
   end
 

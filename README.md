@@ -103,11 +103,11 @@ per figure), from `make test` of the final tree.
 
 | figure | target | measured, worst | make target |
 |---|---|---|---|
-| payload throughput, four lanes | >= 600 MB/s | 625.1 MB/s (6 seeds) | `make test` (`top_perf_throughput_4*`) |
+| payload throughput, four lanes | >= 600 MB/s | 625.0 MB/s (6 seeds) | `make test` (`top_perf_throughput_4*`) |
 | payload throughput, one lane | >= 170 MB/s | 194.5 MB/s (7 seeds) | `make test` (`top_perf_throughput_1*`) |
-| loaded barrier latency, four lanes | <= 3,932 cycles | 3,485 over 60 barriers (3,526 with barriers in pairs) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
-| loaded barrier latency, one lane | <= 3,932 cycles | 5,380 over 63 barriers, one over the target on seed 113, 3,752 on the other six seeds (3,714 with barriers in pairs) | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
-| idle barrier latency, every lane count | <= 2,062 cycles | 2,004 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
+| loaded barrier latency, four lanes | <= 3,932 cycles | 3,469 over 66 barriers on 6 seeds (3,491 over 30 with barriers in pairs) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
+| loaded barrier latency, one lane | <= 3,932 cycles | 5,334 over 70 barriers on 7 seeds, one over the target on seed 113, 3,759 over the 60 of the other six seeds (3,681 over 20 with barriers in pairs) | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
+| idle barrier latency, every lane count | <= 2,062 cycles | 1,998 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
 | scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 743.8 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
 | line and branch coverage, total | >= 90% | 99.4% lines, 99.3% branches, every file at 90% or more | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` |
@@ -117,7 +117,10 @@ per figure), from `make test` of the final tree.
 The loaded-latency tests keep the throughput load running past the 1 ms
 throughput window until each seed has completed its set count of durable
 barriers (nine at four lanes, eight at one). Barriers that complete after the
-load stops are held to the same target.
+load stops are held to the same target and counted in the table. The
+throughput and barrier-latency rows were measured on revision bd70491, with
+stripes launched ahead, by the runner of `make test` on every registered seed
+of their tests.
 
 `make formal` runs these proofs, each with a cover task that reaches the
 antecedents of its properties:
@@ -149,7 +152,7 @@ relation was given the dealer's start copies. No row is
 waived.
 
 The idle-latency tests also report three cases that need a second program
-time (see the known issues), up to 3,986 cycles.
+time (see the known issues), up to 3,967 cycles.
 
 Layout (`make pnr`) runs unit by unit at full size, because the whole block
 (170,632 cells) is about four times what one run takes, and reduced sizes
@@ -201,51 +204,45 @@ Failing tests, surviving planted faults and cover bins never hit are listed
 with their reasons in `dv/known_issues.list`, which CI reports without
 failing.
 
-- The barrier whose cover ends within 12 bytes of a stripe end
-  (`top_barrier_stripe_end`) takes two program times plus up to 54 cycles
-  (3,986 cycles) against the architecture's two program times plus 30. A
-  single stripe takes one program time plus 30 to 33 cycles from the cover,
-  and the second adds about 20 cycles of turnaround: 3 from the last status
-  to the release, 2 or 3 to size the next stripe, 1 to launch it, about 4 for
-  the lane's map lookup, up to 8 for the prefill and 2 for the command
-  register and the channel's registered ready. Removing the turnaround alone
-  would leave about 4 to 6 cycles over the budget, so the single-stripe
-  pipeline must also shrink. Each lane engine holds a next command
-  (Stripes in series in the architecture), but the stripe writer does not
-  yet deal the next stripe during the current one's array time or withdraw
-  it after a media fault or a retry. The same
-  turnaround puts a loaded barrier whose cover is staged just after its
-  stripe window opens about 40 cycles over the target:
-  `top_loaded_turnaround_1_*` reach that case at one lane (up to 3,975
-  cycles against 3,932) and fail.
+- At four lanes the barrier whose cover ends 1 to 8 bytes before a stripe
+  end (`top_barrier_stripe_end`) takes two program times plus up to 35 cycles
+  (3,967 cycles) against the architecture's two program times plus 30
+  (3,962). At one to three lanes the worst is 3,962 cycles. The next stripe
+  is launched 6 cycles after the last status of the one before it, so two
+  stripes in series take 1,972 cycles from launch to launch.
+- A loaded barrier whose cover is staged just after its stripe window opens
+  still misses the target at one lane (`top_loaded_turnaround_1_*`, up to
+  3,950 cycles against 3,932). The cover's stripe is launched 5 or 6 cycles
+  before the cover is staged, and the commit's stripe follows it after one
+  program time and 6 cycles, so the barrier completes two program times and
+  15 to 18 cycles after the cover is staged.
 - A loaded durable barrier posted after its cover was placed, where the cover
-  ends 1 to 24 bytes into the next stripe, takes 3,963 to 3,975 cycles
-  against 3,932. The stripe is closed before a cover that does not fit only
-  while the barrier follows the cover in the input queue, so here the cover's
-  CRC waits for the next stripe and holds back the stripe ahead of it. At
-  four lanes the lanes then stand idle for 254 to 479 cycles
+  ends 1 to 4 bytes into the next stripe, takes up to 3,952 cycles against
+  3,932. The stripe is closed before a cover that does not fit only while
+  the barrier follows the cover in the input queue, so here the cover's CRC
+  waits for the next stripe and holds back the stripe ahead of it. At four
+  lanes the lanes then stand idle for 278 to 577 cycles
   (`top_loaded_turnaround_4_*`, which also fail because they never reach the
-  turnaround case above).
-- With eight or more loaded barriers per seed, one barrier of
-  `top_perf_throughput_1_s113` takes 5,380 cycles against 3,932. It is the
-  full-unit case below, reached by the uniform load: the cover has 4,048
-  payload bytes, starts its one-lane stripe and ends 4 bytes before the
-  stripe end, so the commit ends in the next stripe. The stripe ahead is
-  programmed 1,390 cycles after the cover is staged, and the cover's stripe
-  and the commit's stripe are then programmed one after the other.
+  case above).
+- One barrier of `top_perf_throughput_1_s113` takes 5,334 cycles against
+  3,932. It is the full-unit case below, reached by the uniform load. The
+  cover has 4,048 payload bytes, starts its one-lane stripe and ends 4 bytes
+  before the stripe end, so the commit ends in the next stripe. The stripe
+  ahead is programmed 1,374 cycles after the cover is staged, and the cover's
+  stripe and the commit's stripe are then programmed one after the other.
 - At one lane, a durable barrier right behind a record of 4,041 to 4,052
   payload bytes that starts its stripe leaves no room for the commit, so the
   commit's stripe is programmed after the cover's
-  (`top_loaded_full_unit_1_*`, every seed, up to 5,446 cycles against
-  3,932). Two programs in series take at least about 3,975 cycles, so the
-  target cannot be met while such a cover starts its stripe. Such records lie
-  within the stated load.
+  (`top_loaded_full_unit_1_*`, every seed, up to 5,399 cycles against
+  3,932). The barrier completes 3,953 cycles or more after the cover's stripe
+  is launched, so the target cannot be met while such a cover starts its
+  stripe. Such records lie within the stated load.
 - Idle barriers that need a second program time, measured by
   `top_perf_barrier_idle` and `top_barrier_room_idle_*_near` and not held to
   the one-program target: a record that leaves no room for its commit in its
-  stripe (up to 3,986 cycles), a record larger than the room left behind a
-  partly filled stripe (up to 3,658), and a record larger than a stripe (up
-  to 3,960).
+  stripe (up to 3,967 cycles), a record larger than the room left behind a
+  partly filled stripe (up to 3,631), and a record larger than a stripe (up
+  to 3,939).
 - The scanner unit test's scan-rate check fails at 701.2 MB/s of log. Its
   lane model has the read timing of the specification, a page every 1,966
   cycles per lane, and each lane reads nine pages past the log's 128 stripes

@@ -105,9 +105,58 @@ runs on from there into the stripe after it is not seen, because its CRC
 cannot be staged while the failed stripe is unprogrammed.
 
 ``+tail=`` sets the lane model's time from the last write beat of a program to
-its status. The four-lane spare tests use 2,000 cycles instead of 942, because
-at the host's rate with 10% backpressure a four-lane stripe takes about 2,260
-cycles to stage, longer than a program.
+its status. The spare, held-stripe and lane-change tests use 2,000 cycles
+instead of 942 at four lanes and 1,500 at three, because at the host's rate
+with 10% backpressure a four-lane stripe takes about 2,260 cycles to stage,
+longer than a program.
+
+The ``top_series_held_*`` and ``top_series_lane_change_idle_*`` tests go
+further and require a stripe held in the lanes. A monitor on every lane's
+flash port records each program command and program status. A held command
+starts within about five cycles of the last status before it, and a stripe
+that is launched only after that status needs about 19, so a stripe counts as
+held when its command follows the previous status by 8 cycles or less on every
+active lane. The held stripe behind the running one cannot be seen at the
+ports before it starts. A fault therefore counts as meeting a held stripe when
+the running stripe was itself held and the stripe behind it was staged before
+the fault, because the lanes then take the next command (Stripes in series in
+the microarchitecture). A test that does not reach this fails with the
+scenario not reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Expected
+   * - ``top_series_held_spare_*``
+     - program fail that takes a spare, once or on both spares
+     - The stripe ahead starts on every lane no earlier than the status of the
+       passing retry and within 8 cycles of it, at the next page of the spare
+       on the failing lane and of its own block on the others, and the scan
+       finds it whole.
+   * - ``top_series_held_drop_*``
+     - program fail with no bad-block entry left
+     - No lane takes a program command after the fail's status, HEAD is the
+       location after the failed stripe, and the new generation and the scan
+       follow as in the media fault tests.
+   * - ``top_series_held_erase_fault_*``
+     - erase-ahead fail with the table full, its status brought into the
+       array time of a held stripe (a shorter erase of that block would give
+       the same)
+     - No lane takes a program command after the erase status, and HEAD is
+       the location after the last programmed stripe.
+   * - ``top_series_held_cut_*``
+     - power cut in the array time of a held stripe
+     - The scan ends at the cover of the last group whose barrier completed
+       before the cut, or at the cut stripe's last record where the tear
+       kept every unit of it.
+   * - ``top_series_lane_change_idle_*``
+     - three mode commands with another lane count, each posted as soon as
+       STATUS.QUIESCED reads set behind a series of held stripes
+     - Each generation starts at page 0 of the first 16-block boundary at or
+       after the head on exactly its own lanes, and one scan reads every
+       generation.
 
 Invariants
 ----------
@@ -267,6 +316,14 @@ Features and cases
        the stripe after its cover's with a fail on the cover's stripe
      - ``top_series_*`` (``top_series_erase_fault_*`` fail, see the known
        issues)
+   * - the same faults meeting a stripe held in the lanes behind the running
+       one: a program fail that takes a spare, with the held stripe started
+       behind the retry at its place in the spare, a fail with no entry left
+       and an erase-ahead fail with the table full that drop it, a power cut
+       whose scan ends at the last durable record, and lane-count changes
+       posted as soon as the log is quiesced
+     - ``top_series_held_*``, ``top_series_lane_change_idle_*`` (fail while
+       no stripe is held, see the known issues)
    * - a barrier's completion after those of the appends it covers, with
        slow payload reads, slow completion writes and a small completion
        ring (checked on every barrier of every test)

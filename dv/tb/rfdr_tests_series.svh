@@ -1,3 +1,124 @@
+// program commands and statuses as they cross a lane's flash port
+class rfdr_program_seen;
+  block_t block;
+  page_t page;
+  longint unsigned command;
+  longint unsigned previous;
+  longint unsigned status;
+  bit fail;
+endclass
+
+class rfdr_program_log;
+  rfdr_program_seen programs[$];
+  longint unsigned last_status;
+  int unsigned open;
+endclass
+
+class rfdr_program_monitor;
+  rfdr_env env;
+  rfdr_program_log lanes[MaxLanes];
+
+  function new(rfdr_env env);
+    this.env = env;
+    foreach (lanes[i]) lanes[i] = new();
+  endfunction
+
+  task start();
+    fork
+      watch(0);
+      watch(1);
+      watch(2);
+      watch(3);
+    join_none
+  endtask
+
+  task watch(int unsigned lane);
+    virtual rfdr_flash_if vif;
+    rfdr_program_log log;
+    vif = env.lanes[lane].vif;
+    log = lanes[lane];
+    forever begin
+      flash_req_t req;
+      flash_rsp_t rsp;
+      longint unsigned now;
+      @(posedge vif.clk_i);
+      req = vif.req;
+      rsp = vif.rsp;
+      now = rfdr_log::now();
+      // a program cut by a reset never answers
+      if (!vif.rst_ni) begin
+        log.open = log.programs.size();
+        log.last_status = 0;
+        continue;
+      end
+      if (rsp.sts_valid && req.sts_ready && rsp.sts.op == FlProgram) begin
+        if (log.open < log.programs.size()) begin
+          log.programs[log.open].status = now;
+          log.programs[log.open].fail = rsp.sts.fail;
+          log.open++;
+        end else begin
+          rfdr_log::error($sformatf("lane %0d: program status with no program open", lane));
+        end
+        log.last_status = now;
+      end
+      if (req.cmd_valid && rsp.cmd_ready && req.cmd.op == FlProgram) begin
+        rfdr_program_seen seen;
+        seen = new();
+        seen.block = req.cmd.block;
+        seen.page = req.cmd.page;
+        seen.command = now;
+        seen.previous = log.last_status;
+        log.programs.push_back(seen);
+      end
+    end
+  endtask
+
+  // the program of a lane whose command came within slack cycles of a given cycle
+  function rfdr_program_seen near(int unsigned lane, longint unsigned at, int unsigned slack);
+    foreach (lanes[lane].programs[i]) begin
+      rfdr_program_seen seen;
+      seen = lanes[lane].programs[i];
+      if (seen.command + slack >= at && seen.command <= at + slack) return seen;
+    end
+    return null;
+  endfunction
+
+  // the last failed program at a location
+  function rfdr_program_seen failed_at(int unsigned lane, block_t block, page_t page);
+    rfdr_program_seen found;
+    found = null;
+    foreach (lanes[lane].programs[i])
+      if (lanes[lane].programs[i].block == block && lanes[lane].programs[i].page == page &&
+          lanes[lane].programs[i].status != 0 && lanes[lane].programs[i].fail)
+        found = lanes[lane].programs[i];
+    return found;
+  endfunction
+
+  // the first program of a lane whose command came after a given cycle
+  function rfdr_program_seen after(int unsigned lane, longint unsigned at);
+    foreach (lanes[lane].programs[i])
+      if (lanes[lane].programs[i].command > at) return lanes[lane].programs[i];
+    return null;
+  endfunction
+
+  // the program of a lane that was under way at a given cycle
+  function rfdr_program_seen running(int unsigned lane, longint unsigned at);
+    foreach (lanes[lane].programs[i])
+      if (lanes[lane].programs[i].command < at &&
+          (lanes[lane].programs[i].status == 0 || lanes[lane].programs[i].status > at))
+        return lanes[lane].programs[i];
+    return null;
+  endfunction
+
+  function int unsigned commands_after(longint unsigned at);
+    int unsigned count;
+    count = 0;
+    foreach (lanes[l])
+      foreach (lanes[l].programs[i]) if (lanes[l].programs[i].command > at) count++;
+    return count;
+  endfunction
+endclass
+
 // faults that meet a stripe while the next one is staged behind it
 class rfdr_series_test extends rfdr_fault_test;
   int unsigned capacity;
@@ -9,13 +130,50 @@ class rfdr_series_test extends rfdr_fault_test;
   rfdr_cmd covers[$];
   rfdr_cmd group_barriers[$];
   epoch_t epoch = 0;
+  rfdr_program_monitor ports;
+  // the case must meet a stripe held in the lanes behind the running one
+  bit held;
+
+  // a held command starts within about five cycles of the last status before it, and one that
+  // is launched only after that status takes about 19
+  localparam int unsigned HeldGap = 8;
 
   function new(rfdr_env env);
     int unsigned tail;
     super.new(env);
     max_cycles = 3_000_000;
+    held = $test$plusargs("held");
+    ports = new(env);
     // a longer array time lets four lanes stage a whole stripe behind the running one
     if ($value$plusargs("tail=%d", tail)) foreach (env.lanes[i]) env.lanes[i].program_tail = tail;
+  endfunction
+
+  // the stripe that a lane's program belongs to was held behind the one before it when its
+  // command followed the previous status within HeldGap cycles on every active lane
+  function bit launched_ahead(int unsigned lane, rfdr_program_seen anchor, string what);
+    string gaps;
+    gaps = "";
+    for (int unsigned l = 0; l < lanes; l++) begin
+      rfdr_program_seen seen;
+      seen = l == lane ? anchor : ports.near(l, anchor.command, 16);
+      if (seen == null) begin
+        rfdr_log::info($sformatf("%s: no program on lane %0d started with it", what, l));
+        return 1'b0;
+      end
+      if (seen.previous == 0) begin
+        rfdr_log::info($sformatf("%s: lane %0d had no program before it", what, l));
+        return 1'b0;
+      end
+      gaps = {gaps, $sformatf(" %0d", seen.command - seen.previous)};
+      if (seen.command - seen.previous > HeldGap) begin
+        rfdr_log::info($sformatf("%s: started %0d cycles after the last status on lane %0d",
+                                 what, seen.command - seen.previous, l));
+        return 1'b0;
+      end
+    end
+    rfdr_log::info($sformatf("%s: held behind the stripe before it, commands%s cycles after its statuses",
+                             what, gaps));
+    return 1'b1;
   endfunction
 
   function int unsigned cap(int unsigned value, int unsigned limit);
@@ -140,6 +298,19 @@ class rfdr_series_test extends rfdr_fault_test;
     return last;
   endfunction
 
+  task groups(int unsigned count);
+    fitted = 1'b1;
+    fork
+      series_load();
+      begin
+        int unsigned target;
+        target = group_barriers.size() + count;
+        while (group_barriers.size() < target && fw.up) @(posedge env.sys.clk_i);
+        stop_traffic();
+      end
+    join
+  endtask
+
   task wait_fails(int unsigned lane, int unsigned count, longint unsigned timeout, output bit seen);
     longint unsigned start;
     start = rfdr_log::now();
@@ -178,6 +349,75 @@ class rfdr_test_series_spare extends rfdr_series_test;
     super.new(env);
   endfunction
 
+  // the first fail met a stripe held behind the running one, which must start right behind the
+  // retry on every lane, at the next page of the spare on the failing lane, and be found whole
+  function void held_spare(rfdr_ref_scan_result walked, int unsigned lane);
+    rfdr_failed_program failure;
+    rfdr_ref_trailer t;
+    rfdr_program_seen anchor;
+    rfdr_program_seen retry;
+    int index;
+    string what;
+    bit ahead;
+    bit staged;
+    failure = env.lanes[lane].failed[0];
+    t = trailer_of(failure.data);
+    what = $sformatf("failed stripe %0d/%0d", t.block, t.page);
+    anchor = ports.failed_at(lane, failure.block, failure.page);
+    if (anchor == null) begin
+      rfdr_log::error($sformatf("%s: the port monitor saw no failed program at %0d/%0d on lane %0d",
+                                what, failure.block, failure.page, lane));
+      return;
+    end
+    index = stripe_at(walked, t.block, t.page);
+    ahead = launched_ahead(lane, anchor, what);
+    staged = index >= 0 && walk_staged(walked, index, failure.reported, what);
+    if (!ahead || !staged) begin
+      rfdr_log::error("scenario not reached: the fail did not meet a stripe held behind the running one");
+      return;
+    end
+
+    // the unit again until a program of it passes
+    retry = anchor;
+    do retry = ports.after(lane, retry.command);
+    while (retry != null && retry.page == failure.page && retry.status != 0 && retry.fail);
+    if (retry == null || retry.page != failure.page || retry.status == 0) begin
+      rfdr_log::error($sformatf("%s: no passing retry of page %0d on lane %0d", what, failure.page,
+                                lane));
+      return;
+    end
+
+    // the stripe ahead behind the retry
+    for (int unsigned l = 0; l < lanes; l++) begin
+      rfdr_program_seen next;
+      rfdr_program_seen first;
+      first = l == lane ? retry : ports.near(l, anchor.command, 16);
+      next = ports.after(l, retry.command);
+      if (first == null || next == null) begin
+        rfdr_log::error($sformatf("%s: lane %0d has no program of the stripe ahead", what, l));
+        continue;
+      end
+      if (next.command < retry.status)
+        rfdr_log::error($sformatf("%s: lane %0d started %0d/%0d at cycle %0d, before the retry passed at %0d",
+                                  what, l, next.block, next.page, next.command, retry.status));
+      else if (next.command - retry.status > HeldGap)
+        rfdr_log::error($sformatf("%s: the stripe ahead started %0d cycles after the retry's status on lane %0d, so it was not held again behind the retry",
+                                  what, next.command - retry.status, l));
+      if (failure.page + 1 < RfdrDefaultCfg.PagesPerBlock &&
+          (next.block != first.block || next.page != failure.page + 1))
+        rfdr_log::error($sformatf("%s: the stripe ahead went to %0d/%0d on lane %0d, expected %0d/%0d",
+                                  what, next.block, next.page, l, first.block, failure.page + 1));
+    end
+    if (failure.page + 1 >= RfdrDefaultCfg.PagesPerBlock)
+      rfdr_log::info($sformatf("%s: the failed page ends its block, so the stripe ahead is in the next block",
+                               what));
+    if (index + 1 >= walked.stripes.size() || walked.stripes[index+1].kind != StripeGood)
+      rfdr_log::error($sformatf("%s: the stripe ahead is not whole on the media", what));
+    else
+      rfdr_log::info($sformatf("%s: the stripe ahead %s is whole", what,
+                               walked.stripes[index+1].where()));
+  endfunction
+
   virtual task run();
     int unsigned lane;
     int unsigned other;
@@ -203,6 +443,7 @@ class rfdr_test_series_spare extends rfdr_series_test;
                              fails, lane, lanes, target,
                              after ? $sformatf(", then the next stripe on lane %0d", other) : ""));
     env.mem.set_backpressure(10);
+    ports.start();
     fw.init();
     start_log(lanes);
 
@@ -265,6 +506,7 @@ class rfdr_test_series_spare extends rfdr_series_test;
     end
     if (reached == 0)
       rfdr_log::error("scenario not reached: no fail met a stripe with the next one staged");
+    if (held) held_spare(walked, lane);
     if (after && failed_at.size() == fails + 1) begin
       failed_at.sort();
       if (failed_at[fails] != failed_at[0] + 1)
@@ -410,6 +652,8 @@ class rfdr_test_series_media_fault extends rfdr_series_fault_test;
     logic [31:0] head;
     rfdr_failed_program failure;
     rfdr_ref_trailer t;
+    rfdr_program_seen anchor;
+    bit staged;
     if (!$value$plusargs("fails=%d", fails)) fails = 1;
     if (!$value$plusargs("preload=%d", preload)) preload = RfdrDefaultCfg.BbtEntries;
     lanes = pick_lanes();
@@ -419,6 +663,7 @@ class rfdr_test_series_media_fault extends rfdr_series_fault_test;
     target = rng.range(20, 40);
     env.mem.set_backpressure(10);
     fw.sq_log2 = 6;
+    ports.start();
     fw.init();
     preload_bbt(lane, preload);
     env.lanes[lane].fail_from_lsn = target;
@@ -437,9 +682,22 @@ class rfdr_test_series_media_fault extends rfdr_series_fault_test;
 
     failure = env.lanes[lane].failed[fails-1];
     t = trailer_of(failure.data);
-    if (!group_staged(t.last_lsn, failure.reported,
-                      $sformatf("stripe %0d/%0d", t.block, t.page)))
+    staged = group_staged(t.last_lsn, failure.reported, $sformatf("stripe %0d/%0d", t.block, t.page));
+    if (!staged)
       rfdr_log::error("scenario not reached: the fault did not meet a stripe with the next one staged");
+    anchor = ports.failed_at(lane, failure.block, failure.page);
+    if (anchor == null || anchor.status == 0) begin
+      rfdr_log::error($sformatf("the port monitor saw no failed program at %0d/%0d on lane %0d",
+                                failure.block, failure.page, lane));
+    end else begin
+      // the stripe ahead is dropped, so no lane starts another program
+      if (ports.commands_after(anchor.status) != 0)
+        rfdr_log::error($sformatf("%0d program commands after the last fail's status at cycle %0d",
+                                  ports.commands_after(anchor.status), anchor.status));
+      if (held && staged && fails == 1 &&
+          !launched_ahead(lane, anchor, $sformatf("failed stripe %0d/%0d", t.block, t.page)))
+        rfdr_log::error("scenario not reached: the fault did not meet a stripe held behind the running one");
+    end
     apb.read(RegHead, head);
     check_head(head, t.block, t.page, "the failed stripe");
     resume_after_fault();
@@ -449,9 +707,39 @@ endclass
 // an erase-ahead fail under load: remapped to a spare, or with the table full a fault that
 // stops the generation
 class rfdr_test_series_erase extends rfdr_series_fault_test;
+  bit aimed;
+
   function new(rfdr_env env);
     super.new(env);
   endfunction
+
+  // The erase status is brought forward into the array time of a stripe with the group behind
+  // it staged, which a shorter erase of that one block would also give. The erase time is a
+  // parameter of the lane model and the channel allows a status at any time.
+  task aim_erase(int unsigned lane, longint unsigned programs_before);
+    aimed = 1'b0;
+    while (env.lanes[lane].erase_active && !aimed) begin
+      @(posedge env.sys.clk_i);
+      if (env.lanes[0].programs >= programs_before + 2 && env.lanes[0].program_active &&
+          env.lanes[0].program_beats == UnitBeats &&
+          env.lanes[0].program_sts_at > rfdr_log::now() + 300) begin
+        rfdr_ref_trailer t;
+        t = trailer_of(env.lanes[0].program_data);
+        if (group_staged(t.last_lsn, rfdr_log::now(),
+                         $sformatf("running stripe %0d/%0d", t.block, t.page)) &&
+            env.lanes[lane].erase_sts_at > rfdr_log::now() + 20) begin
+          env.lanes[lane].erase_sts_at = rfdr_log::now() + 20;
+          aimed = 1'b1;
+          rfdr_log::info($sformatf("erase status brought forward into the array time of stripe %0d/%0d",
+                                   t.block, t.page));
+        end else begin
+          while (env.lanes[0].program_active && env.lanes[lane].erase_active)
+            @(posedge env.sys.clk_i);
+        end
+      end
+    end
+    if (!aimed) rfdr_log::info("the erase ended before a stripe ran with the next one staged");
+  endtask
 
   virtual task run();
     int unsigned lane;
@@ -473,6 +761,7 @@ class rfdr_test_series_erase extends rfdr_series_fault_test;
                              fault ? " with the table full" : ""));
     env.mem.set_backpressure(10);
     fw.sq_log2 = 6;
+    ports.start();
     fw.init();
     if (fault) preload_bbt(lane, RfdrDefaultCfg.BbtEntries);
     start_log(lanes, 256, 0, epoch);
@@ -497,6 +786,7 @@ class rfdr_test_series_erase extends rfdr_series_fault_test;
         if (env.lanes[lane].erase_active) begin
           rfdr_log::info($sformatf("erase of block %0d on lane %0d started", block, lane));
           earlier = env.lanes[0].programs;
+          if (held) aim_erase(lane, earlier);
           while (env.lanes[lane].erase_active) @(posedge env.sys.clk_i);
           failed_at = rfdr_log::now();
           during = env.lanes[0].programs - earlier;
@@ -522,6 +812,16 @@ class rfdr_test_series_erase extends rfdr_series_fault_test;
     rfdr_log::info($sformatf("%0d stripes started on lane 0 during the erase", during));
     if (during < 2)
       rfdr_log::error("scenario not reached: fewer than two stripes programmed during the erase");
+    if (held) begin
+      rfdr_program_seen running;
+      running = ports.running(0, failed_at);
+      if (running == null || !launched_ahead(0, running, "stripe running at the erase fail"))
+        rfdr_log::error("scenario not reached: the erase fail did not meet a stripe held behind the running one");
+    end
+    // only an aimed status leaves no doubt about a stripe that starts as the status arrives
+    if (fault && held && ports.commands_after(failed_at) != 0)
+      rfdr_log::error($sformatf("%0d program commands after the erase fail with the table full",
+                                ports.commands_after(failed_at)));
     for (int unsigned p = 0; p < RfdrDefaultCfg.PagesPerBlock; p++)
       if (env.lanes[lane].programmed_at.exists(env.lanes[lane].key(block, p)))
         rfdr_log::error($sformatf("lane %0d: page %0d of the failed block %0d programmed", lane, p,
@@ -572,13 +872,18 @@ class rfdr_test_series_cut extends rfdr_series_test;
 
   virtual task run();
     bit reached;
+    bit ahead;
     lsn_t running_last;
+    lsn_t durable_last;
+    bit any_durable;
+    longint unsigned cut_at;
     rfdr_cmd scan;
     lanes = pick_lanes();
     capacity = lanes * UnitBodyBytes;
     fitted = 1'b1;
     env.mem.set_backpressure(10);
     fw.sq_log2 = 6;
+    ports.start();
     fw.init();
     start_log(lanes, 256, 0, epoch);
 
@@ -607,6 +912,12 @@ class rfdr_test_series_cut extends rfdr_series_test;
           running_last = t.last_lsn;
           reached = group_staged(running_last, rfdr_log::now(),
                                  $sformatf("running stripe %0d/%0d", t.block, t.page));
+          if (reached && held) begin
+            rfdr_program_seen running;
+            running = ports.running(0, rfdr_log::now());
+            reached = running != null &&
+                launched_ahead(0, running, $sformatf("running stripe %0d/%0d", t.block, t.page));
+          end
           if (reached) begin
             longint unsigned left;
             left = env.lanes[0].program_sts_at - rfdr_log::now();
@@ -614,13 +925,16 @@ class rfdr_test_series_cut extends rfdr_series_test;
             rfdr_log::info($sformatf("power cut %0d cycles before the status of stripe %0d/%0d",
                                      env.lanes[0].program_sts_at - rfdr_log::now(), t.block,
                                      t.page));
+            cut_at = rfdr_log::now();
             env.power_cut(rng.range(2, 50));
           end else begin
             while (env.lanes[0].program_active) @(posedge env.sys.clk_i);
           end
         end
         if (!reached) begin
-          rfdr_log::error("scenario not reached: no array time with the next stripe staged");
+          rfdr_log::error({"scenario not reached: no array time with the next stripe ",
+                           held ? "held" : "staged"});
+          cut_at = rfdr_log::now();
           env.power_cut(8);
         end
         stop_traffic();
@@ -632,6 +946,29 @@ class rfdr_test_series_cut extends rfdr_series_test;
         (!scan.cpl.w3[17] || rfdr_lsn_before(running_last, scan.cpl.w2)))
       rfdr_log::error($sformatf("the scan recovers up to 0x%08x (flag %0d), the cut stripe ended at 0x%08x",
                                 scan.cpl.w2, scan.cpl.w3[17], running_last));
+
+    // Every group whose barrier completed before the cut is durable, and the cut stripe is torn,
+    // so the scan ends at the last durable cover. The tear can keep a whole unit, and only if it
+    // kept every unit of the cut stripe does the scan end at that stripe instead.
+    if (!held || !reached || !scan.done || scan.cpl.status != StsOk) return;
+    any_durable = 1'b0;
+    foreach (group_barriers[i])
+      if (group_barriers[i].done && group_barriers[i].cq_cycle != 0 &&
+          group_barriers[i].cq_cycle < cut_at && group_barriers[i].cpl.status == StsOk) begin
+        durable_last = covers[i].lsn;
+        any_durable = 1'b1;
+      end
+    if (!any_durable)
+      rfdr_log::error("no durable barrier completed before the cut");
+    else if (scan.cpl.w3[17] && scan.cpl.w2 == running_last)
+      rfdr_log::info($sformatf("the cut stripe kept every unit, the scan ends at its last LSN 0x%08x",
+                               running_last));
+    else if (!scan.cpl.w3[17] || scan.cpl.w2 != durable_last)
+      rfdr_log::error($sformatf("the scan recovers up to 0x%08x (flag %0d), the last durable record is 0x%08x",
+                                scan.cpl.w2, scan.cpl.w3[17], durable_last));
+    else
+      rfdr_log::info($sformatf("the scan recovers exactly the durable records, up to 0x%08x",
+                               durable_last));
   endtask
 endclass
 
@@ -674,19 +1011,6 @@ class rfdr_test_series_barrier_end extends rfdr_series_test;
       end
       @(posedge env.sys.clk_i);
     end
-  endtask
-
-  task groups(int unsigned count);
-    fitted = 1'b1;
-    fork
-      series_load();
-      begin
-        int unsigned target;
-        target = group_barriers.size() + count;
-        while (group_barriers.size() < target && fw.up) @(posedge env.sys.clk_i);
-        stop_traffic();
-      end
-    join
   endtask
 
   virtual task run();
@@ -787,6 +1111,137 @@ class rfdr_test_series_barrier_end extends rfdr_series_test;
   endtask
 endclass
 
+// lane-count changes that reach the block as soon as the log is idle behind stripes in series
+class rfdr_test_series_lane_change extends rfdr_series_test;
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 4_000_000;
+  endfunction
+
+  // stripes of the present generation whose commands followed the statuses before them within
+  // HeldGap cycles on every active lane
+  function int unsigned held_stripes(longint unsigned from_cycle);
+    int unsigned count;
+    count = 0;
+    foreach (ports.lanes[0].programs[i]) begin
+      rfdr_program_seen seen;
+      bit ahead;
+      seen = ports.lanes[0].programs[i];
+      if (seen.command < from_cycle || seen.previous < from_cycle) continue;
+      ahead = 1'b1;
+      for (int unsigned l = 0; l < lanes; l++) begin
+        rfdr_program_seen other;
+        other = l == 0 ? seen : ports.near(l, seen.command, 16);
+        if (other == null || other.previous == 0 || other.command - other.previous > HeldGap)
+          ahead = 1'b0;
+      end
+      if (ahead) count++;
+    end
+    return count;
+  endfunction
+
+  // the first multiple of 16 blocks at or after the head that holds no programmed page
+  function block_t generation_block(logic [31:0] head);
+    block_t block;
+    block = head[15:0];
+    if (head[23:16] == 0 && block % 16 == 0) return block;
+    return (block / 16 + 1) * 16;
+  endfunction
+
+  // a generation starts on every active lane at page 0 of the block expected, and the lanes it
+  // leaves take no program
+  function void check_generation(longint unsigned from_cycle, block_t expected,
+                                 logic [31:0] head);
+    for (int unsigned l = 0; l < TbCfg.Lanes; l++) begin
+      rfdr_program_seen first;
+      first = ports.after(l, from_cycle);
+      if (l >= lanes && first != null)
+        rfdr_log::error($sformatf("lane %0d: program of %0d/%0d at cycle %0d, outside the %0d lanes of the generation",
+                                  l, first.block, first.page, first.command, lanes));
+      else if (l < lanes && first == null)
+        rfdr_log::error($sformatf("lane %0d: no program in the %0d-lane generation", l, lanes));
+      else if (l < lanes && (first.block != expected || first.page != 0))
+        rfdr_log::error($sformatf("lane %0d: the %0d-lane generation starts at %0d/%0d, expected %0d/0 (HEAD was %0d/%0d)",
+                                  l, lanes, first.block, first.page, expected, head[15:0],
+                                  head[23:16]));
+    end
+  endfunction
+
+  virtual task run();
+    int unsigned changes;
+    longint unsigned started;
+    block_t expected;
+    logic [31:0] head;
+    rfdr_cmd scan;
+    changes = 3;
+    lanes = pick_lanes();
+    capacity = lanes * UnitBodyBytes;
+    fitted = 1'b1;
+    env.mem.set_backpressure(10);
+    fw.sq_log2 = 6;
+    ports.start();
+    fw.init();
+    start_log(lanes, 256, 0, epoch);
+    started = rfdr_log::now();
+    groups(rng.range(5, 8));
+
+    for (int change = 0; change < changes; change++) begin
+      int unsigned next_lanes;
+      int unsigned busy;
+      int unsigned count;
+      logic [31:0] status;
+      longint unsigned idle_at;
+      longint unsigned last_status;
+      rfdr_cmd mode;
+
+      // the groups are posted and still programming, and the mode goes in as soon as STATUS
+      // shows the log quiesced
+      busy = 0;
+      status = '0;
+      while (!status[StatusQuiesced] && rfdr_log::now() - started < 1_000_000) begin
+        apb.read(RegStatus, status);
+        if (!status[StatusQuiesced]) busy++;
+      end
+      idle_at = rfdr_log::now();
+      if (!status[StatusQuiesced]) begin
+        rfdr_log::error($sformatf("log not quiesced 1,000,000 cycles into the %0d-lane generation (STATUS 0x%08x)",
+                                  lanes, status));
+        return;
+      end
+      if (change > 0) check_generation(started, expected, head);
+      apb.read(RegHead, head);
+      next_lanes = (lanes - 1 + rng.range(1, TbCfg.Lanes - 1)) % TbCfg.Lanes + 1;
+      fw.fdr_mode(next_lanes, 256, 0, epoch, mode);
+      fw.wait_cmd(mode);
+
+      last_status = 0;
+      foreach (ports.lanes[l])
+        if (ports.lanes[l].last_status > last_status) last_status = ports.lanes[l].last_status;
+      if (busy == 0)
+        rfdr_log::error("scenario not reached: the log was idle before the first STATUS read");
+      count = held_stripes(started);
+      if (count == 0)
+        rfdr_log::error($sformatf("scenario not reached: no stripe of the %0d-lane generation was held behind the one before it",
+                                  lanes));
+      rfdr_log::info($sformatf("%0d lanes to %0d: %0d stripes held, STATUS.QUIESCED read %0d cycles after the last program status, mode completed %0d cycles after it",
+                               lanes, next_lanes, count, idle_at - last_status,
+                               mode.cq_cycle - last_status));
+      apb.check(RegMode, {16'd256, 13'd0, 3'(next_lanes)}, 32'hFFFF_0007, "MODE after the change");
+
+      expected = generation_block(head);
+      started = idle_at;
+      lanes = next_lanes;
+      capacity = lanes * UnitBodyBytes;
+      groups(change + 1 == changes ? rng.range(3, 5) : rng.range(5, 8));
+    end
+
+    flush();
+    check_generation(started, expected, head);
+    restart();
+    scan_check(scan, 1'b1);
+  endtask
+endclass
+
 function automatic rfdr_test rfdr_make_series_test(string name, rfdr_env env);
   case (name)
     "series_spare": begin
@@ -807,6 +1262,10 @@ function automatic rfdr_test rfdr_make_series_test(string name, rfdr_env env);
     end
     "series_barrier_end": begin
       rfdr_test_series_barrier_end test = new(env);
+      return test;
+    end
+    "series_lane_change": begin
+      rfdr_test_series_lane_change test = new(env);
       return test;
     end
     default: return null;

@@ -114,7 +114,7 @@ The ``top_series_held_*`` and ``top_series_lane_change_idle_*`` tests go
 further and require a stripe held in the lanes. A monitor on every lane's
 flash port records each program command and program status. A held command
 starts within about five cycles of the last status before it, and a stripe
-that is launched only after that status needs about 19, so a stripe counts as
+that is launched only after that status needs 20 or more, so a stripe counts as
 held when its command follows the previous status by 8 cycles or less on every
 active lane. The held stripe behind the running one cannot be seen at the
 ports before it starts. A fault therefore counts as meeting a held stripe when

@@ -135,7 +135,7 @@ class rfdr_series_test extends rfdr_fault_test;
   bit held;
 
   // a held command starts within about five cycles of the last status before it, and one that
-  // is launched only after that status takes about 19
+  // is launched only after that status takes 20 or more
   localparam int unsigned HeldGap = 8;
 
   function new(rfdr_env env);

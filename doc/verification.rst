@@ -142,8 +142,10 @@ scenario not reached.
        follow as in the media fault tests.
    * - ``top_series_held_erase_fault_*``
      - erase-ahead fail with the table full, its status brought into the
-       array time of a held stripe (a shorter erase of that block would give
-       the same)
+       array time of a held stripe once two stripes have started during the
+       erase (a shorter erase of that block would give the same). The erase
+       time is 12,000 cycles instead of the testbench's 4,800, so that two
+       stripes fit in it at four lanes.
      - No lane takes a program command after the erase status, and HEAD is
        the location after the last programmed stripe.
    * - ``top_series_held_cut_*``

@@ -403,6 +403,9 @@ class rfdr_test_series_spare extends rfdr_series_test;
       else if (next.command - retry.status > HeldGap)
         rfdr_log::error($sformatf("%s: the stripe ahead started %0d cycles after the retry's status on lane %0d, so it was not held again behind the retry",
                                   what, next.command - retry.status, l));
+      else
+        rfdr_log::info($sformatf("%s: the stripe ahead started at %0d/%0d on lane %0d, %0d cycles after the retry's status",
+                                 what, next.block, next.page, l, next.command - retry.status));
       if (failure.page + 1 < RfdrDefaultCfg.PagesPerBlock &&
           (next.block != first.block || next.page != failure.page + 1))
         rfdr_log::error($sformatf("%s: the stripe ahead went to %0d/%0d on lane %0d, expected %0d/%0d",
@@ -708,6 +711,7 @@ endclass
 // stops the generation
 class rfdr_test_series_erase extends rfdr_series_fault_test;
   bit aimed;
+  lsn_t aimed_last;
 
   function new(rfdr_env env);
     super.new(env);
@@ -730,6 +734,7 @@ class rfdr_test_series_erase extends rfdr_series_fault_test;
             env.lanes[lane].erase_sts_at > rfdr_log::now() + 20) begin
           env.lanes[lane].erase_sts_at = rfdr_log::now() + 20;
           aimed = 1'b1;
+          aimed_last = t.last_lsn;
           rfdr_log::info($sformatf("erase status brought forward into the array time of stripe %0d/%0d",
                                    t.block, t.page));
         end else begin
@@ -815,7 +820,8 @@ class rfdr_test_series_erase extends rfdr_series_fault_test;
     if (held) begin
       rfdr_program_seen running;
       running = ports.running(0, failed_at);
-      if (running == null || !launched_ahead(0, running, "stripe running at the erase fail"))
+      if (!aimed || running == null || !launched_ahead(0, running, "stripe running at the erase fail") ||
+          !group_staged(aimed_last, failed_at, "stripe running at the erase fail"))
         rfdr_log::error("scenario not reached: the erase fail did not meet a stripe held behind the running one");
     end
     // only an aimed status leaves no doubt about a stripe that starts as the status arrives

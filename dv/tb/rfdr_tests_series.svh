@@ -215,6 +215,14 @@ class rfdr_series_test extends rfdr_fault_test;
     return rfdr_ref_trailer::parse(bytes, UnitBodyBytes);
   endfunction
 
+  function bit group_ready(lsn_t last, longint unsigned at);
+    foreach (covers[i])
+      if (covers[i].lsn == last)
+        return i + 1 < covers.size() && covers[i+1].cq_cycle != 0 &&
+            covers[i+1].cq_cycle + 40 <= at;
+    return 1'b0;
+  endfunction
+
   // under the fitted load the group behind a stripe counts as staged once its cover has
   // completed, because its commit and end-of-burst records follow the cover at once
   function bit group_staged(lsn_t last, longint unsigned at, string what);
@@ -721,25 +729,28 @@ class rfdr_test_series_erase extends rfdr_series_fault_test;
   // it staged, which a shorter erase of that one block would also give. The erase time is a
   // parameter of the lane model and the channel allows a status at any time.
   task aim_erase(int unsigned lane, longint unsigned programs_before);
+    longint unsigned decoded;
+    rfdr_ref_trailer t;
     aimed = 1'b0;
+    decoded = 0;
     while (env.lanes[lane].erase_active && !aimed) begin
       @(posedge env.sys.clk_i);
       if (env.lanes[0].programs >= programs_before + 2 && env.lanes[0].program_active &&
           env.lanes[0].program_beats == UnitBeats &&
-          env.lanes[0].program_sts_at > rfdr_log::now() + 300) begin
-        rfdr_ref_trailer t;
-        t = trailer_of(env.lanes[0].program_data);
-        if (group_staged(t.last_lsn, rfdr_log::now(),
-                         $sformatf("running stripe %0d/%0d", t.block, t.page)) &&
-            env.lanes[lane].erase_sts_at > rfdr_log::now() + 20) begin
+          env.lanes[0].program_sts_at > rfdr_log::now() + 300 &&
+          env.lanes[lane].erase_sts_at > rfdr_log::now() + 20) begin
+        if (decoded != env.lanes[0].programs) begin
+          t = trailer_of(env.lanes[0].program_data);
+          decoded = env.lanes[0].programs;
+        end
+        if (group_ready(t.last_lsn, rfdr_log::now()) &&
+            group_staged(t.last_lsn, rfdr_log::now(),
+                         $sformatf("running stripe %0d/%0d", t.block, t.page))) begin
           env.lanes[lane].erase_sts_at = rfdr_log::now() + 20;
           aimed = 1'b1;
           aimed_last = t.last_lsn;
           rfdr_log::info($sformatf("erase status brought forward into the array time of stripe %0d/%0d",
                                    t.block, t.page));
-        end else begin
-          while (env.lanes[0].program_active && env.lanes[lane].erase_active)
-            @(posedge env.sys.clk_i);
         end
       end
     end

@@ -825,7 +825,16 @@ class rfdr_test_series_erase extends rfdr_series_fault_test;
       rfdr_log::error($sformatf("no erase of block %0d on lane %0d", block, lane));
       return;
     end
-    rfdr_log::info($sformatf("%0d stripes started on lane 0 during the erase", during));
+    begin
+      string starts;
+      starts = "";
+      foreach (ports.lanes[0].programs[i])
+        if (ports.lanes[0].programs[i].command + 6000 > failed_at &&
+            ports.lanes[0].programs[i].command < failed_at + 3000)
+          starts = {starts, $sformatf(" %0d", ports.lanes[0].programs[i].command)};
+      rfdr_log::info($sformatf("%0d stripes started on lane 0 during the erase, program commands at%s",
+                               during, starts));
+    end
     if (during < 2)
       rfdr_log::error("scenario not reached: fewer than two stripes programmed during the erase");
     if (held) begin

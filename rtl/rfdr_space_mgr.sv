@@ -133,6 +133,7 @@ module rfdr_space_mgr
   logic                                      log_full_q;
   logic                                      erase_fault_q;
   logic                                      erase_fault;
+  logic                                      late_take_q;
   logic                                      idle_q;
 
   // checkpoint
@@ -295,7 +296,17 @@ module rfdr_space_mgr
   assign erase_next = next_block(erase_ptr_q);
 
   // head advance
-  assign take = loc_take_i && loc_valid_q;
+  // A stripe writer that starts a stripe in the cycle of an erase fault sees the withdrawn offer
+  // only a cycle later, so its take of that last offer is accepted in the cycle after the fault.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_take_q <= 1'b0;
+    end else begin
+      late_take_q <= erase_fault && loc_valid_q && !loc_take_i;
+    end
+  end
+
+  assign take = loc_take_i && (loc_valid_q || late_take_q);
   assign leave_block = take && (head_q.page == LastPage);
   assign take_block = next_block(head_q.block);
   assign enter_segment = leave_block && ((take_block & seg_mask) == '0);
@@ -852,7 +863,8 @@ module rfdr_space_mgr
   endclocking
   default disable iff (!rst_ni);
 
-  assert property (loc_take_i |-> loc_valid_o);
+  assert property (loc_take_i |-> loc_valid_o || late_take_q);
+  assert property (late_take_q |-> !loc_valid_o);
   assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q && !erase_fault |=>
                    loc_valid_o && $stable(
       loc_o

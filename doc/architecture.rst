@@ -253,10 +253,12 @@ The stripe is read from
 staging once, one line every two cycles at most, and its bytes are dealt with
 running counters into per-lane FIFOs of 32-bit beats, so every lane sends one
 beat a cycle from its first beat. A lane FIFO passes the beats of a pass once it
-holds two of them, eight at four lanes, or once the pass has been dealt. Four
-lanes use staging lines as fast as they are read, so a group that waits for its
-line is never made up and the prefill is their only margin against a withheld
-read. Fewer lanes are read ahead of their use. The lane engine adds fill,
+holds two of them, eight at three and four lanes, or once the pass has been
+dealt. Four lanes use staging lines as fast as they are read, so a group that
+waits for its line is never made up and the prefill is their only margin
+against a withheld read. Three lanes ran a queue dry inside a unit with a
+prefill of two when staging was withheld, and one or two lanes are read ahead
+of their use. The lane engine adds fill,
 computes the body CRC as the beats go out and appends the four trailer words.
 
 The stripe writer steps one record report a cycle. A report is compared with

@@ -4,7 +4,7 @@ module rfdr_stripe_deal
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg,
     parameter int unsigned LaneDepth = 16,
     parameter int unsigned Prefill = 2,
-    parameter int unsigned PrefillFour = 8,
+    parameter int unsigned PrefillWide = 8,
     parameter int unsigned ReadBurst = 8,
     localparam int unsigned LineWidth = $clog2(Cfg.StagingLines)
 ) (
@@ -274,7 +274,7 @@ module rfdr_stripe_deal
       if (start_mode_i) begin
         mask_q       <= mask_i;
         lanes_q      <= lanes_i;
-        prefill_q    <= (lanes_i == 3'd4) ? LaneCountWidth'(PrefillFour) : LaneCountWidth'(Prefill);
+        prefill_q    <= (lanes_i >= 3'd3) ? LaneCountWidth'(PrefillWide) : LaneCountWidth'(Prefill);
         need_mask_q  <= need_mask_start;
         shift_mask_q <= shift_mask_start;
       end
@@ -350,8 +350,8 @@ module rfdr_stripe_deal
 
   // Lane queues, held back until the prefill is in so a lane never waits once it starts. Four
   // lanes take a line every two cycles, as fast as staging is read, so a group missed for want of
-  // a line is never made up and the prefill is the only margin. Fewer lanes are read ahead of
-  // their use and need only cover the lane's own start.
+  // a line is never made up and the prefill is the only margin. Three lanes ran a queue dry with
+  // a prefill of two when staging was withheld, so they wait for the four-lane prefill as well.
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane
     rfdr_fifo #(
         .data_t(beat_t),
@@ -433,7 +433,7 @@ module rfdr_stripe_deal
   endclocking
   default disable iff (!rst_ni);
 
-  if (Prefill > LaneDepth || Prefill == 0 || PrefillFour > LaneDepth || PrefillFour == 0)
+  if (Prefill > LaneDepth || Prefill == 0 || PrefillWide > LaneDepth || PrefillWide == 0)
   begin : gen_prefill_check
     $error("rfdr_stripe_deal needs a prefill between one and the lane queue depth");
   end

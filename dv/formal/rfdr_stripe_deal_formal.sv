@@ -387,7 +387,7 @@ module rfdr_stripe_deal_formal
       if (withdrawn_q) assert (!dut.active_q);
       if (!dut.drain_q) assert (dut.stale_q == '0);
       assert (dut.mask_q == pass_mask_q);
-      assert (dut.prefill_q == ((dut.lanes_q == 3'd4) ? 5'd8 : 5'd2));
+      assert (dut.prefill_q == ((dut.lanes_q >= 3'd3) ? 5'd8 : 5'd2));
       if (dut.extract && dut.last_group_q) begin
         assert (dut.line_count == '0 && !dut.fill_take && dut.owed_q == '0);
         assert (dut.lines_left_q == '0 && !stg_rvalid);

@@ -1106,7 +1106,7 @@ module tb_rfdr_stripe_writer;
       pick = first_take + 3 + expected.size() / 3 + $urandom_range(expected.size() / 3);
       fail_plan[pick] = (2 << 2) | $urandom_range(lanes_now - 1);
     end
-    if (fault_kind >= 2) begin
+    if (fault_kind >= 2 && fault_kind <= 4) begin
       // both spares fail, or the pool is empty; the stripe before ends inside a record so the
       // last programmed lsn differs from the last lsn of that stripe
       failed_stripe = expected.size() - 5;

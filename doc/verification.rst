@@ -274,6 +274,9 @@ Features and cases
        mid-unit: no write beat lost, repeated or changed while stalled, and
        no cycle without a beat inside a unit other than the stalled ones
      - ``lane_engine_stall*``
+   * - the staging port ready 70% of the time at random, at four lanes and
+       at three: no lane queue runs dry inside a unit
+     - ``stripe_writer_stall``, ``stripe_writer_stall_three*``
    * - lane engine alone with the next command taken while a program runs,
        in bursts of one to five units on consecutive pages of a block: each
        program command matches the next unit sent at its remapped location,
@@ -301,7 +304,10 @@ Features and cases
    * - an erase fault while a stripe is held ahead of a running one: the
        running stripe is programmed, the stripe ahead is dropped without
        taking its location, and no stripe is taken until the mode command
-     - ``stripe_writer_erase_fault*`` (unit level only)
+     - ``stripe_writer_erase_fault*``, ``top_series_held_erase_fault_*``
+   * - a stripe started in the cycle an erase fault is decided: its take of
+       the withdrawn offer is accepted a cycle later and moves the head
+     - ``space_mgr_take_fault_race`` (unit level only)
    * - erase fail: the block remapped whole to a spare that is erased
        before use, BAD_BLOCK, the table entry read back over APB
      - ``top_erase_fail_*``, ``space_mgr_ring*``
@@ -345,16 +351,16 @@ Features and cases
        records, a power cut and a scan over both generations, a power cut
        in a stripe's array time, and a durable barrier whose commit lies in
        the stripe after its cover's with a fail on the cover's stripe
-     - ``top_series_*`` (``top_series_erase_fault_*`` fail, see the known
-       issues)
+     - ``top_series_*`` (``top_series_erase_l4`` no longer reaches its case,
+       see the known issues, and ``top_series_erase_long_l4`` does)
    * - the same faults meeting a stripe held in the lanes behind the running
        one: a program fail that takes a spare, with the held stripe started
        behind the retry at its place in the spare, a fail with no entry left
        and an erase-ahead fail with the table full that drop it, a power cut
        whose scan ends at the last durable record, and lane-count changes
        posted as soon as the log is quiesced
-     - ``top_series_held_*``, ``top_series_lane_change_idle_*`` (fail while
-       no stripe is held, see the known issues)
+     - ``top_series_held_*``, ``top_series_lane_change_idle_*`` (each fails
+       if no stripe is held in its case)
    * - a barrier's completion after those of the appends it covers, with
        slow payload reads, slow completion writes and a small completion
        ring (checked on every barrier of every test)

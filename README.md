@@ -128,7 +128,7 @@ antecedents of its properties:
 | unit | properties | proof |
 |---|---|---|
 | sequencer, barrier tracker | no LSN issued twice or skipped, issue order, no completion before its commit is programmed | k-induction at depth 8, reset in any cycle |
-| stripe dealer, one to four lanes | byte k to lane k mod N, pad bytes, nothing lost, lane count changing between stripes | k-induction at depth 2 |
+| stripe dealer, one to four lanes | byte k to lane k mod N, pad bytes, nothing lost, lane count changing between stripes, a stripe dealt ahead sends nothing before its release, a withdrawn pass leaves nothing queued or owed, a stripe dealt again from its first beat | k-induction at depth 2 |
 | completion ring | no unconsumed entry overwritten, phase bit once per lap, completions in acceptance order, every ring size | k-induction at depth 8, reset and ring moves in any cycle |
 | space manager, one and two lanes of 20 log blocks | no erase of log, no program before erase, no program or erase of a retired block, head never past the checkpoint's segment, one epoch step per wrap | k-induction at depth 4, reset in any cycle |
 | fetch DMA, two IDs | bursts of at most 256 bytes inside 4 KiB, AR held, every beat to the framer once and in order, no reorder entry overwritten before it is drained | bounded, 9 cycles |
@@ -138,7 +138,10 @@ The space manager's bounded `wrap` task (20 cycles on a ring of 17 blocks)
 looks for a checkpoint written for the block that the head enters, in the
 cycle it enters it. The proof found that the manager took such a checkpoint
 as the head's own lap, so the whole ring counted as free and the erase-ahead
-erased log. The checkpoint now counts as a lap behind. The fetch and replay
+erased log. The checkpoint now counts as a lap behind. The proof's environment
+takes only a valid offer, so the take that the space manager accepts in the
+cycle after an erase fault (for a stripe started as the fault was decided) is
+checked by simulation alone (`space_mgr_take_fault_race`). The fetch and replay
 proofs by k-induction did not close (see the known issues). Every property is
 also a concurrent assertion that the unit testbenches run in Verilator.
 
@@ -258,13 +261,11 @@ failing.
   step, and if that erase fails, the spare is entered for the new head block
   instead of the failed one. The space manager proof asks for the idle output
   in the cycle of the write and does not reach this window.
-- An erase-ahead fail on a lane whose bad-block table is full ends the run a
-  few cycles after the erase status with an assertion of the space manager
-  (`rfdr_space_mgr.sv` line 826), where the interface specification asks for
-  media fault (`top_series_erase_fault_l2` and `_l4`). The verification plan
-  had this case at unit level only (`space_mgr_ring*`). The same tests' checks
-  after the fault (the stripe ahead dropped, HEAD, the new generation and the
-  scan) are not reached at the top level.
+- `top_series_erase_l4` asks for two stripes started in series within one
+  4,800-cycle erase on its seed. With stripes launched ahead the load stages
+  them 2,000 to 2,500 cycles apart, so only one starts there and the test
+  reports that its case is not reached. `top_series_erase_long_l4` runs the
+  same case with a 9,600-cycle erase and reaches it.
 - The fetch and replay DMA proofs are bounded (9 and 11 cycles after reset).
   k-induction with the relations it needs (stream counters against the ring
   pointers, every ring flag against the beat its slot holds, the bursts

@@ -35,7 +35,7 @@ second reading of the plan added the cases at the end of the table.
      - The commit is placed at the earliest of window full, no append
        waiting, or the next append leaving fewer than 24 bytes of the open
        stripe, and it is followed at once by an end-of-burst record.
-     - loaded latency in ``top_perf_throughput_4`` and ``top_perf_throughput_1``; the directed case of a cover within 24 bytes of a stripe end at every lane count in ``top_barrier_stripe_end``, a listed known issue (37 to 51 cycles over two program times, against 30)
+     - loaded latency in ``top_perf_throughput_4`` and ``top_perf_throughput_1``; the directed case of a cover within 24 bytes of a stripe end at every lane count in ``top_barrier_stripe_end``, a listed known issue at three and four lanes (up to 36 cycles over two program times, against 30)
    * - At one lane the host runs about 15 units ahead of the media, so a
        loaded barrier waits about 16 program times.
      - high

@@ -111,8 +111,8 @@ per figure), from `make test` of the final tree.
 | scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 743.8 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
 | line and branch coverage, total | >= 90% | 99.4% lines, 99.3% branches, every file at 90% or more | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` |
-| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -1.398 ns, 27 failing endpoints (+0.188 ns after `repair_timing`, for reference) | `make synth` |
-| cells, flops and macros, full size | | 170,632 cells, 36,251 flops, 11 macros | `make synth` |
+| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -1.837 ns, 434 failing endpoints, 426 of them behind the dealer's withdraw (+0.082 ns after `repair_timing`, for reference) | `make synth` |
+| cells, flops and macros, full size | | 173,999 cells, 37,351 flops, 11 macros | `make synth` |
 
 The loaded-latency tests keep the throughput load running past the 1 ms
 throughput window until each seed has completed its set count of durable
@@ -158,7 +158,7 @@ The idle-latency tests also report three cases that need a second program
 time (see the known issues), up to 3,967 cycles.
 
 Layout (`make pnr`) runs unit by unit at full size, because the whole block
-(170,632 cells) is about four times what one run takes, and reduced sizes
+(173,999 cells) is about four times what one run takes, and reduced sizes
 would shrink the very tables and buffers whose timing matters. The scanner is
 laid out as its four parts. The ports are timed against the clock at one of
 the unit's own registers rather than at the clock port. The macros of
@@ -171,27 +171,28 @@ global placement, which held it for over 50 minutes.
 The top-level assembly of the units is not laid out. It needs a floorplan of
 unit blocks with their macros and a top-level route of the wide buses between
 them, and no run of the whole block fits the time a layout run may take here.
-Before that assembly, the block's area is the sum of its units: 5.72 mm2 of
+Before that assembly, the block's area is the sum of its units: 5.80 mm2 of
 cells and macros after synthesis (`make synth`), of which the eleven macros
 are 2.40 mm2.
 
-Results of `make pnr` on the present RTL, each run with two cores beside two
-other runs (utilization is of the core, set at 30%):
+Results of `make pnr`, each run with two cores beside two other runs and the
+team's simulations (load average 7 to 24). Each revision holds the final RTL
+of its unit.
 
-| unit | revision | cells | cell area | macros | slow setup / hold | fast setup / hold | routing | wall time | result |
-|---|---|---|---|---|---|---|---|---|---|
-| `rfdr_regs` | 46acf35 | 3,134 | 0.053 mm2 | 0 | +2.956 / +0.430 ns | +5.598 / +0.174 ns | 3,498 nets, 0 DRC | 0.59 h | passes every check |
-| `rfdr_staging` | e92c68d | 7,961 | 0.115 mm2 | 8 (2.11 mm2) | +1.331 / -0.093 ns | +5.440 / +0.012 ns | 9,323 nets, 0 DRC | 1.40 h | fails on slow-corner hold |
+| unit | revision | cells | cell area | macros | core utilization | slow setup / hold | fast setup / hold | routed nets | DRC | wall time | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `rfdr_replay_dma` | 195be7c | 10,009 | 0.173 mm2 | 0 | 30% | +4.132 / +0.419 ns | +6.055 / +0.181 ns | 10,155 | 0 | 2.92 h | passes every check |
+| `rfdr_rings` | 195be7c | 14,313 | 0.276 mm2 | 0 | 30% | +2.863 / +0.411 ns | +5.548 / +0.181 ns | 14,858 | 0 | 3.20 h | passes every check |
+| `rfdr_staging` | 195be7c | 8,416 | 0.122 mm2 | 8 (2.11 mm2) | 30% | +0.900 / +0.389 ns | +5.495 / +0.173 ns | 9,778 | 0 | 3.21 h | passes every check |
 
-Both revisions hold the present RTL of their unit. `rfdr_rings` (revision
-44944b3, the same logic) was still in detailed routing with 38 violations
-after three hours when these results were taken, and `rfdr_space_mgr` was
-stopped in its first detailed routing pass after two hours with 18,254
-violations, on the revision before its checkpoint fix. The other units were
-not laid out on the present RTL. An earlier run, on the revision before the
-timing changes and with the ports timed against the ideal clock, passed
-every check for `rfdr_lane_engine` (5,438 cells, 0.095 mm2), `rfdr_replay_dma`
-(9,825 cells, 0.172 mm2) and `rfdr_rings` (14,682 cells, 0.281 mm2).
+`rfdr_staging` had failed hold at the slow corner by 0.093 ns, because the
+hold repair before routing estimated its macros' data pins 0.59 ns faster
+than the routed design. Hold into the macros' clock pins is now repaired
+against 0.7 ns more than the other registers (`syn/pnr/hold.tcl`), and
+sign-off takes that margin away again. The core rails also stop at the core
+edge now, because rails extended to the ring left Metal3 spacing violations
+under the ring in `rfdr_rings`. The other twelve units have no `make pnr`
+result on their final RTL (see the known issues).
 
 `make gate` passed on the netlist of `make synth` of the final RTL: the reset
 from X in Icarus with every control output known, and `top_smoke_one_append`
@@ -207,12 +208,16 @@ Failing tests, surviving planted faults and cover bins never hit are listed
 with their reasons in `dv/known_issues.list`, which CI reports without
 failing.
 
-- At four lanes the barrier whose cover ends 1 to 8 bytes before a stripe
-  end (`top_barrier_stripe_end`) takes two program times plus up to 35 cycles
-  (3,967 cycles) against the architecture's two program times plus 30
-  (3,962). At one to three lanes the worst is 3,962 cycles. The next stripe
-  is launched 6 cycles after the last status of the one before it, so two
-  stripes in series take 1,972 cycles from launch to launch.
+- At three and four lanes the barrier whose cover ends 1 to 8 bytes before
+  a stripe end (`top_barrier_stripe_end`) takes two program times plus up to
+  36 cycles (3,968 cycles at three lanes, 3,967 at four) against the
+  architecture's two program times plus 30 (3,962). At one and two lanes the
+  worst is 3,961 cycles. The next stripe is launched 6 cycles after the last
+  status of the one before it, so two stripes in series take 1,972 cycles
+  from launch to launch. The excess is the prefill of eight beats that three
+  and four lanes wait for, because a shorter prefill let a lane queue run dry
+  inside a unit when staging was withheld (`stripe_writer_stall`,
+  `stripe_writer_stall_three*`).
 - A loaded barrier whose cover is staged just after its stripe window opens
   still misses the target at one lane (`top_loaded_turnaround_1_*`, up to
   3,950 cycles against 3,932). The cover's stripe is launched 5 or 6 cycles
@@ -283,42 +288,56 @@ failing.
   reached by the specification's rules (a closed stale epoch, an open
   dropped-at-media-fault entry) and are listed.
 - Timing after a global placement of the whole design fails at 96 MHz by
-  1.398 ns with 27 failing endpoints (`make synth`, after `repair_design`,
-  final RTL). The ten worst endpoints are the space manager's checkpoint
-  register (`ckpt_q`, -1.398 to -0.218 ns from the register file's write
-  data through the acceptance compare, whose enable `repair_design` buffers
-  as a chain). Behind them lie the framer's idle flag (-0.123 ns) and line
-  data (-0.080 ns), then the reset synchronizer to the APB response
-  (+0.188 ns), the scanner's parser to the de-striper's skid (+0.254 ns) and
-  the sequencer's dispatch to its head register (+0.410 ns). The same
-  placement after `repair_timing`, which the layout flow also runs, meets
-  timing with +0.188 ns, and the check stays on the stricter figure. The
-  dealer's start is now registered once per load group, and no dealer path
-  is among the failing ones (the stripe writer's worst is +0.728 ns). The
-  parser's CRC step and the sequencer's position sums are restructured
-  (+0.254 and +0.410 ns for those units now, from +0.079 and +0.099 ns). The
-  previous placement of the earlier RTL failed by 0.847 ns on the dealer's
-  start alone, and the two placements differ by about half a nanosecond on
-  unchanged logic (the framer passed before), so the placed figure is not
-  yet closed. Registering the checkpoint write in the space manager, as its
-  head and table writes are, is the next step and has not been timed.
-  Timed alone (`make synth TOP=<unit>`), the parser keeps +1.306 ns and the
-  de-striper +2.836 ns after their own placement, and the sequencer +1.432
-  ns.
-- The same placed run leaves 123 slew, load and fanout violations after
-  `repair_design` (`rules_by_unit.txt` of `make synth`). 112 are slew on the
-  staging macros' address and data inputs and 4 on the fetch DMA's reorder
-  macros, whose Liberty limit of 0.60 ns the long wires of a free whole-block
-  placement exceed; the unit layouts place these macros by hand beside their
-  drivers. The other 7 are `sg13g2_buf_1` cells that synthesis put behind
-  registers with 10 loads against the default fanout limit of 8 (in the
-  staging, fetch DMA, scanner, lane engine, framer and sequencer), which
-  `repair_design` did not split.
-- Layout: of the units that `make pnr` names, only `rfdr_regs` passes every
-  check on the present RTL. `rfdr_staging` routes with no DRC violation and
-  positive setup at both corners but fails hold at the slow corner by
-  0.093 ns (+0.012 ns at the fast corner), in its third attempt. The other
-  units have no `make pnr` result on the present RTL (see Measured results).
+  1.837 ns with 434 failing endpoints (`make synth` of revision 3facea2,
+  after `repair_design`). 426 of them lie in the stripe writer's dealer,
+  behind the withdraw of a stripe dealt ahead (`deal_withdraw_q`), which
+  gates the dealer's group step and clears its window, line queue and lane
+  queues in the same cycle. The ten worst endpoints:
+
+  | slack | unit | endpoint, from `deal_withdraw_q` unless named |
+  |---|---|---|
+  | -1.837 ns | stripe dealer | `last_group_q` |
+  | -1.374 ns | stripe dealer | `need_b_q` |
+  | -1.342 ns | stripe dealer | `word_hot_q[2]` |
+  | -1.339 ns | stripe dealer | `word_hot_q[5]` |
+  | -1.337 ns | stripe dealer | `word_hot_q[4]` |
+  | -1.334 ns | stripe dealer | `word_hot_q[6]` |
+  | -1.327 ns | stripe dealer | `word_hot_q[3]` |
+  | -1.274 ns | stripe dealer | `remain_q[4]` |
+  | -0.815 ns | stripe dealer | lane 0 queue `storage_q[0][10]` |
+  | -0.812 ns | stripe dealer | lane 0 queue `storage_q[0][7]` |
+
+  Behind them lie the stripe writer's replay mask (`replay_pending_q` to
+  `done_mask_q`, `fail_q` and `prog_go_q`, -0.342 ns) and lane engine 2's
+  write queue (-0.032 ns, 8 endpoints). Every other unit passes, the framer
+  with +0.724 ns. The same placement after `repair_timing`, reported for
+  reference only, meets timing with +0.082 ns. Before the stripes launched
+  ahead, the same check gave -0.299 ns with 4 failing endpoints in the
+  framer's packer, after the space manager's checkpoint write was registered,
+  the fetch DMA's reorder-ring fit kept in a register and the barrier
+  tracker's fill split in halves (it gave -1.398 ns before those changes).
+  A withdraw registered once per load group, as the dealer's start is, or
+  a withdraw that lets the group step of its own cycle go ahead and flushes
+  it with the rest, is the next step and has not been made. Every unit timed
+  alone keeps more than +1.0 ns before placement (`make synth TOP=<unit>`,
+  lowest the parser at +1.826 ns).
+- The same placed run leaves 120 slew, load and fanout violations after
+  `repair_design` (`rules_by_unit.txt` of `make synth`). 105 are slew in the
+  staging unit, on its macros' address and data inputs and the buffers that
+  drive them, and 3 on the fetch DMA's reorder macros, whose Liberty limit of
+  0.60 ns the long wires of a free whole-block placement exceed; the unit
+  layouts place these macros by hand beside their drivers. 2 are slew on the
+  reset synchronizer's output. The other 10 are `sg13g2_buf_1` cells that
+  synthesis put behind registers with 10 loads against the default fanout
+  limit of 8 (6 in the dealer's lane queues, 2 in staging, 1 each in the
+  fetch DMA and space manager), which `repair_design` did not split, and the
+  set changes from one placement to the next.
+- Layout: of the fifteen units that `make pnr` names, `rfdr_replay_dma`,
+  `rfdr_rings` and `rfdr_staging` pass every check on their final RTL. The
+  runs of the other units did not finish in the time available: runs take
+  three hours each with two cores beside two other runs, and the stripe
+  writer, lane engine, space manager, framer, fetch DMA and barrier tracker
+  changed late.
 - CI took 79 minutes on 8 cores beside three layout runs, against the 50
   it aims at. The test stage alone took 60 minutes, 27 of them building the
   top-level testbench, and the loaded-latency tests that now run until 50 or

@@ -294,7 +294,11 @@ because a stripe that is dropped must leave the head where it was. The
 space manager keeps its offer unchanged until it is taken. Only a mode command,
 a HEAD write or an erase fault changes it otherwise. The first two are accepted
 only while the log is quiesced or in media fault, when no stripe is held, and
-an erase fault withdraws the offer and drops the stripe ahead.
+an erase fault withdraws the offer and drops the stripe ahead. The stripe
+writer sees an erase fault a cycle after the space manager decides it, so a
+stripe can start with the offer of the fault's cycle. The space manager
+therefore accepts a take in the cycle after an erase fault if its offer was
+standing in the fault's cycle and was not taken there, and moves the head.
 
 Two lane engine inputs order the programs:
 

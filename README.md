@@ -59,14 +59,21 @@ memory in LSN order, with a list of the gaps it found.
 | `make gate` | the netlist of `make synth` from X in Icarus through reset, and three top-level tests on it in Verilator (outside CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
-mutants and formal. The test command is `make test`. On a clean clone on
-8 cores, beside three layout runs at the lowest priority, it took 79 minutes:
-lint 9 s, elab 12 s, test 3,603 s, coverage 14 s, mutants 792 s and formal
-276 s (load average 5 to 22). That run ended with two failures, the scan CRC's
-elaboration-time functions counted as uncovered lines and the M45 miter
-without the dealer's new start copies, which were fixed after it and rerun on
-their own (`make coverage` on that run's data, and row M45). The test stage
-is longer than the 50 minutes CI aims at, see the known issues.
+mutants and formal. The test command is `make test`. On a clean clone of
+revision 3facea2 on 8 cores it took 48.9 minutes, beside a synthesis and
+gate-level run and, for its last 12 minutes, one layout run of two cores:
+
+| stage | time | load average at its end |
+|---|---|---|
+| lint | 9 s | 9.7 |
+| elab | 11 s | 8.5 |
+| test | 1,565 s | 6.2 |
+| coverage | 18 s | 5.3 |
+| mutants | 1,045 s | 9.9 |
+| formal | 280 s | 6.7 |
+
+It ended with 319 checks passed and one failed, `stripe_writer_ahead_s2`,
+which is now listed as a known issue.
 
 ## Features
 
@@ -146,13 +153,13 @@ proofs by k-induction did not close (see the known issues). Every property is
 also a concurrent assertion that the unit testbenches run in Verilator.
 
 The planted-fault table (deliberate test bugs, applied to copies only) holds
-62 rows: 25 of the first draw, 24 of a second draw that takes one control and
-one datapath line from each of twelve units the first draw missed, and 13
-placed by hand for the new proofs. In the last `make mutants` run 56 rows were
-caught by their test or proof and 5 proved equivalent (M08, M17, M43 and M46
-by miter, M30 by eqy). The M45 miter failed there and was proved after its
-relation was given the dealer's start copies. No row is
-waived.
+68 rows: 25 of the first draw, 24 of a second draw that takes one control and
+one datapath line from each of twelve units the first draw missed, 13 placed
+by hand for the proofs and 6 placed by hand in the logic of stripes launched
+ahead (a control and a datapath line in each of the stripe writer, dealer and
+lane engine). In the last `make mutants` run 62 rows were caught by their
+test or proof and 6 proved equivalent (M08, M17, M43, M45 and M46 by miter,
+M30 by eqy). No row is waived.
 
 The idle-latency tests also report three cases that need a second program
 time (see the known issues), up to 3,967 cycles.
@@ -194,12 +201,12 @@ edge now, because rails extended to the ring left Metal3 spacing violations
 under the ring in `rfdr_rings`. The other twelve units have no `make pnr`
 result on their final RTL (see the known issues).
 
-`make gate` passed on the netlist of `make synth` of the final RTL: the reset
+`make gate` passed on the netlist of `make synth` of revision 3facea2: the reset
 from X in Icarus with every control output known, and `top_smoke_one_append`
 (an append and a durable barrier), `top_power_cut_basic` (a power cut and its
 scan) and `top_program_fail_l1` (a program fail and its retry) in Verilator,
 each checked by the testbench's reference model and scoreboard as at RTL. The
-run took 20 minutes.
+run took 22 minutes, after a synthesis of 27 minutes.
 
 ## Known issues
 
@@ -338,10 +345,8 @@ failing.
   three hours each with two cores beside two other runs, and the stripe
   writer, lane engine, space manager, framer, fetch DMA and barrier tracker
   changed late.
-- CI took 79 minutes on 8 cores beside three layout runs, against the 50
-  it aims at. The test stage alone took 60 minutes, 27 of them building the
-  top-level testbench, and the loaded-latency tests that now run until 50 or
-  more barriers per lane count add about 850 s of simulation.
+- CI takes 48.9 minutes on 8 cores against the 50 it aims at, so little
+  room is left. The test stage takes 26 minutes and the planted faults 17.
 - Stream byte positions cross 2^32 only in the unit testbenches. At the top
   level it takes 4 GiB of logging, about 690 million cycles. LSNs cross 2^32
   at the top level (`top_lsn_wrap_cut_*`).

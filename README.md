@@ -116,7 +116,7 @@ per figure), from `make test` of the final tree.
 | loaded barrier latency, one lane | <= 3,932 cycles | 5,334 over 70 barriers on 7 seeds, one over the target on seed 113, 3,759 over the 60 of the other six seeds (3,681 over 20 with barriers in pairs) | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
 | idle barrier latency, every lane count | <= 2,062 cycles | 1,998 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
 | scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 743.8 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
-| line and branch coverage, total | >= 90% | 99.4% lines, 99.3% branches, every file at 90% or more | `make coverage` |
+| line and branch coverage, total | >= 90% | 99.3% lines, 99.5% branches, every file at 90% or more | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` |
 | setup slack at 96 MHz, slow corner, after global placement | >= 0 | -1.837 ns, 434 failing endpoints, 426 of them behind the dealer's withdraw (+0.082 ns after `repair_timing`, for reference) | `make synth` |
 | cells, flops and macros, full size | | 173,999 cells, 37,351 flops, 11 macros | `make synth` |

@@ -92,7 +92,10 @@ Everything below is built and exercised by `make test`.
 - Header SEC-DED (Hsiao 64,56) and CRC-32 (zlib) at 8 bytes a cycle, a 64 KiB
   staging ring on eight single-port macros.
 - Striping over one to four lanes with pad and fill, SEC-DED protected
-  trailers with a body CRC, lockstep programs, erase-ahead.
+  trailers with a body CRC, lockstep programs, erase-ahead. The next stripe
+  is launched into the lanes during the running stripe's array time and
+  started 6 cycles after its last status, withdrawn and dealt again after a
+  spare retry and dropped after a fault.
 - Durable and lazy barriers, 16 in flight, group commit, completion in issue
   order, staging admission counted in stripes so a loaded barrier waits for
   at most two programs.

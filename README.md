@@ -194,6 +194,7 @@ of its unit.
 | `rfdr_replay_dma` | 195be7c | 10,009 | 0.173 mm2 | 0 | 30% | +4.132 / +0.419 ns | +6.055 / +0.181 ns | 10,155 | 0 | 2.92 h | passes every check |
 | `rfdr_rings` | 195be7c | 14,313 | 0.276 mm2 | 0 | 30% | +2.863 / +0.411 ns | +5.548 / +0.181 ns | 14,858 | 0 | 3.20 h | passes every check |
 | `rfdr_staging` | 195be7c | 8,416 | 0.122 mm2 | 8 (2.11 mm2) | 30% | +0.900 / +0.389 ns | +5.495 / +0.173 ns | 9,778 | 0 | 3.21 h | passes every check |
+| `rfdr_scan_report` | 195be7c | 2,784 | 0.038 mm2 | 1 | 20% | +2.387 / +0.421 ns | +3.593 / +0.183 ns | 3,217 | 0 | 0.39 h, and 52 minutes paused while CI ran | passes every check |
 
 `rfdr_staging` had failed hold at the slow corner by 0.093 ns, because the
 hold repair before routing estimated its macros' data pins 0.59 ns faster
@@ -201,7 +202,7 @@ than the routed design. Hold into the macros' clock pins is now repaired
 against 0.7 ns more than the other registers (`syn/pnr/hold.tcl`), and
 sign-off takes that margin away again. The core rails also stop at the core
 edge now, because rails extended to the ring left Metal3 spacing violations
-under the ring in `rfdr_rings`. The other twelve units have no `make pnr`
+under the ring in `rfdr_rings`. The other eleven units have no `make pnr`
 result on their final RTL (see the known issues).
 
 `make gate` passed on the netlist of `make synth` of revision 3facea2: the reset
@@ -343,8 +344,9 @@ failing.
   fetch DMA and space manager), which `repair_design` did not split, and the
   set changes from one placement to the next.
 - Layout: of the fifteen units that `make pnr` names, `rfdr_replay_dma`,
-  `rfdr_rings` and `rfdr_staging` pass every check on their final RTL. The
-  runs of the other units did not finish in the time available: runs take
+  `rfdr_rings`, `rfdr_staging` and `rfdr_scan_report` pass every check on
+  their final RTL. The runs of the other units did not finish in the time
+  available: runs take
   three hours each with two cores beside two other runs, and the stripe
   writer, lane engine, space manager, framer, fetch DMA and barrier tracker
   changed late.

@@ -346,10 +346,9 @@ failing.
 - Layout: of the fifteen units that `make pnr` names, `rfdr_replay_dma`,
   `rfdr_rings`, `rfdr_staging` and `rfdr_scan_report` pass every check on
   their final RTL. The runs of the other units did not finish in the time
-  available: runs take
-  three hours each with two cores beside two other runs, and the stripe
-  writer, lane engine, space manager, framer, fetch DMA and barrier tracker
-  changed late.
+  available: a run takes up to three hours with two cores beside two other
+  runs, and the stripe writer, lane engine, space manager, framer, fetch DMA
+  and barrier tracker changed late.
 - CI takes 48.9 minutes on 8 cores against the 50 it aims at, so little
   room is left. The test stage takes 26 minutes and the planted faults 17.
 - Stream byte positions cross 2^32 only in the unit testbenches. At the top

@@ -111,7 +111,6 @@ module rfdr_stripe_writer
   logic                      launch;
   logic                      held;
   logic                      dealt_q;
-  logic                      started_q;
   logic                      go;
   logic                      drop;
   logic                      withdraw;
@@ -440,16 +439,9 @@ module rfdr_stripe_writer
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q <= 1'b0;
-    end else begin
-      started_q <= go;
-    end
-  end
-
+  // the location take follows go by a cycle, the cycle in which the running copy is taken
   always_ff @(posedge clk_i) begin
-    if (started_q) begin
+    if (loc_take_q) begin
       run_line_q        <= cur_line_q;
       run_next_q        <= cur_next_q;
       run_valid_bytes_q <= cur_valid_bytes_q;

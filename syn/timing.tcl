@@ -14,6 +14,13 @@ link_design $top
 read_sdc $::env(RFDR_SDC)
 set_dont_use {sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2}
 
+# report_design_area prints to the log only and takes no redirection
+proc write_area {file} {
+  set out [open $file w]
+  puts $out "design area [sta::format_area [rsz::design_area] 0] um2"
+  close $out
+}
+
 # data pins only, because resets are not buffered before placement
 set sta_recovery_removal_checks_enabled 0
 
@@ -40,7 +47,7 @@ if {$placed} {
   buffer_ports
   global_placement -density $::env(RFDR_DENSITY)
   estimate_parasitics -placement
-  report_design_area > $build/area_placed.txt
+  write_area $build/area_placed.txt
 }
 
 set unrepaired_slack [worst_slack -max]
@@ -53,7 +60,7 @@ if {$placed} {
   # wires are not modelled, so this slack is an upper bound on what layout will reach
   repair_design -pre_placement
 }
-report_design_area > $build/area_repaired.txt
+write_area $build/area_repaired.txt
 
 report_checks -path_delay max -group_path_count 20 -fields {slew cap fanout} -digits 3 \
   > $build/timing_setup.txt
@@ -147,10 +154,14 @@ while {[gets $rules line] >= 0} {
   if {![string match "*VIOLATED*" $line]} {
     continue
   }
-  if {$kind eq "" || ![regexp {^(\S+)\s+(\S+)\s+(\S+)\s+(\S+) \(VIOLATED\)$} [string trim $line] \
+  if {$kind eq "" || ![regexp {^(\S+)\s+(\S+)\s+(\S+)(?:\s+(\S+))?\s+\(VIOLATED\)$} [string trim $line] \
                           -> name limit value slack]} {
     lappend rule_problems "cannot read the design rule line: $line"
     continue
+  }
+  # a fanout one over its limit has been printed with its slack field left empty
+  if {$slack eq ""} {
+    set slack [expr {$limit - $value}]
   }
   incr parsed($kind)
   # the name as printed finds macro bus bits, the escaped one a flop named with an index

@@ -1,5 +1,6 @@
 --timing
 --no-sched-zero-delay
++incdir+dv/unit/space_mgr
 dv/unit/space_mgr/tb_rfdr_space_mgr.vlt
 rtl/rfdr_pkg.sv
 rtl/rfdr_space_mgr.sv

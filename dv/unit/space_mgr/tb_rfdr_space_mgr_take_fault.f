@@ -1,5 +1,6 @@
 --top-module tb_rfdr_space_mgr_take_fault
 --timing
++incdir+dv/unit/space_mgr
 dv/unit/space_mgr/tb_rfdr_space_mgr.vlt
 rtl/rfdr_pkg.sv
 rtl/rfdr_space_mgr.sv

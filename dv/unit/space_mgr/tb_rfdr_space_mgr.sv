@@ -594,6 +594,18 @@ module tb_rfdr_space_mgr;
     if (!idle_o) fail("space manager never idle");
   endtask
 
+  // stripes taken as offered until the log is full or 20,000 cycles have passed
+  task automatic take_until_full();
+    int limit;
+    take_enable = 1'b1;
+    limit = 0;
+    while (!log_full_o && limit < 20000) begin
+      cycles(1);
+      limit++;
+    end
+    take_enable = 1'b0;
+  endtask
+
   // advance the stripe writer by a number of stripes, moving the checkpoint behind the head
   task automatic run_stripes(input int count, input logic move_ckpt);
     int target;
@@ -725,16 +737,7 @@ module tb_rfdr_space_mgr;
     check_table();
 
     // log full: the checkpoint stops, the head stalls and the interrupt level rises
-    take_enable = 1'b1;
-    begin
-      int limit;
-      limit = 0;
-      while (!log_full_o && limit < 20000) begin
-        cycles(1);
-        limit++;
-      end
-    end
-    take_enable = 1'b0;
+    take_until_full();
     cycles(40);
     if (!log_full_o) fail("log full never raised");
     if (loc_valid_o) fail("location valid while the log is full");
@@ -890,16 +893,7 @@ module tb_rfdr_space_mgr;
     head_write(0, 0);
     write_ckpt(0, 1'b1);
     mode_command(2, 19, 0);
-    take_enable = 1'b1;
-    begin
-      int limit;
-      limit = 0;
-      while (!log_full_o && limit < 20000) begin
-        cycles(1);
-        limit++;
-      end
-    end
-    take_enable = 1'b0;
+    take_until_full();
     cycles(40);
     if (!log_full_o || head_o.block != 0 || head_o.page != 0 || ckpt_o.block != 0) begin
       fail($sformatf(

@@ -1,5 +1,6 @@
 --top-module tb_rfdr_lane_engine
 --timing
++incdir+dv/unit/stripe_writer
 -LDFLAGS -lz
 rtl/rfdr_pkg.sv
 rtl/rfdr_crc_pkg.sv

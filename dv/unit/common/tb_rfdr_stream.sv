@@ -2,6 +2,7 @@ module tb_rfdr_stream;
 
   localparam int unsigned PhaseCycles = 500;
   localparam int unsigned Harnesses = 6;
+  localparam int unsigned Capacity[Harnesses] = '{1, 2, 3, 4, 5, 2};
 
   logic clk;
   logic rst_n;
@@ -13,7 +14,6 @@ module tb_rfdr_stream;
   int errors[Harnesses];
   int transfers[Harnesses];
   int measured[Harnesses];
-  int unsigned capacity[Harnesses];
   int unsigned cycles;
   int unsigned resets;
   int unsigned full_rate_phases;
@@ -31,97 +31,23 @@ module tb_rfdr_stream;
       .rst_no(rst_sync_n)
   );
 
-  tb_rfdr_stream_harness #(
-      .UseSkid(1'b0),
-      .Depth  (1)
-  ) u_fifo_1 (
-      .clk_i       (clk),
-      .rst_ni      (rst_sync_n),
-      .in_rate_i   (in_rate),
-      .out_rate_i  (out_rate),
-      .flush_rate_i(flush_rate),
-      .measure_i   (measure),
-      .errors_o    (errors[0]),
-      .transfers_o (transfers[0]),
-      .measured_o  (measured[0])
-  );
-
-  tb_rfdr_stream_harness #(
-      .UseSkid(1'b0),
-      .Depth  (2)
-  ) u_fifo_2 (
-      .clk_i       (clk),
-      .rst_ni      (rst_sync_n),
-      .in_rate_i   (in_rate),
-      .out_rate_i  (out_rate),
-      .flush_rate_i(flush_rate),
-      .measure_i   (measure),
-      .errors_o    (errors[1]),
-      .transfers_o (transfers[1]),
-      .measured_o  (measured[1])
-  );
-
-  tb_rfdr_stream_harness #(
-      .UseSkid(1'b0),
-      .Depth  (3)
-  ) u_fifo_3 (
-      .clk_i       (clk),
-      .rst_ni      (rst_sync_n),
-      .in_rate_i   (in_rate),
-      .out_rate_i  (out_rate),
-      .flush_rate_i(flush_rate),
-      .measure_i   (measure),
-      .errors_o    (errors[2]),
-      .transfers_o (transfers[2]),
-      .measured_o  (measured[2])
-  );
-
-  tb_rfdr_stream_harness #(
-      .UseSkid(1'b0),
-      .Depth  (4)
-  ) u_fifo_4 (
-      .clk_i       (clk),
-      .rst_ni      (rst_sync_n),
-      .in_rate_i   (in_rate),
-      .out_rate_i  (out_rate),
-      .flush_rate_i(flush_rate),
-      .measure_i   (measure),
-      .errors_o    (errors[3]),
-      .transfers_o (transfers[3]),
-      .measured_o  (measured[3])
-  );
-
-  tb_rfdr_stream_harness #(
-      .UseSkid(1'b0),
-      .Depth  (5)
-  ) u_fifo_5 (
-      .clk_i       (clk),
-      .rst_ni      (rst_sync_n),
-      .in_rate_i   (in_rate),
-      .out_rate_i  (out_rate),
-      .flush_rate_i(flush_rate),
-      .measure_i   (measure),
-      .errors_o    (errors[4]),
-      .transfers_o (transfers[4]),
-      .measured_o  (measured[4])
-  );
-
-  tb_rfdr_stream_harness #(
-      .UseSkid(1'b1),
-      .Depth  (2)
-  ) u_skid (
-      .clk_i       (clk),
-      .rst_ni      (rst_sync_n),
-      .in_rate_i   (in_rate),
-      .out_rate_i  (out_rate),
-      .flush_rate_i(flush_rate),
-      .measure_i   (measure),
-      .errors_o    (errors[5]),
-      .transfers_o (transfers[5]),
-      .measured_o  (measured[5])
-  );
-
-  assign capacity = '{1, 2, 3, 4, 5, 2};
+  // five FIFO depths, then the skid buffer
+  for (genvar i = 0; i < Harnesses; i++) begin : gen_harness
+    tb_rfdr_stream_harness #(
+        .UseSkid(i == Harnesses - 1),
+        .Depth  (Capacity[i])
+    ) u_harness (
+        .clk_i       (clk),
+        .rst_ni      (rst_sync_n),
+        .in_rate_i   (in_rate),
+        .out_rate_i  (out_rate),
+        .flush_rate_i(flush_rate),
+        .measure_i   (measure),
+        .errors_o    (errors[i]),
+        .transfers_o (transfers[i]),
+        .measured_o  (measured[i])
+    );
+  end
 
   // phases of random rates, with resets in mid-traffic
   initial begin
@@ -177,10 +103,10 @@ module tb_rfdr_stream;
       int unsigned window;
       int unsigned expected;
       window   = full_rate_phases * (PhaseCycles / 2);
-      expected = (capacity[i] >= 2) ? window : window / 2 - full_rate_phases;
+      expected = (Capacity[i] >= 2) ? window : window / 2 - full_rate_phases;
       $display(
           "harness %0d: capacity %0d, %0d transfers, %0d of %0d expected at full rate, %0d errors",
-          i, capacity[i], transfers[i], measured[i], expected, errors[i]);
+          i, Capacity[i], transfers[i], measured[i], expected, errors[i]);
       failures += errors[i];
       if (measured[i] < int'(expected)) begin
         $display("ERROR: harness %0d below full-rate throughput", i);

@@ -207,13 +207,7 @@ module tb_rfdr_ram;
       $display("ERROR: too few reads of written words to judge");
       errors++;
     end
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

@@ -10,4 +10,5 @@ $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_2P_core_behavioral_
 $PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog/RM_IHPSG13_2P_256x32_c2_bm_bist.v
 rtl/rfdr_ram_1p.sv
 rtl/rfdr_ram_2p.sv
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/common/tb_rfdr_ram.sv

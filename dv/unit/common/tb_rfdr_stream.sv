@@ -122,13 +122,7 @@ module tb_rfdr_stream;
       failures++;
     end
 
-    if (failures == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", failures);
-      $fatal(1);
-    end
+    tb_unit_pkg::finish_test(failures);
   end
 
 endmodule

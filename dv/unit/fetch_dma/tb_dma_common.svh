@@ -75,16 +75,6 @@
     else seed = $urandom;
   endtask
 
-  task automatic finish_test();
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
-  endtask
-
   // cycle watchdog
   initial begin
     longint limit;

@@ -8,4 +8,5 @@ rtl/rfdr_ram_2p.sv
 rtl/rfdr_fetch_dma.sv
 dv/formal/rfdr_axi_burst_check.sv
 dv/formal/rfdr_fetch_dma_check.sv
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/fetch_dma/tb_rfdr_fetch_dma.sv

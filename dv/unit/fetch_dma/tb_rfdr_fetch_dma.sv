@@ -826,7 +826,7 @@ module tb_rfdr_fetch_dma;
         max_len < 60000) begin
       error("stimulus missed a required case");
     end
-    finish_test();
+    tb_unit_pkg::finish_test(errors);
   end
 
 

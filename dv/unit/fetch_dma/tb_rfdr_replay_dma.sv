@@ -785,7 +785,7 @@ module tb_rfdr_replay_dma;
         responses[ClientCq] == 0) begin
       error("stimulus missed a required case");
     end
-    finish_test();
+    tb_unit_pkg::finish_test(errors);
   end
 
 

@@ -8,5 +8,6 @@ rtl/rfdr_crc32.sv
 rtl/rfdr_framer_words.sv
 rtl/rfdr_framer_pack.sv
 rtl/rfdr_framer.sv
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/framer/tb_zlib_crc.cpp
 dv/unit/framer/tb_rfdr_framer.sv

@@ -1016,13 +1016,7 @@ module tb_rfdr_framer;
     if (made_err == 0 || made_abort == 0 || made_commit == 0 || made_eob == 0 || made_empty == 0 ||
         max_len != MaxPayload || latency_samples == 0 || header_waits == 0 || crc_waits == 0)
       error("a record class was not exercised");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    tb_unit_pkg::finish_test(errors);
   end
 
   initial begin

@@ -279,13 +279,7 @@ module tb_rfdr_staging;
     $display("%0d reads checked, %0d writes, %0d resets, longest wait %0d cycles, read latency %0d",
              reads_checked, writes, resets, max_waited, StagingReadLatency);
     if (reads_checked < 10000) error("too few reads checked");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    tb_unit_pkg::finish_test(errors);
   end
 
   initial begin

@@ -2,4 +2,5 @@
 --no-sched-zero-delay
 rtl/rfdr_pkg.sv
 rtl/rfdr_regs.sv
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/regs/tb_rfdr_regs.sv

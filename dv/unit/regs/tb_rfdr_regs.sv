@@ -672,13 +672,7 @@ module tb_rfdr_regs;
     expect_read("CQ_HEAD written right after reset", CqHead, 32'h0000_0777);
 
     $display("%0d checks, %0d errors", checks, errors);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

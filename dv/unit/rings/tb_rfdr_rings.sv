@@ -499,13 +499,7 @@ module tb_rfdr_rings;
     $display("%0d descriptors, %0d completions, %0d read errors, %0d consumed", desc_seen,
              writes_done, error_injected, consumed);
     if (error_injected == 0) fail("no read error was injected");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

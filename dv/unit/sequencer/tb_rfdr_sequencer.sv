@@ -1171,13 +1171,7 @@ module tb_rfdr_sequencer;
       run_traffic();
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

@@ -914,13 +914,7 @@ module tb_rfdr_space_mgr;
     if (steps < 3 * LogBlocks) fail("too few erase steps to cover the ring");
     if (erase_fails < 3) fail("fewer erase fails than planted");
     if (ckpt_during_erase == 0) fail("no checkpoint was accepted while an erase was in flight");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

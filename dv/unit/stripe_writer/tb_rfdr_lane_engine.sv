@@ -788,15 +788,7 @@ module tb_rfdr_lane_engine;
         fail("a kind of drop did not happen");
       end
     end
-    errors += model_errors;
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("%0d errors", errors);
-      $display("TEST FAILED");
-      $fatal(1, "test failed");
-    end
+    finish_test(errors);
   end
 
 endmodule

@@ -1502,15 +1502,7 @@ module tb_rfdr_stripe_writer;
     if (do_fault_mode && early_modes == 0) fail("no mode command met a phase still being framed");
     if (do_erase && erase_drops == 0) fail("no erase fault met a stripe held ahead");
     if (do_reset_retry && resets_in_retry == 0) fail("the reset did not land in a retry");
-    errors += model_errors;
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("%0d errors", errors);
-      $display("TEST FAILED");
-      $fatal(1, "test failed");
-    end
+    finish_test(errors);
   end
 
 endmodule

@@ -99,4 +99,17 @@ package tb_stripe_pkg;
     end
   endfunction
 
+  // verdict for the test runner, with the errors the flash models found
+  function automatic void finish_test(int errors);
+    errors += model_errors;
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("%0d errors", errors);
+      $display("TEST FAILED");
+      $fatal(1, "test failed");
+    end
+  endfunction
+
 endpackage

@@ -1,4 +1,5 @@
 --timing
++incdir+dv/unit/framer
 -LDFLAGS -lz
 rtl/rfdr_pkg.sv
 rtl/rfdr_crc_pkg.sv

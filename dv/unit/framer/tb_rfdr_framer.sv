@@ -199,14 +199,7 @@ module tb_rfdr_framer;
     return check;
   endfunction
 
-  function automatic void error(input string text);
-    $display("ERROR: %0t cycle %0d %s", $time, cycle, text);
-    errors++;
-    if (errors > 20) begin
-      $display("TEST FAILED: too many errors");
-      $fatal(1);
-    end
-  endfunction
+  `include "tb_framer_common.svh"
 
   function automatic int unsigned percent();
     return $urandom_range(99, 0);
@@ -726,18 +719,10 @@ module tb_rfdr_framer;
     end
   end
 
-  // the first edge of the power-on reset is skipped, because the reset may have had no edge
-  int unsigned reset_edges;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      reset_edges = 0;
-    end else begin
-      reset_edges++;
-      if (reset_edges > 1 && (rec_ready || pay_ready || stg_valid || rpt_valid || cpl_valid || abort_valid))
-        error("a valid or ready output is high in reset");
-    end
-  end
+  // outputs that must stay low in reset
+  function automatic bit outputs_high();
+    return rec_ready || pay_ready || stg_valid || rpt_valid || cpl_valid || abort_valid;
+  endfunction
 
   // coverage of the framer's own admission checks on headers and crcs
   int unsigned header_waits;
@@ -862,15 +847,6 @@ module tb_rfdr_framer;
         quiet++;
       else quiet = 0;
     end
-  endtask
-
-  task automatic pulse_reset();
-    repeat ($urandom_range(4, 1)) #1;
-    rst_n = 1'b0;
-    resets++;
-    repeat ($urandom_range(3, 1)) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
   endtask
 
   initial begin

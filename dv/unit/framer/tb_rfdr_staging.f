@@ -1,4 +1,5 @@
 --timing
++incdir+dv/unit/framer
 rtl/rfdr_pkg.sv
 rtl/rfdr_ram_1p.sv
 rtl/rfdr_staging.sv

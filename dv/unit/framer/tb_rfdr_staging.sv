@@ -67,14 +67,7 @@ module tb_rfdr_staging;
     forever #5 clk = ~clk;
   end
 
-  function automatic void error(input string text);
-    $display("ERROR: %0t cycle %0d %s", $time, cycle, text);
-    errors++;
-    if (errors > 20) begin
-      $display("TEST FAILED: too many errors");
-      $fatal(1);
-    end
-  endfunction
+  `include "tb_framer_common.svh"
 
   function automatic stg_req_t make_request(input int unsigned client);
     stg_req_t r;
@@ -200,17 +193,10 @@ module tb_rfdr_staging;
     end
   end
 
-  // the first edge of the power-on reset is skipped, because the reset may have had no edge
-  int unsigned reset_edges;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      reset_edges = 0;
-    end else begin
-      reset_edges++;
-      if (reset_edges > 1 && ready != '0) error("a valid or ready output is high in reset");
-    end
-  end
+  // outputs that must stay low in reset
+  function automatic bit outputs_high();
+    return ready != '0;
+  endfunction
 
   task automatic run_phase(input int unsigned cycles);
     phase_cycles = 0;
@@ -242,14 +228,7 @@ module tb_rfdr_staging;
       foreach (rate[i]) rate[i] = $urandom_range(100, 0);
       span = ($urandom_range(1, 0) == 1) ? 8 : Lines;
       run_phase(2000);
-      if (round % 10 == 9) begin
-        repeat ($urandom_range(4, 1)) #1;
-        rst_n = 1'b0;
-        resets++;
-        repeat ($urandom_range(3, 1)) @(posedge clk);
-        @(negedge clk);
-        rst_n = 1'b1;
-      end
+      if (round % 10 == 9) pulse_reset();
     end
 
     // every client always asking: the port is used on every cycle

@@ -1,65 +1,11 @@
 module tb_rfdr_space_mgr;
   import rfdr_pkg::*;
 
-  // small geometry: 20 log blocks of 4 pages, 4 spares, segments of 2 blocks at 32 KiB
-  localparam rfdr_cfg_t Cfg = '{
-      Lanes: 32'd4,
-      PagesPerBlock: 32'd4,
-      BlocksPerLane: 32'd24,
-      SpareBlocks: 32'd4,
-      BbtEntries: 32'd4,
-      StagingLines: 32'd2048,
-      BurstsInFlight: 32'd8,
-      BarrierSlots: 32'd16,
-      AddrWidth: 32'd32
-  };
-  localparam int LogBlocks = 20;
-  localparam int Pages = 4;
-  localparam int SegBlocks = 2;
+  `include "tb_space_mgr_harness.svh"
+
   localparam int GenerationBlocks = 16;
   localparam int Spares = 4;
-  localparam int Entries = 4;
   localparam int WatchdogCycles = 400000;
-
-  logic                            clk_i;
-  logic                            rst_ni;
-  mode_t                           mode_i;
-  logic                            mode_set_i;
-  mode_t                           mode_new_i;
-  logic                            loc_valid_o;
-  stripe_loc_t                     loc_o;
-  logic                            loc_take_i;
-  logic        [MaxLanes-1:0]      erase_valid_o;
-  logic        [MaxLanes-1:0]      erase_ready_i;
-  block_t      [MaxLanes-1:0]      erase_block_o;
-  logic        [MaxLanes-1:0]      erase_done_valid_i;
-  erase_done_t [MaxLanes-1:0]      erase_done_i;
-  logic        [MaxLanes-1:0]      map_req_valid_i;
-  map_req_t    [MaxLanes-1:0]      map_req_i;
-  logic        [MaxLanes-1:0]      map_rsp_valid_o;
-  block_t      [MaxLanes-1:0]      map_rsp_block_o;
-  logic        [MaxLanes-1:0]      spare_req_valid_i;
-  map_req_t    [MaxLanes-1:0]      spare_req_i;
-  logic        [MaxLanes-1:0]      spare_rsp_valid_o;
-  spare_rsp_t  [MaxLanes-1:0]      spare_rsp_o;
-  block_t      [MaxLanes-1:0][1:0] spare_next_o;
-  logic        [MaxLanes-1:0][1:0] spare_next_valid_o;
-  head_t                           head_o;
-  logic                            head_wr_i;
-  head_t                           head_wdata_i;
-  ckpt_t                           ckpt_o;
-  logic                            ckpt_wr_i;
-  ckpt_t                           ckpt_wdata_i;
-  logic                            ckpt_refused_o;
-  logic                            bbt_wr_i;
-  logic        [         1:0]      bbt_lane_i;
-  logic        [         3:0]      bbt_index_i;
-  bbt_entry_t                      bbt_wdata_i;
-  bbt_entry_t                      bbt_rdata_o;
-  logic                            bad_block_o;
-  logic                            log_full_o;
-  logic                            erase_fault_o;
-  logic                            idle_o;
 
   // reference state
   bbt_entry_t                      ref_table          [MaxLanes] [         Entries];
@@ -90,13 +36,6 @@ module tb_rfdr_space_mgr;
   logic                            fault_expected;
   logic                            take_enable;
   int                              take_rate;
-
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
-
-  rfdr_space_mgr #(.Cfg(Cfg)) u_dut (.*);
 
   rfdr_space_mgr_check #(
       .Cfg(Cfg)
@@ -655,6 +594,18 @@ module tb_rfdr_space_mgr;
     if (!idle_o) fail("space manager never idle");
   endtask
 
+  // stripes taken as offered until the log is full or 20,000 cycles have passed
+  task automatic take_until_full();
+    int limit;
+    take_enable = 1'b1;
+    limit = 0;
+    while (!log_full_o && limit < 20000) begin
+      cycles(1);
+      limit++;
+    end
+    take_enable = 1'b0;
+  endtask
+
   // advance the stripe writer by a number of stripes, moving the checkpoint behind the head
   task automatic run_stripes(input int count, input logic move_ckpt);
     int target;
@@ -709,18 +660,7 @@ module tb_rfdr_space_mgr;
     mode_i = '{lanes: 3'd1, segment_kib: 16'd256, group_commit: '0, epoch: '0};
     mode_set_i = 1'b0;
     mode_new_i = '0;
-    map_req_valid_i = '0;
-    map_req_i = '0;
-    spare_req_valid_i = '0;
-    spare_req_i = '0;
-    head_wr_i = 1'b0;
-    head_wdata_i = '0;
-    ckpt_wr_i = 1'b0;
-    ckpt_wdata_i = '0;
-    bbt_wr_i = 1'b0;
-    bbt_lane_i = '0;
-    bbt_index_i = '0;
-    bbt_wdata_i = '0;
+    clear_requests();
     erase_done_i = '0;
 
     rst_ni = 1'b0;
@@ -797,16 +737,7 @@ module tb_rfdr_space_mgr;
     check_table();
 
     // log full: the checkpoint stops, the head stalls and the interrupt level rises
-    take_enable = 1'b1;
-    begin
-      int limit;
-      limit = 0;
-      while (!log_full_o && limit < 20000) begin
-        cycles(1);
-        limit++;
-      end
-    end
-    take_enable = 1'b0;
+    take_until_full();
     cycles(40);
     if (!log_full_o) fail("log full never raised");
     if (loc_valid_o) fail("location valid while the log is full");
@@ -962,16 +893,7 @@ module tb_rfdr_space_mgr;
     head_write(0, 0);
     write_ckpt(0, 1'b1);
     mode_command(2, 19, 0);
-    take_enable = 1'b1;
-    begin
-      int limit;
-      limit = 0;
-      while (!log_full_o && limit < 20000) begin
-        cycles(1);
-        limit++;
-      end
-    end
-    take_enable = 1'b0;
+    take_until_full();
     cycles(40);
     if (!log_full_o || head_o.block != 0 || head_o.page != 0 || ckpt_o.block != 0) begin
       fail($sformatf(
@@ -992,13 +914,7 @@ module tb_rfdr_space_mgr;
     if (steps < 3 * LogBlocks) fail("too few erase steps to cover the ring");
     if (erase_fails < 3) fail("fewer erase fails than planted");
     if (ckpt_during_erase == 0) fail("no checkpoint was accepted while an erase was in flight");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-      $fatal(1);
-    end
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

@@ -80,6 +80,7 @@ module tb_rfdr_sequencer;
   int unsigned program_cycles;
   int unsigned abort_pct;
   bit instant_framer;
+  bit hold_staged;
 
   rfdr_sequencer u_seq (
       .clk_i           (clk),
@@ -309,7 +310,8 @@ module tb_rfdr_sequencer;
       writer_step();
     end
     // the models drive the units through registers, so both sample the same values
-    staged_pos  <= wr_pos;
+    // a full completion ring holds the append completions, and staged_pos with them
+    if (!hold_staged) staged_pos <= wr_pos;
     framer_idle <= rec_queue.size() == 0 && !writing && !abort_pending;
     writer_idle <= !programming && closed.size() == 0;
   end
@@ -1000,6 +1002,63 @@ module tb_rfdr_sequencer;
     end
   endtask
 
+  // A durable barrier whose commit was not programmed when the media fault came must complete
+  // with MEDIA_ERROR, also when a mode command clears the fault before its cover is staged.
+  task automatic fault_mode_pending();
+    int barrier_tag;
+    int unsigned waited;
+    program_cycles = 3000;
+    hold_staged = 1;
+
+    post_append(500, 4'd1);
+    barrier_tag = next_tag;
+    post(OpDurable);
+    wait (stream.size() != 0 && stream[$].rec.rtype == RecEob);
+    repeat (50) @(negedge clk);
+    if (prog_pos == seq_pos) begin
+      $display("ERROR: the commit stripe was programmed before the fault");
+      errors++;
+    end
+
+    fault_start = 1'b1;
+    @(negedge clk);
+    fault_start = 1'b0;
+    post_mode(3'd1, 16'd256, 32'd0, 16'd5);
+    waited = 0;
+    while (mode_marks.size() == 0 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (20) @(negedge clk);
+    $display("mode accepted %0d, media fault %0d, barrier completions %0d, tracker in flight %0d",
+             mode_marks.size(), media_fault, barrier_done.size(), u_tracker.in_flight_q);
+    if (mode_marks.size() == 0 || media_fault || barrier_done.size() != 0) begin
+      $display("ERROR: the case is not reached, the mode must clear the fault with the barrier held");
+      errors++;
+    end
+
+    // the completion ring drains and the cover is staged
+    hold_staged = 0;
+    waited = 0;
+    while (barrier_done.size() == 0 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (barrier_done.size() == 0) begin
+      $display("ERROR: the durable barrier never completed");
+      errors++;
+    end else begin
+      $display("durable barrier %0d completed with status %0d, cover %0d", barrier_done[0].cpl.tag,
+               barrier_done[0].cpl.status, barrier_done[0].cpl.result);
+      if (int'(barrier_done[0].cpl.tag) != barrier_tag ||
+          barrier_done[0].cpl.status != StsMediaError) begin
+        $display("ERROR: durable barrier %0d pending at the media fault completed with status %0d, expected MEDIA_ERROR",
+                 barrier_done[0].cpl.tag, barrier_done[0].cpl.status);
+        errors++;
+      end
+    end
+  endtask
+
   // watchdog
   always @(posedge clk) begin
     cycle++;
@@ -1158,11 +1217,15 @@ module tb_rfdr_sequencer;
     program_cycles = 200;
     abort_pct = 0;
     instant_framer = 0;
+    hold_staged = 0;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     run_reset();
 
-    if ($test$plusargs("placement")) begin
+    if ($test$plusargs("fault_mode")) begin
+      phase = "mode in media fault";
+      fault_mode_pending();
+    end else if ($test$plusargs("placement")) begin
       phase = "short end";
       place_short_end();
       phase = "group commit";

@@ -511,8 +511,73 @@ class rfdr_test_scan_read_fail extends rfdr_fault_test;
   endtask
 endclass
 
+// A durable barrier issued before a media fault must complete with MEDIA_ERROR. Here the
+// completion ring is left full, so the cover's append completion is held and the barrier is still
+// waiting when a mode command clears the fault. The first stripe fails on its block and on both
+// spares of lane 0.
+class rfdr_test_fault_mode_held extends rfdr_fault_test;
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 1_000_000;
+  endfunction
+
+  virtual task run();
+    rfdr_cmd cmd;
+    rfdr_cmd barrier;
+    rfdr_cmd mode;
+    bit seen;
+    logic [31:0] status;
+    longint unsigned start;
+    fw.cq_log2 = 1;
+    fw.init();
+    env.lanes[0].program_fails_at[env.lanes[0].key(0, 0)] = 1'b1;
+    env.lanes[0].program_fails_at[env.lanes[0].key(first_spare, 0)] = 1'b1;
+    env.lanes[0].program_fails_at[env.lanes[0].key(first_spare + 1, 0)] = 1'b1;
+    start_log(1);
+
+    // the ring holds one completion and is not read from here on
+    sb.fault_window = 1'b1;
+    model.open_fault_window();
+    fw.drain = 1'b0;
+    for (int i = 0; i < 8; i++) fw.fdr_append(1, 1, 200, cmd);
+    fw.fdr_barrier(1'b1, barrier, StsMediaError);
+    wait_status(StatusMediaFault, 200_000, seen);
+    if (!seen) begin
+      rfdr_log::error("no media fault");
+      fw.drain = 1'b1;
+      return;
+    end
+    rfdr_log::info("media fault seen");
+
+    fw.fdr_mode(1, 256, 0, 1, mode);
+    start = rfdr_log::now();
+    do begin
+      env.idle(100);
+      apb.read(RegStatus, status);
+    end while (status[StatusMediaFault] && rfdr_log::now() - start < 200_000);
+    if (status[StatusMediaFault]) begin
+      rfdr_log::error("scenario not reached: the mode command did not clear the media fault");
+    end else begin
+      rfdr_log::info("the mode command cleared the media fault with the completion ring full");
+    end
+
+    fw.drain = 1'b1;
+    fw.wait_all();
+    sb.settle_fault();
+    model.settle_fault();
+    if (!barrier.done) rfdr_log::error("the durable barrier did not complete");
+    else if (barrier.cpl.status != StsMediaError)
+      rfdr_log::error($sformatf("durable barrier issued before the media fault completes %s, expected MEDIA_ERROR",
+                                rfdr_status_name(barrier.cpl.status)));
+  endtask
+endclass
+
 function automatic rfdr_test rfdr_make_fault_test(string name, rfdr_env env);
   case (name)
+    "fault_mode_held": begin
+      rfdr_test_fault_mode_held test = new(env);
+      return test;
+    end
     "bad_mode": begin
       rfdr_test_bad_mode test = new(env);
       return test;

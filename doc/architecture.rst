@@ -476,7 +476,13 @@ output and the erase and mode checks take the new checkpoint from that
 register, so the compare never drives the register's enable. The
 spares in use are kept as
 a bitmap per lane, set on an allocation and rebuilt from the entries of the
-lane that firmware writes, so the spare list needs no compare of its own. An
+lane that firmware writes, so the spare list needs no compare of its own.
+The list of the next two unused spares is registered from the bitmap, so it
+is loaded two cycles after the pulse of a firmware write. A lane makes no
+allocation in those two cycles, because it would take a spare that the written
+entry holds or miss one that it frees. A spare request that meets them is
+answered up to two cycles late, which the lane engine waits for, and an erase
+fail waits in the same way. An
 erase fail with no spare or entry left stops the generation and puts the
 stripe writer into media fault once no stripe is being programmed.
 

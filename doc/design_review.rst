@@ -175,3 +175,11 @@ second reading of the plan added the cases at the end of the table.
      - Each client has its own splitter, and the write address goes to a
        client with room.
      - ``replay_dma*`` (scan responses held while completions go on)
+   * - A spare allocated in the cycle after a firmware write to the
+       bad-block table can take the spare that the write has just entered,
+       so two entries of a lane name one spare block.
+     - high
+     - A lane makes no allocation in the two cycles after the pulse of a
+       firmware write, until its spare list shows the write. A spare request
+       or an erase fail that meets them waits.
+     - ``space_mgr_bbt_race``

@@ -313,6 +313,11 @@ Features and cases
      - ``top_erase_fail_*``, ``space_mgr_ring*``
    * - an erase fail on the replacing spare
      - ``space_mgr_ring*`` (unit level only)
+   * - a firmware table write that takes or frees the lowest spare, met by
+       a program fail or an erase fail from the pulse's cycle to three
+       cycles after it: the written entry is kept, and the allocation takes
+       the lowest spare not in the table with that entry
+     - ``space_mgr_bbt_race`` (unit level only)
    * - a failed program whose trailer survives over a bad body, the retry
        passing in the spare, a power cut before the table is saved
      - ``top_program_fail_trailer``

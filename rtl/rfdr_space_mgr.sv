@@ -154,6 +154,7 @@ module rfdr_space_mgr
   // bad-block table
   bbt_entry_t                                table_q               [Lanes][Entries];
   logic                                      bbt_wr_q;
+  logic        [  Lanes-1:0]                 bbt_wr_lane_q;
   logic        [        1:0]                 bbt_lane_q;
   logic        [        3:0]                 bbt_index_q;
   bbt_entry_t                                bbt_wdata_q;
@@ -195,6 +196,9 @@ module rfdr_space_mgr
   logic        [Entries-1:0]                 written_valid;
   block_t      [Entries-1:0]                 written_spare;
   logic        [  Lanes-1:0]                 table_write;
+  logic        [  Lanes-1:0]                 spare_list_stale_q;
+  logic        [  Lanes-1:0]                 alloc_hold;
+  logic        [  Lanes-1:0]                 spare_wait;
   block_t      [  Lanes-1:0][           1:0] spare_next_d;
   logic        [  Lanes-1:0][           1:0] spare_next_valid_d;
   block_t      [  Lanes-1:0][           1:0] spare_next_q;
@@ -213,8 +217,12 @@ module rfdr_space_mgr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bbt_wr_q <= 1'b0;
+      bbt_wr_lane_q <= '0;
     end else begin
       bbt_wr_q <= bbt_wr_i;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        bbt_wr_lane_q[lane] <= bbt_wr_i && (bbt_lane_i == 2'(lane));
+      end
     end
   end
 
@@ -625,10 +633,16 @@ module rfdr_space_mgr
 
   // A spare request is registered, like a map request, and allocates and is answered a cycle
   // later. The spare list lags an allocation by a cycle, so the one after it uses the second spare.
+  // The list lags a firmware write by two cycles, one on the way into the table and one in the
+  // list, so the lane allocates nothing in those cycles and a spare request waits. Otherwise it
+  // would take a spare that firmware has just written.
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      alloc_erase[lane] = (lane_state_q[lane] == LaneAlloc) && !spare_pending_q[lane];
-      alloc[lane] = spare_pending_q[lane] || alloc_erase[lane];
+      alloc_hold[lane] = bbt_wr_lane_q[lane] || spare_list_stale_q[lane];
+      alloc_erase[lane] = (lane_state_q[lane] == LaneAlloc) && !spare_pending_q[lane]
+          && !alloc_hold[lane];
+      spare_wait[lane] = spare_pending_q[lane] && alloc_hold[lane];
+      alloc[lane] = (spare_pending_q[lane] && !alloc_hold[lane]) || alloc_erase[lane];
       alloc_spare[lane] = alloc_done_q[lane] ? spare_next_q[lane][1] : spare_next_q[lane][0];
       alloc_ok[lane]      = !table_full[lane]
           && (alloc_done_q[lane] ? spare_next_valid_q[lane][1] : spare_next_valid_q[lane][0]);
@@ -638,9 +652,8 @@ module rfdr_space_mgr
       end
       alloc_page[lane] = spare_pending_q[lane] ? spare_req_q[lane].page : '0;
       convert[lane] = step_start && lane_active_q[lane] && erase_hit_q[lane] && erase_partial_q[lane];
-      // a firmware write loses to an allocation or conversion of the same entry
+      // a firmware write loses to a conversion of the same entry
       table_write[lane] = bbt_wr_q && (bbt_lane_q == 2'(lane)) && (32'(bbt_index_q) < Entries)
-          && !(alloc[lane] && alloc_ok[lane] && (32'(append_index[lane]) == 32'(bbt_index_q)))
           && !(convert[lane] && (32'(erase_hit_index_q[lane]) == 32'(bbt_index_q)));
       erase_change[lane] = erase_ptr_moves || (alloc[lane] && alloc_ok[lane]) || convert[lane]
           || (bbt_wr_q && (bbt_lane_q == 2'(lane)));
@@ -722,6 +735,7 @@ module rfdr_space_mgr
         map_rsp_valid_q[lane]    <= 1'b0;
         spare_pending_q[lane]    <= 1'b0;
         spare_rsp_valid_q[lane]  <= 1'b0;
+        spare_list_stale_q[lane] <= 1'b0;
         spare_next_valid_q[lane] <= '0;
         alloc_done_q[lane]       <= 1'b0;
         spare_used_q[lane]       <= '0;
@@ -739,8 +753,9 @@ module rfdr_space_mgr
         spare_used_q[lane]       <= spare_used_d[lane];
         map_pending_q[lane]      <= map_req_valid_i[lane];
         map_rsp_valid_q[lane]    <= map_pending_q[lane];
-        spare_pending_q[lane]    <= spare_req_valid_i[lane];
-        spare_rsp_valid_q[lane]  <= spare_pending_q[lane];
+        spare_pending_q[lane]    <= spare_req_valid_i[lane] || spare_wait[lane];
+        spare_rsp_valid_q[lane]  <= spare_pending_q[lane] && !alloc_hold[lane];
+        spare_list_stale_q[lane] <= bbt_wr_lane_q[lane];
         spare_next_valid_q[lane] <= spare_next_valid_d[lane];
         alloc_done_q[lane]       <= alloc[lane] && alloc_ok[lane];
       end
@@ -796,7 +811,7 @@ module rfdr_space_mgr
 
   // The read selection is registered as a one-hot select, and the port shows a firmware write
   // from the cycle after its pulse, while the write is still on its way into the table. The
-  // selection was taken with the write, so it always names the written entry then. An allocation
+  // selection was taken with the write, so it always names the written entry then. A conversion
   // that beats the write to the same entry shows once it lands.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -848,6 +863,13 @@ module rfdr_space_mgr
     end
   endfunction
 
+  function automatic block_t lowest_unused(input logic [Spares-1:0] used);
+    lowest_unused = '0;
+    for (int j = Spares - 1; j >= 0; j--) begin
+      if (!used[j]) lowest_unused = block_t'(LogBlocks + j);
+    end
+  endfunction
+
   if (Lanes < 1 || Lanes > MaxLanes) begin : gen_lanes_check
     $error("rfdr_space_mgr supports one to %0d lanes", MaxLanes);
   end
@@ -886,7 +908,13 @@ module rfdr_space_mgr
     assert property (erase_valid_o[lane] == (lane_state_q[lane] == LaneRequest));
     assert property (map_req_valid_i[lane] |=> ##1 map_rsp_valid_o[lane]);
     assert property (map_req_valid_i[lane] |=> !map_req_valid_i[lane]);
-    assert property (spare_req_valid_i[lane] |=> ##1 spare_rsp_valid_o[lane]);
+    assert property (spare_req_valid_i[lane] |=> spare_pending_q[lane]);
+    assert property (spare_pending_q[lane] && !alloc_hold[lane] |=> spare_rsp_valid_o[lane]);
+    assert property (spare_wait[lane] |-> !spare_req_valid_i[lane]);
+    assert property (alloc[lane] && alloc_ok[lane] |-> alloc_spare[lane] == lowest_unused(
+        spare_used_q[lane]
+    ));
+    assert property (alloc[lane] && !alloc_ok[lane] |-> table_full[lane] || &spare_used_q[lane]);
     assert property (spare_used_q[lane] == spare_used_of(table_q[lane]));
   end
 `endif

@@ -15,6 +15,10 @@ module tb_rfdr_space_mgr_bbt_race;
   };
   localparam int LogBlocks = 20;
   localparam int Spares = 4;
+  localparam int Entries = 4;
+  // a spare request is answered two cycles after it is raised, or up to two cycles later when it
+  // meets a firmware write to the lane's table
+  localparam int MaxSpareLatency = 4;
 
   logic                            clk_i;
   logic                            rst_ni;
@@ -57,8 +61,12 @@ module tb_rfdr_space_mgr_bbt_race;
   logic                            idle_o;
 
   int                              errors;
+  int                              cycle;
   int                              responses;
+  int                              response_cycle;
   spare_rsp_t                      response;
+  int                              bad_block_pulses;
+  bbt_entry_t                      ref_table        [Entries];
 
   rfdr_space_mgr #(.Cfg(Cfg)) u_dut (.*);
 
@@ -68,71 +76,79 @@ module tb_rfdr_space_mgr_bbt_race;
   end
 
   always @(posedge clk_i) begin
+    cycle++;
     if (rst_ni && spare_rsp_valid_o[0]) begin
       response = spare_rsp_o[0];
+      response_cycle = cycle;
       responses++;
     end
+    if (rst_ni && bad_block_o) bad_block_pulses++;
   end
 
-  // lowest spare of lane 0 that no valid table entry holds, read from the table itself
-  function automatic int lowest_free_spare();
-    bit used[Spares];
-    for (int j = 0; j < Spares; j++) used[j] = 0;
-    for (int i = 0; i < Cfg.BbtEntries; i++) begin
-      if (u_dut.table_q[0][i].valid && u_dut.table_q[0][i].spare >= LogBlocks &&
-          u_dut.table_q[0][i].spare < LogBlocks + Spares) begin
-        used[u_dut.table_q[0][i].spare - LogBlocks] = 1;
+  task automatic fail(input string message);
+    $display("ERROR: %s", message);
+    errors++;
+  endtask
+
+  // reference table of lane 0
+  function automatic int ref_free_spare();
+    for (int block = LogBlocks; block < LogBlocks + Spares; block++) begin
+      bit used = 0;
+      for (int i = 0; i < Entries; i++) begin
+        if (ref_table[i].valid && int'(ref_table[i].spare) == block) used = 1;
       end
-    end
-    for (int j = 0; j < Spares; j++) begin
-      if (!used[j]) return LogBlocks + j;
+      if (!used) return block;
     end
     return -1;
   endfunction
 
-  // A firmware table write and a program-fail spare request on lane 0, the request raised gap
-  // cycles after the write pulse. The request is registered and allocates in the cycle after,
-  // and the spare it gets must be the lowest one not in the table at that cycle.
-  task automatic write_then_request(input int gap);
-    int expected;
-    int responses_before;
-    bbt_wr_i = 1'b1;
-    bbt_lane_i = 2'd0;
-    bbt_index_i = 4'd0;
-    bbt_wdata_i = '{valid: 1'b1, logical: 16'd5, first_page: '0, spare: 16'(LogBlocks)};
-    @(negedge clk_i);
-    bbt_wr_i = 1'b0;
-    repeat (gap - 1) @(negedge clk_i);
-    spare_req_valid_i[0] = 1'b1;
-    spare_req_i[0] = '{block: 16'd9, page: 8'd2};
-    @(negedge clk_i);
-    spare_req_valid_i[0] = 1'b0;
-    // the allocation takes place in this cycle, with the table as it stands now
-    expected = lowest_free_spare();
-    responses_before = responses;
-    repeat (3) @(negedge clk_i);
-    if (responses != responses_before + 1) begin
-      $display("ERROR: %0d spare responses to one request", responses - responses_before);
-      errors++;
-    end else begin
-      $display("request %0d cycles after the table write: spare %0d (ok %0d), lowest free %0d", gap,
-               response.spare, response.ok, expected);
-      if (!response.ok || int'(response.spare) != expected) begin
-        $display("ERROR: spare %0d allocated while spare %0d is the lowest one not in the table",
-                 response.spare, expected);
-        errors++;
+  // a new entry goes after the highest valid one
+  function automatic int ref_append_index();
+    int index = 0;
+    for (int i = 0; i < Entries; i++) begin
+      if (ref_table[i].valid) index = i + 1;
+    end
+    return (index < Entries) ? index : -1;
+  endfunction
+
+  function automatic string show(input bbt_entry_t entry);
+    return $sformatf("{valid %0d, block %0d, page %0d, spare %0d}", entry.valid, entry.logical,
+                     entry.first_page, entry.spare);
+  endfunction
+
+  task automatic check_table(input string name);
+    for (int i = 0; i < Entries; i++) begin
+      if (u_dut.table_q[0][i] != ref_table[i]) begin
+        fail($sformatf("%s: lane 0 entry %0d holds %s, expected %s", name, i,
+                       show(u_dut.table_q[0][i]), show(ref_table[i])));
       end
     end
-    for (int i = 0; i < Cfg.BbtEntries; i++) begin
-      for (int k = i + 1; k < Cfg.BbtEntries; k++) begin
+    for (int i = 0; i < Entries; i++) begin
+      for (int k = i + 1; k < Entries; k++) begin
         if (u_dut.table_q[0][i].valid && u_dut.table_q[0][k].valid &&
             u_dut.table_q[0][i].spare == u_dut.table_q[0][k].spare) begin
-          $display("ERROR: lane 0 entries %0d and %0d both hold spare %0d", i, k,
-                   u_dut.table_q[0][i].spare);
-          errors++;
+          fail($sformatf("%s: lane 0 entries %0d and %0d both hold spare %0d", name, i, k,
+                         u_dut.table_q[0][i].spare));
         end
       end
     end
+  endtask
+
+  // firmware write pulse, driven after a falling edge
+  task automatic pulse_bbt(input int index, input bbt_entry_t entry);
+    bbt_wr_i = 1'b1;
+    bbt_lane_i = 2'd0;
+    bbt_index_i = 4'(index);
+    bbt_wdata_i = entry;
+    ref_table[index] = entry;
+  endtask
+
+  task automatic write_bbt(input int index, input bbt_entry_t entry);
+    @(negedge clk_i);
+    pulse_bbt(index, entry);
+    @(negedge clk_i);
+    bbt_wr_i = 1'b0;
+    repeat (4) @(negedge clk_i);
   endtask
 
   task automatic reset_dut();
@@ -140,11 +156,139 @@ module tb_rfdr_space_mgr_bbt_race;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
     repeat (2) @(negedge clk_i);
+    for (int i = 0; i < Entries; i++) ref_table[i] = '0;
+  endtask
+
+  // A firmware table write and a program-fail spare request on lane 0, the request raised gap
+  // cycles after the write pulse (0 is the pulse's own cycle). The write counts as in the table
+  // from the cycle after its pulse, and every allocation here comes after that.
+  task automatic write_then_request(input string name, input int index, input bbt_entry_t entry,
+                                    input int gap);
+    int expected;
+    int append;
+    int responses_before;
+    int request_cycle;
+    int latency;
+    @(negedge clk_i);
+    pulse_bbt(index, entry);
+    expected = ref_free_spare();
+    append = ref_append_index();
+    responses_before = responses;
+    for (int k = 0; k <= gap; k++) begin
+      if (k == gap) begin
+        spare_req_valid_i[0] = 1'b1;
+        spare_req_i[0] = '{block: 16'd9, page: 8'd2};
+        request_cycle = cycle;
+      end
+      @(negedge clk_i);
+      bbt_wr_i = 1'b0;
+      spare_req_valid_i[0] = 1'b0;
+    end
+    repeat (MaxSpareLatency + 2) @(negedge clk_i);
+    if (responses != responses_before + 1) begin
+      fail($sformatf("%s: %0d spare responses to one request", name, responses - responses_before));
+      return;
+    end
+    // the monitor counts the edge that samples the response, a cycle after it is shown
+    latency = response_cycle - request_cycle - 1;
+    $display("%s: request %0d cycles after the table write, spare %0d (ok %0d) %0d cycles later, expected %0d",
+             name, gap, response.spare, response.ok, latency, expected);
+    if (latency < 2 || latency > MaxSpareLatency) begin
+      fail($sformatf("%s: spare response %0d cycles after the request", name, latency));
+    end
+    if (expected < 0 || append < 0) begin
+      if (response.ok) fail($sformatf("%s: spare %0d given with none left", name, response.spare));
+    end else begin
+      if (!response.ok || int'(response.spare) != expected) begin
+        fail($sformatf("%s: spare %0d (ok %0d) given while spare %0d is the lowest one not in the table",
+                       name, response.spare, response.ok, expected));
+      end
+      ref_table[append] = '{valid: 1'b1, logical: 16'd9, first_page: 8'd2, spare: 16'(expected)};
+    end
+    check_table(name);
+  endtask
+
+  // A generation on lane 0 whose first erase (block 0) fails, and a firmware table write whose
+  // pulse comes gap cycles before the failing status. The failed block takes the lowest spare not
+  // in the table with the written entry, and that spare is erased next.
+  task automatic write_then_erase_fail(input string name, input int index, input bbt_entry_t entry,
+                                       input int gap);
+    int expected;
+    int append;
+    int limit;
+    int pulses_before;
+    @(negedge clk_i);
+    mode_set_i = 1'b1;
+    mode_new_i = '{lanes: 3'd1, segment_kib: 16'd32, group_commit: '0, epoch: 16'd1};
+    @(negedge clk_i);
+    mode_set_i = 1'b0;
+    mode_i = mode_new_i;
+    limit = 0;
+    while (!erase_valid_o[0] && limit < 100) begin
+      @(negedge clk_i);
+      limit++;
+    end
+    if (!erase_valid_o[0] || erase_block_o[0] != '0) begin
+      fail($sformatf("%s: no erase of block 0 after the mode command", name));
+      return;
+    end
+    erase_ready_i[0] = 1'b1;
+    @(negedge clk_i);
+    erase_ready_i[0] = 1'b0;
+    repeat (3) @(negedge clk_i);
+
+    pulses_before = bad_block_pulses;
+    pulse_bbt(index, entry);
+    expected = ref_free_spare();
+    append = ref_append_index();
+    for (int k = 0; k <= gap; k++) begin
+      if (k == gap) begin
+        erase_done_valid_i[0] = 1'b1;
+        erase_done_i[0].fail = 1'b1;
+      end
+      @(negedge clk_i);
+      bbt_wr_i = 1'b0;
+      erase_done_valid_i[0] = 1'b0;
+      erase_done_i[0].fail = 1'b0;
+    end
+    limit = 0;
+    while (!erase_valid_o[0] && limit < 10) begin
+      @(negedge clk_i);
+      limit++;
+    end
+    if (!erase_valid_o[0]) begin
+      fail($sformatf("%s: no spare erased after the failed erase", name));
+      return;
+    end
+    $display("%s: erase fail %0d cycles after the table write, spare %0d erased, expected %0d",
+             name, gap, erase_block_o[0], expected);
+    if (int'(erase_block_o[0]) != expected) begin
+      fail($sformatf("%s: spare %0d taken for the failed erase while spare %0d is the lowest one not in the table",
+                     name, erase_block_o[0], expected));
+    end
+    ref_table[append] = '{valid: 1'b1, logical: 16'd0, first_page: 8'd0, spare: 16'(expected)};
+    erase_ready_i[0] = 1'b1;
+    @(negedge clk_i);
+    erase_ready_i[0] = 1'b0;
+    repeat (3) @(negedge clk_i);
+    erase_done_valid_i[0] = 1'b1;
+    erase_done_i[0].fail = 1'b0;
+    @(negedge clk_i);
+    erase_done_valid_i[0] = 1'b0;
+    repeat (3) @(negedge clk_i);
+    if (bad_block_pulses != pulses_before + 1) begin
+      fail($sformatf("%s: %0d bad-block pulses for one remap", name,
+                     bad_block_pulses - pulses_before));
+    end
+    if (erase_fault_o) fail($sformatf("%s: erase fault with a spare left", name));
+    check_table(name);
   endtask
 
   initial begin
     errors = 0;
+    cycle = 0;
     responses = 0;
+    bad_block_pulses = 0;
     rst_ni = 1'b0;
     mode_i = '{lanes: 3'd1, segment_kib: 16'd32, group_commit: '0, epoch: '0};
     mode_set_i = 1'b0;
@@ -166,13 +310,39 @@ module tb_rfdr_space_mgr_bbt_race;
     bbt_index_i = '0;
     bbt_wdata_i = '0;
 
-    // with three cycles or more between the write and the request the list has caught up
-    reset_dut();
-    write_then_request(3);
+    // program fail after firmware takes the lowest spare
+    for (int gap = 0; gap <= 3; gap++) begin
+      reset_dut();
+      write_then_request($sformatf("program_take_%0d", gap), 0,
+                         '{valid: 1'b1, logical: 16'd5, first_page: '0, spare: 16'(LogBlocks)}, gap);
+    end
 
-    // the request registered in the cycle the write lands, so it allocates a cycle later
-    reset_dut();
-    write_then_request(1);
+    // program fail after firmware frees the lowest spare
+    for (int gap = 0; gap <= 3; gap++) begin
+      reset_dut();
+      write_bbt(0, '{valid: 1'b1, logical: 16'd5, first_page: 8'd1, spare: 16'(LogBlocks)});
+      write_bbt(1, '{valid: 1'b1, logical: 16'd6, first_page: 8'd3, spare: 16'(LogBlocks + 1)});
+      write_then_request($sformatf("program_free_%0d", gap), 0,
+                         '{valid: 1'b0, logical: 16'd5, first_page: 8'd1, spare: 16'(LogBlocks)},
+                         gap);
+    end
+
+    // erase fail after firmware takes the lowest spare
+    for (int gap = 0; gap <= 3; gap++) begin
+      reset_dut();
+      write_then_erase_fail($sformatf("erase_take_%0d", gap), 0,
+                            '{valid: 1'b1, logical: 16'd5, first_page: '0, spare: 16'(LogBlocks)},
+                            gap);
+    end
+
+    // erase fail after firmware frees the lowest spare
+    for (int gap = 0; gap <= 3; gap++) begin
+      reset_dut();
+      write_bbt(0, '{valid: 1'b1, logical: 16'd5, first_page: 8'd1, spare: 16'(LogBlocks)});
+      write_then_erase_fail($sformatf("erase_free_%0d", gap), 0,
+                            '{valid: 1'b0, logical: 16'd5, first_page: 8'd1, spare: 16'(LogBlocks)},
+                            gap);
+    end
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -680,6 +680,10 @@ when the step starts. The properties are:
      - a take moves the epoch by one when it leaves the last log block and
        keeps it otherwise, and the epoch changes without a take only at a
        HEAD write or the start of a generation, to the mode's epoch
+   * - spare allocation
+     - an allocation takes the lowest spare that no valid entry of the
+       lane's table holds, and fails only when the lane's last entry is
+       valid or every spare is held
 
 The harness asserts reset in the first cycle and leaves it free after that.
 A lane engine answers an erase only while one is in flight, and a program
@@ -690,7 +694,9 @@ while the space manager is idle and no location was taken in the cycle
 before. The register file samples quiescence two cycles ahead of the HEAD
 write that reaches the space manager, so the harness is stricter than the
 block in that window. Register writes come at most every second cycle, as APB
-transfers do.
+transfers do. Because the table is written only while the manager is idle,
+a table write can meet a program fail in the harness but not an erase fail,
+which ``space_mgr_bbt_race`` covers in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -710,7 +716,7 @@ transfers do.
    * - ``bmc``
      - bounded, 12 cycles, no strengthening
      - one lane
-     - no counterexample, and one for each of M71 to M74
+     - no counterexample, and one for each of M71 to M74 and M96
    * - ``cover``
      - cover, up to 16 cycles
      - one lane
@@ -728,7 +734,8 @@ Both prove tasks use the relation between the manager's registers and the
 shadow as the induction strengthening. The ``cover`` task reaches an erase step while log is held,
 an erase and a map answer that name a spare, a take after a reset in mid-run,
 the first take of a generation, a checkpoint written for the head's block
-while log is held and a log full caused by the checkpoint. ``cover_wrap``
+while log is held, a log full caused by the checkpoint and a spare request
+held while the spare list catches up with a table write. ``cover_wrap``
 reaches a take at the edge of the checkpoint's segment and a wrap with its
 epoch step, which the short ring brings within its depth. ``wrap`` looks for
 a checkpoint written for the block that the head enters, in the cycle it enters
@@ -741,9 +748,14 @@ this proof alone, with its six tasks side by side on a machine with a load
 average of about 25, sby reported 44 s (``prove``), 70 s (``prove_two``),
 98 s (``bmc``), 108 s (``cover``) and 85 s (``cover_wrap``) of process time,
 and the run took 230 s. After the checkpoint fix, ``wrap`` took 156 s and the
-prove tasks 25 s and 31 s of process time. In simulation the same
+prove tasks 25 s and 31 s of process time. With the spare allocation rule, a
+run of the six tasks at two jobs took 278 s, and sby reported 52 s
+(``prove``), 106 s (``prove_two``), 27 s (``bmc``), 76 s (``cover``), 67 s
+(``cover_wrap``) and 269 s (``wrap``) of process time. In simulation the same
 properties are concurrent assertions of ``rfdr_space_mgr_check``, which the
-space manager unit testbench instantiates beside the manager.
+space manager unit testbench instantiates beside the manager. The spare
+allocation rule is checked in the harness only, and in simulation by an
+assertion of the manager itself.
 
 Coverage
 --------
@@ -938,6 +950,10 @@ engine. The dealer's two rows name ``stripe_writer_ahead``, because the dealer
 proof did not catch them: its prove tasks kill only through their base case at
 depth 2 and ended UNKNOWN, and its cover tasks check the assertions only on
 the traces they find and ended PASS.
+
+Row M96 was placed by hand in the space manager's hold of an allocation
+after a firmware table write, and ``space_mgr_bbt_race`` fails with it on the
+manager's own assertion that an allocation takes the lowest unused spare.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

@@ -257,6 +257,45 @@ module rfdr_space_mgr_formal
     end
   end
 
+  // an allocation takes the lowest spare that no valid entry of the lane holds
+  block_t [MaxLanes-1:0] lowest_free;
+  logic   [MaxLanes-1:0] pool_free;
+
+  always_comb begin
+    lowest_free = '0;
+    pool_free   = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      for (int j = FormalCfg.SpareBlocks - 1; j >= 0; j--) begin
+        logic held;
+        held = 1'b0;
+        for (int unsigned i = 0; i < Entries; i++) begin
+          if (dut.table_q[lane][i].valid
+              && dut.table_q[lane][i].spare == block_t'(LogBlocks + j)) begin
+            held = 1'b1;
+          end
+        end
+        if (!held) begin
+          lowest_free[lane] = block_t'(LogBlocks + j);
+          pool_free[lane]   = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (dut.alloc[lane] && dut.alloc_ok[lane]) begin
+          assert (pool_free[lane] && dut.alloc_spare[lane] == lowest_free[lane]);
+        end
+        if (dut.alloc[lane] && !dut.alloc_ok[lane]) begin
+          assert (!pool_free[lane] || dut.table_q[lane][Entries-1].valid);
+        end
+      end
+      cover (dut.spare_wait[0] && dut.spare_list_stale_q[0]);
+    end
+  end
+
   // a ring of 17 blocks reaches a wrap and the checkpoint's segment within the cover depth
   if (LogBlocks < 20) begin : g_short_ring
     always_comb begin
@@ -353,6 +392,11 @@ module rfdr_space_mgr_formal
           assert (dut.erase_partial_q[lane] == dut.erase_partial[lane]);
         end
         assert (dut.spare_used_q[lane] == spare_slots(dut.table_q[lane]));
+        assert (dut.bbt_wr_lane_q[lane] == (dut.bbt_wr_q && 32'(dut.bbt_lane_q) == lane));
+        if (dut.spare_pending_q[lane]) begin
+          assert (dut.spare_req_q[lane].block <= LastLogBlock);
+          assert (dut.spare_req_q[lane].page <= LastPage);
+        end
         for (int unsigned i = 0; i < Entries; i++) begin
           if (dut.table_q[lane][i].valid) begin
             assert (dut.table_q[lane][i].logical <= LastLogBlock);

@@ -93,7 +93,8 @@ module tb_rfdr_space_mgr_bbt_race;
   // reference table of lane 0
   function automatic int ref_free_spare();
     for (int block = LogBlocks; block < LogBlocks + Spares; block++) begin
-      bit used = 0;
+      bit used;
+      used = 0;
       for (int i = 0; i < Entries; i++) begin
         if (ref_table[i].valid && int'(ref_table[i].spare) == block) used = 1;
       end
@@ -191,8 +192,8 @@ module tb_rfdr_space_mgr_bbt_race;
     end
     // the monitor counts the edge that samples the response, a cycle after it is shown
     latency = response_cycle - request_cycle - 1;
-    $display("%s: request %0d cycles after the table write, spare %0d (ok %0d) %0d cycles later, expected %0d",
-             name, gap, response.spare, response.ok, latency, expected);
+    $display("%s: request %0d cycles after the table write, spare %0d (ok %0d) %0d cycles later,",
+             name, gap, response.spare, response.ok, latency, " expected %0d", expected);
     if (latency < 2 || latency > MaxSpareLatency) begin
       fail($sformatf("%s: spare response %0d cycles after the request", name, latency));
     end
@@ -200,7 +201,7 @@ module tb_rfdr_space_mgr_bbt_race;
       if (response.ok) fail($sformatf("%s: spare %0d given with none left", name, response.spare));
     end else begin
       if (!response.ok || int'(response.spare) != expected) begin
-        fail($sformatf("%s: spare %0d (ok %0d) given while spare %0d is the lowest one not in the table",
+        fail($sformatf("%s: spare %0d (ok %0d) given while spare %0d is the lowest unused one",
                        name, response.spare, response.ok, expected));
       end
       ref_table[append] = '{valid: 1'b1, logical: 16'd9, first_page: 8'd2, spare: 16'(expected)};
@@ -263,7 +264,7 @@ module tb_rfdr_space_mgr_bbt_race;
     $display("%s: erase fail %0d cycles after the table write, spare %0d erased, expected %0d",
              name, gap, erase_block_o[0], expected);
     if (int'(erase_block_o[0]) != expected) begin
-      fail($sformatf("%s: spare %0d taken for the failed erase while spare %0d is the lowest one not in the table",
+      fail($sformatf("%s: failed erase took spare %0d while spare %0d is the lowest unused one",
                      name, erase_block_o[0], expected));
     end
     ref_table[append] = '{valid: 1'b1, logical: 16'd0, first_page: 8'd0, spare: 16'(expected)};
@@ -314,7 +315,8 @@ module tb_rfdr_space_mgr_bbt_race;
     for (int gap = 0; gap <= 3; gap++) begin
       reset_dut();
       write_then_request($sformatf("program_take_%0d", gap), 0,
-                         '{valid: 1'b1, logical: 16'd5, first_page: '0, spare: 16'(LogBlocks)}, gap);
+                         '{valid: 1'b1, logical: 16'd5, first_page: '0, spare: 16'(LogBlocks)},
+                         gap);
     end
 
     // program fail after firmware frees the lowest spare

@@ -340,6 +340,66 @@ class rfdr_test_reset_mid_burst extends rfdr_fault_test;
   endtask
 endclass
 
+// the first access after a reset: STATUS reads its reset value and a NEXT_LSN write is taken,
+// because nothing is in flight
+class rfdr_test_first_access extends rfdr_test;
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 50_000;
+  endfunction
+
+  virtual task run();
+    logic [31:0] data;
+    env.reset(8);
+    apb.max_wait = 3;
+    apb.check(RegStatus, StatusReset, 32'hFFFF_FFFF, "STATUS in the first access after reset");
+    apb.max_wait = 0;
+
+    env.reset(8);
+    apb.max_wait = 3;
+    apb.write(RegNextLsn, 32'h0000_1234);
+    apb.max_wait = 0;
+    apb.check(RegNextLsn, 32'h0000_1234, 32'hFFFF_FFFF, "NEXT_LSN written in the first access");
+
+    // the same for accesses started a few cycles later
+    for (int unsigned delay = 1; delay <= 6; delay++) begin
+      env.reset(8);
+      env.idle(delay);
+      apb.max_wait = 3;
+      apb.read(RegStatus, data);
+      apb.max_wait = 0;
+      if (data != StatusReset)
+        rfdr_log::error($sformatf(
+                        "STATUS reads 0x%08x in an access started %0d cycles after the release",
+                        data,
+                        delay
+                        ));
+    end
+  endtask
+endclass
+
+// a descriptor batch whose eight entries straddle a 4 KiB boundary of host memory
+class rfdr_test_desc_batch_page extends rfdr_test;
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 300_000;
+  endfunction
+
+  virtual task run();
+    rfdr_cmd mode;
+    rfdr_cmd cmd;
+    fw.sq_base = 32'h1000_0F80;
+    fw.init();
+    fw.hold_doorbell = 1'b1;
+    fw.fdr_mode(1, 256, 0, 0, mode);
+    for (int unsigned i = 0; i < 7; i++) fw.fdr_append(i, 1, 64 + 8 * i, cmd);
+    fw.ring();
+    fw.hold_doorbell = 1'b0;
+    fw.wait_cmd(mode);
+    flush();
+  endtask
+endclass
+
 function automatic rfdr_test rfdr_make_corner_test(string name, rfdr_env env);
   case (name)
     "log_full": begin
@@ -360,6 +420,14 @@ function automatic rfdr_test rfdr_make_corner_test(string name, rfdr_env env);
     end
     "cover_order": begin
       rfdr_test_cover_order test = new(env);
+      return test;
+    end
+    "first_access": begin
+      rfdr_test_first_access test = new(env);
+      return test;
+    end
+    "desc_batch_page": begin
+      rfdr_test_desc_batch_page test = new(env);
       return test;
     end
     default: return rfdr_make_load_test(name, env);

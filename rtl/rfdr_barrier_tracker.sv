@@ -229,7 +229,7 @@ module rfdr_barrier_tracker
     if (!rst_ni) begin
       in_flight_q <= '0;
       ready_q     <= 1'b0;
-      idle_q      <= 1'b0;
+      idle_q      <= 1'b1;
     end else begin
       in_flight_q <= in_flight_d;
       ready_q     <= in_flight_d != FullCount;

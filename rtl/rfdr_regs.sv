@@ -309,7 +309,7 @@ module rfdr_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q     <= ResetMode;
-      quiesced_q <= 1'b0;
+      quiesced_q <= 1'b1;
     end else begin
       if (mode_set_i) begin
         mode_q <= mode_new_i;

@@ -513,7 +513,7 @@ module rfdr_sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stripe_tight_q <= 1'b0;
-      idle_q         <= 1'b0;
+      idle_q         <= 1'b1;
     end else begin
       stripe_tight_q <= head_valid_q && host_append && !catching_up && durable_open_q && tight;
       idle_q <= decided == '0 && !rec_valid_o && !pay_cmd_valid_o && !barrier_valid_q &&

@@ -443,7 +443,7 @@ module rfdr_space_mgr
       log_full_q      <= 1'b0;
       refused_q       <= 1'b0;
       refused_stale_q <= 1'b1;
-      idle_q          <= 1'b0;
+      idle_q          <= 1'b1;
       erase_fault_q   <= 1'b0;
     end else begin
       mode_state_q <= mode_state_d;

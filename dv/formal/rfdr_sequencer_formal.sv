@@ -115,7 +115,7 @@ module rfdr_sequencer_formal
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) idle_before_q <= 1'b0;
+    if (!rst_ni) idle_before_q <= 1'b1;
     else idle_before_q <= idle;
   end
 

@@ -340,8 +340,8 @@ class rfdr_test_reset_mid_burst extends rfdr_fault_test;
   endtask
 endclass
 
-// the first access after a reset: STATUS reads its reset value and a NEXT_LSN write is taken,
-// because nothing is in flight
+// the first access after a reset: STATUS reads its reset value and NEXT_LSN and HEAD writes are
+// taken, because nothing is in flight
 class rfdr_test_first_access extends rfdr_test;
   function new(rfdr_env env);
     super.new(env);
@@ -360,6 +360,12 @@ class rfdr_test_first_access extends rfdr_test;
     apb.write(RegNextLsn, 32'h0000_1234);
     apb.max_wait = 0;
     apb.check(RegNextLsn, 32'h0000_1234, 32'hFFFF_FFFF, "NEXT_LSN written in the first access");
+
+    env.reset(8);
+    apb.max_wait = 3;
+    apb.write(RegHead, 32'h0002_0001);
+    apb.max_wait = 0;
+    apb.check(RegHead, 32'h0002_0001, 32'h00FF_FFFF, "HEAD written in the first access");
 
     // the same for accesses started a few cycles later
     for (int unsigned delay = 1; delay <= 6; delay++) begin

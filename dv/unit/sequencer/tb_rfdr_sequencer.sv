@@ -191,7 +191,7 @@ module tb_rfdr_sequencer;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mode     <= '{lanes: 3'd1, segment_kib: 16'd256, group_commit: 32'd0, epoch: 16'd0};
-      quiesced <= 1'b0;
+      quiesced <= 1'b1;
     end else begin
       if (mode_set) mode <= mode_new;
       quiesced <= media_fault || (seq_idle && barrier_idle && framer_idle && writer_idle &&

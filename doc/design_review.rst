@@ -2,9 +2,10 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. Each row gives a case that failed on the plan, its
-severity, the fix now in the design, and the test or run that covers it. A
-second reading of the plan added the cases at the end of the table.
+requirements and the plan. Each row gives a case that failed, its severity,
+the fix now in the design, and the test or run that covers it. A second
+reading of the plan added the cases near the end of the table, and cases found
+later in reviews of the RTL follow them.
 
 .. list-table::
    :header-rows: 1
@@ -175,3 +176,11 @@ second reading of the plan added the cases at the end of the table.
      - Each client has its own splitter, and the write address goes to a
        client with room.
      - ``replay_dma*`` (scan responses held while completions go on)
+   * - Right after reset STATUS reads 0 and a NEXT_LSN or HEAD write ends in
+       PSLVERR and is dropped, so firmware that restores both at once after a
+       reset leaves them unchanged.
+     - medium
+     - The quiesced flag of the register file and the idle flags of the
+       barrier tracker, sequencer and space manager reset to 1, which is
+       their value with nothing in flight.
+     - ``top_first_access``

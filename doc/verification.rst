@@ -225,6 +225,10 @@ Features and cases
      - ``top_reset_mid_burst_*``
    * - register map, reset values, W1C, PSLVERR, PREADY in reset
      - ``regs_map*``, ``top_regs_reset``
+   * - STATUS at its reset value and NEXT_LSN and HEAD writes accepted in the
+       first access after reset, STATUS in accesses started one to six
+       cycles after the release
+     - ``top_first_access``
    * - read sampled and write landed in the setup phase, a hardware set
        meeting a clear there, ring restart flags only for a new base or size
      - ``regs_map*``

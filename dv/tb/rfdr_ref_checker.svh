@@ -62,6 +62,10 @@ class rfdr_ref_checker extends rfdr_checker;
   bit fault_declared;
   lsn_t fault_lsn;
 
+  // The stored image is not walked once a test has resumed behind a fault that only the reads
+  // show, because the stored walk then finds the abandoned records and never the new generation.
+  bit media_unchecked;
+
   // bad-block table as firmware loaded it after the last reset
   int unsigned bbt_lane[$];
   int unsigned bbt_logical[$];
@@ -348,7 +352,7 @@ class rfdr_ref_checker extends rfdr_checker;
     end
 
     // the log as stored must be what the descriptors made
-    check_media(block, page, epoch, report);
+    if (!media_unchecked) check_media(block, page, epoch, report);
 
     // the scan as the block reads the lanes
     scanner = make_scanner(seen);
@@ -567,7 +571,7 @@ class rfdr_ref_checker extends rfdr_checker;
       waited++;
     end
     if ($test$plusargs("ref_dump")) dump_media();
-    if (walk_known) check_media(walk_block, walk_page, walk_epoch, report);
+    if (walk_known && !media_unchecked) check_media(walk_block, walk_page, walk_epoch, report);
     if (rfdr_ref_crc::mismatches != 0) report.fail({"crc: ", rfdr_ref_crc::first_mismatch});
     flush(report);
     rfdr_log::info($sformatf(

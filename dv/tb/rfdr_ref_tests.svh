@@ -118,18 +118,23 @@ class rfdr_test_power_cut_twice extends rfdr_ref_test;
   virtual task run();
     rfdr_cmd scan;
     int unsigned window;
+    int unsigned first_segment;
+    int unsigned second_segment;
     lanes = pick_lanes();
     window = rng.percent(50) ? 0 : 2048;
+    // the second generation may take another segment size
+    if (!$value$plusargs("segment=%d", first_segment)) first_segment = 256;
+    if (!$value$plusargs("next_segment=%d", second_segment)) second_segment = first_segment;
     env.mem.set_backpressure(10);
     fw.init();
-    start_log(lanes, 256, window);
+    start_log(lanes, first_segment, window);
     traffic_until_cut(CutAfterSomeAck, rng.range(300, 3000));
     after_cut();
     scan_check(scan, 1'b0);
     if (!scan.done || scan.cpl.status != StsOk) return;
 
     resume(scan);
-    start_log(lanes, 256, window);
+    start_log(lanes, second_segment, window);
     traffic_until_cut($test$plusargs("cut_after_barrier") ? CutAfterAck : CutAfterSomeAck,
                       rng.range(300, 3000));
     after_cut();

@@ -21,5 +21,6 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_load.svh"
   `include "rfdr_tests_gaps.svh"
   `include "rfdr_tests_pipeline.svh"
+  `include "rfdr_tests_rules.svh"
   `include "rfdr_tests_series.svh"
 endpackage

@@ -511,14 +511,34 @@ typedef class rfdr_late_barriers;
 class rfdr_test_perf_throughput extends rfdr_test;
   int unsigned lanes;
   int unsigned barriers;
+  int unsigned window;
+  int unsigned span;
 
   function new(rfdr_env env, int unsigned lanes);
     super.new(env);
     this.lanes = lanes;
     // the registered seeds of a lane count share at least 50 loaded barriers between them
     if (!$value$plusargs("barriers=%d", barriers)) barriers = lanes == 1 ? 8 : 9;
-    max_cycles   = 400_000 + longint'(barriers) * (lanes == 1 ? 180_000 : 60_000);
+    if (!$value$plusargs("window=%d", window)) window = 0;
+    // a longer measurement crosses segments, and erases then run beside the programs
+    if (!$value$plusargs("span=%d", span)) span = 96_000;
+    max_cycles   = 400_000 + span + longint'(barriers) * (lanes == 1 ? 180_000 : 60_000);
     erase_cycles = 96_000;
+  endfunction
+
+  // the specification's bound t_e <= F (2k - 1) / k^2 for k blocks a segment
+  function void check_erase_bound(int unsigned segment_kib);
+    longint unsigned blocks;
+    longint unsigned fill;
+    longint unsigned bound;
+    blocks = segment_kib / 256;
+    fill   = blocks * RfdrDefaultCfg.PagesPerBlock * ProgramCycles;
+    bound  = fill * (2 * blocks - 1) / (blocks * blocks);
+    rfdr_log::info($sformatf("erase time %0d cycles, bound %0d for %0d blocks a segment",
+                             env.lanes[0].erase_cycles, bound, blocks));
+    if (env.lanes[0].erase_cycles > bound)
+      rfdr_log::error($sformatf("erase time %0d cycles is above the bound %0d, so the test cannot expect full rate",
+                                env.lanes[0].erase_cycles, bound));
   endfunction
 
   function bit waiting(rfdr_cmd measured[$]);
@@ -536,11 +556,16 @@ class rfdr_test_perf_throughput extends rfdr_test;
     int unsigned count;
     rfdr_cmd cmd;
     rfdr_cmd measured[$];
+    longint erases_at_start;
+    longint erases_at_end;
+    erases_at_start = -1;
+    erases_at_end = -1;
     env.mem.set_backpressure(10);
     fw.sq_log2 = 7;
     fw.cq_log2 = 7;
     fw.init();
-    start_log(lanes, lanes == 1 ? 256 : 512);
+    start_log(lanes, lanes == 1 ? 256 : 512, window);
+    if (span > 96_000) check_erase_bound(lanes == 1 ? 256 : 512);
 
     // 20,000 cycles of warm-up once the lanes program, then 1 ms for the throughput, and the same
     // load on until the barriers issued since the warm-up have completed
@@ -559,10 +584,23 @@ class rfdr_test_perf_throughput extends rfdr_test;
       end
       if (window_start == 0 && env.lanes[0].programs >= 2) begin
         window_start = rfdr_log::now() + 20_000;
-        window_end   = window_start + 96_000;
+        window_end   = window_start + span;
       end
+      if (window_start != 0 && erases_at_start < 0 && rfdr_log::now() >= window_start)
+        erases_at_start = env.lanes[0].erases;
+      if (window_start != 0 && erases_at_end < 0 && rfdr_log::now() >= window_end)
+        erases_at_end = env.lanes[0].erases;
     end
     load_end = rfdr_log::now();
+    if (span > 96_000) begin
+      int unsigned segment_blocks;
+      segment_blocks = (lanes == 1 ? 256 : 512) / 256;
+      rfdr_log::info($sformatf("%0d erases on lane 0 within the measured window",
+                               erases_at_end - erases_at_start));
+      if (erases_at_start < 0 || erases_at_end < 0 ||
+          erases_at_end - erases_at_start < segment_blocks)
+        rfdr_log::error("scenario not reached: no whole segment is erased within the measured window");
+    end
     fw.wait_all();
     void'(rfdr_perf::throughput(sb, window_start, window_end, lanes, 1'b1));
     rfdr_perf::barrier_latency(sb, window_start, 1'b1, lanes, 1'b1);

@@ -1294,6 +1294,6 @@ function automatic rfdr_test rfdr_make_series_test(string name, rfdr_env env);
       rfdr_test_series_lane_change test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_rule_test(name, env);
   endcase
 endfunction

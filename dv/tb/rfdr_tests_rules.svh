@@ -457,6 +457,12 @@ class rfdr_test_pad_three_lanes extends rfdr_fault_test;
       end
     end
     if (pads != 2) rfdr_log::error($sformatf("%0d pad bytes, expected 2", pads));
+
+    // one barrier on an idle log places one commit, so no second stripe is programmed
+    for (int unsigned lane = 0; lane < lanes; lane++)
+      if (env.lanes[lane].programmed(0, 1))
+        rfdr_log::error($sformatf("lane %0d programmed a second stripe after one durable barrier",
+                                  lane));
     restart();
     scan_check(scan, 1'b1);
   endtask

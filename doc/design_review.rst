@@ -55,9 +55,13 @@ later in reviews of the RTL follow them.
    * - A segment of two blocks erased one block after another stalls programs
        when the erase takes 2 ms, dropping four lanes to about 520 MB/s.
      - medium
-     - The specification states the limit t_e <= F (2k - 1) / k^2 and the
-       lane model's default erase time meets it.
-     - not yet covered (the throughput window does not cross a segment)
+     - The specification states the limit t_e <= F / k, one block's program
+       time, which the lane model's default erase time meets. The limit
+       t_e <= F (2k - 1) / k^2 first given holds only for the first segment
+       after an idle log.
+     - ``top_perf_segments_4_erase_1ms`` (a window across segments at the
+       default erase time), ``top_perf_segments_4`` (an erase inside the first
+       limit and outside the second, a listed known issue)
    * - With the ring full, the checkpoint write that would free space is
        refused because the log is not quiesced, and a durable barrier never
        completes.

@@ -801,10 +801,14 @@ the checkpoint lies behind the head in the head's own segment in the same
 lap, and then only the blocks from the head on are erased. The erase is
 tried again after each accepted checkpoint write. When the head needs a
 segment that is not erased because of the checkpoint, programs stall and
-STATUS.LOG_FULL is set. A program never waits on an erase as long as the erase
-time t_e meets t_e <= F (2k' - 1) / k'^2, where k' = 2^k blocks and F is the
-time to fill a segment at the full media rate. The lane model's 1 ms default
-meets it for every mode with two or more blocks per segment at four lanes.
+STATUS.LOG_FULL is set. A segment of k' = 2^k blocks per lane takes k' erases
+in a row on each lane while the k' blocks of the segment before it are
+programmed, so under a sustained load a program never waits on an erase only
+as long as t_e <= F / k', where F is the time to fill a segment at the full
+media rate. F / k' is the program time of one block, 64 pages of 1,966
+cycles (125,824 cycles). The looser t_e <= F (2k' - 1) / k'^2 holds only for
+the first segment after an idle log. The lane model's 1 ms default meets
+t_e <= F / k' in every mode.
 
 Bad blocks: the bad-block table has ``BbtEntries`` entries per lane (8), each
 {valid, logical block, first remapped page, spare block}. A page at or above

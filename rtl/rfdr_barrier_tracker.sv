@@ -37,7 +37,6 @@ module rfdr_barrier_tracker
   typedef struct packed {
     logic [15:0] tag;
     logic        durable;
-    logic        media_error;
     logic        has_cover;
     lsn_t        cover_lsn;
     pos_t        wait_pos;
@@ -46,6 +45,7 @@ module rfdr_barrier_tracker
   entry_t entry_q[Slots];
   logic [Slots-1:0] occupied_q;
   logic [Slots-1:0] bound_q;
+  logic [Slots-1:0] faulted_q;
   logic [SlotWidth-1:0] head_ptr_q;
   logic [SlotWidth-1:0] tail_ptr_q;
   logic [CountWidth-1:0] in_flight_q;
@@ -77,7 +77,8 @@ module rfdr_barrier_tracker
   logic head_occupied_q;
   logic head_bound_q;
   logic head_durable_q;
-  logic head_media_q;
+  logic head_faulted;
+  logic head_media_error;
   pos_t staged_pos_q;
   pos_t prog_pos_q;
   logic [Slots-1:0] staged_q;
@@ -98,12 +99,13 @@ module rfdr_barrier_tracker
   endfunction
 
   assign arrive = barrier_valid_i && ready_q;
-  assign arrive_durable = arrive && barrier_i.durable && !barrier_i.media_error;
+  assign arrive_durable = arrive && barrier_i.durable && !barrier_i.media_error && !media_fault_i;
 
   // oldest entry
   assign head_entry = entry_q[head_ptr_q];
   assign head_occupied = occupied_q[head_ptr_q];
   assign head_bound = bound_q[head_ptr_q];
+  assign head_faulted = faulted_q[head_ptr_q];
 
   // Every entry is compared with registered positions a cycle ahead, and the head's results are
   // used only when neither the head nor any entry changed in that cycle. The positions only
@@ -134,13 +136,11 @@ module rfdr_barrier_tracker
       head_occupied_q <= 1'b0;
       head_bound_q    <= 1'b0;
       head_durable_q  <= 1'b0;
-      head_media_q    <= 1'b0;
     end else begin
       head_compared_q <= !(cpl_load || arrive || commit_done_i);
       head_occupied_q <= head_occupied;
       head_bound_q    <= head_bound;
       head_durable_q  <= head_entry.durable;
-      head_media_q    <= head_entry.media_error;
     end
   end
 
@@ -149,12 +149,14 @@ module rfdr_barrier_tracker
     head_result_q <= head_entry.has_cover ? head_entry.cover_lsn : '0;
   end
 
+  assign head_media_error = media_fault_i || head_faulted;
+
   // every completion waits for its cover's append completion to be handed to the rings, because
   // a programmed commit can overtake an append completion held back by a full completion ring
   always_comb begin
     head_done = 1'b0;
     if (head_compared_q && head_occupied_q) begin
-      if (media_fault_i || head_media_q) begin
+      if (head_media_error) begin
         head_done = head_staged;
       end else if (head_durable_q) begin
         head_done = head_bound_q && head_staged && head_programmed;
@@ -170,21 +172,26 @@ module rfdr_barrier_tracker
   // a commit binds every unbound durable entry that arrived before its pulse
   for (genvar slot = 0; slot < Slots; slot++) begin : g_bind
     assign pending_mask[slot] = occupied_q[slot] && !bound_q[slot] && entry_q[slot].durable &&
-        !entry_q[slot].media_error;
+        !faulted_q[slot];
   end
 
   assign bind_mask = commit_done_i ? pending_mask : '0;
   assign pending   = |pending_mask;
 
   // table control
+  // An entry in the table during any cycle of a media fault completes with MEDIA_ERROR, also after
+  // a mode command has cleared the fault, because its commit or cover went with the staged bytes.
+  // The flag is taken from the registered fault, and the live fault covers the cycle it lags.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       occupied_q <= '0;
       bound_q    <= '0;
+      faulted_q  <= '0;
       head_ptr_q <= '0;
       tail_ptr_q <= '0;
     end else begin
-      bound_q <= bound_q | bind_mask;
+      bound_q   <= bound_q | bind_mask;
+      faulted_q <= faulted_q | {Slots{media_fault_i}};
       if (cpl_load) begin
         occupied_q[head_ptr_q] <= 1'b0;
         head_ptr_q <= (head_ptr_q == LastSlot) ? '0 : head_ptr_q + 1'b1;
@@ -192,6 +199,7 @@ module rfdr_barrier_tracker
       if (arrive) begin
         occupied_q[tail_ptr_q] <= 1'b1;
         bound_q[tail_ptr_q] <= 1'b0;
+        faulted_q[tail_ptr_q] <= barrier_i.media_error || media_fault_i;
         tail_ptr_q <= (tail_ptr_q == LastSlot) ? '0 : tail_ptr_q + 1'b1;
       end
     end
@@ -207,7 +215,6 @@ module rfdr_barrier_tracker
       entry_q[tail_ptr_q] <= '{
           tag: barrier_i.tag,
           durable: barrier_i.durable,
-          media_error: barrier_i.media_error,
           has_cover: barrier_i.has_cover,
           cover_lsn: barrier_i.cover_lsn,
           wait_pos: barrier_i.cover_end
@@ -288,7 +295,7 @@ module rfdr_barrier_tracker
           w3: '0,
           w2: '0,
           opcode: head_durable_q ? OpDurable[3:0] : OpLazy[3:0],
-          status: (media_fault_i || head_media_q) ? StsMediaError : StsOk,
+          status: head_media_error ? StsMediaError : StsOk,
           tag: head_tag_q,
           result: head_result_q
       };
@@ -328,12 +335,11 @@ module rfdr_barrier_tracker
 
   // completions leave from the oldest entry only, and only once their condition holds
   assert property (cpl_load |-> head_occupied);
-  assert property (cpl_load && !media_fault_i && !head_entry.media_error && head_entry.durable
-                   |-> head_bound && reached(
+  assert property (cpl_load && !head_media_error && head_entry.durable |-> head_bound && reached(
       prog_pos_i, head_entry.wait_pos
   ));
-  assert property (cpl_load && !media_fault_i && !head_entry.media_error && !head_entry.durable &&
-                   head_entry.has_cover |-> reached(
+  assert property (cpl_load && !head_media_error && !head_entry.durable && head_entry.has_cover |->
+                   reached(
       staged_pos_i, head_entry.wait_pos
   ));
   assert property (cpl_load |=> cpl_valid_o && cpl_o.tag == $past(head_entry.tag));
@@ -346,8 +352,7 @@ module rfdr_barrier_tracker
   ) && head_occupied == $past(
       head_occupied
   ));
-  assert property (cpl_load && !media_fault_i && !head_entry.media_error && head_entry.durable
-                   |-> head_bound && $past(
+  assert property (cpl_load && !head_media_error && head_entry.durable |-> head_bound && $past(
       head_reached_prog
   ));
   assert property (cpl_load && head_entry.has_cover |-> $past(head_reached_staged));
@@ -377,7 +382,7 @@ module rfdr_barrier_tracker
         assert (head_entry == $past(head_entry) && head_bound == $past(head_bound) &&
                 head_occupied == $past(head_occupied));
       end
-      if (cpl_load && !media_fault_i && !head_entry.media_error && head_entry.durable) begin
+      if (cpl_load && !head_media_error && head_entry.durable) begin
         assert (head_bound && $past(head_reached_prog));
       end
       if (cpl_load && head_entry.has_cover) begin

@@ -113,6 +113,9 @@ module rfdr_barrier_tracker_formal
   logic watch_seen_q;
   logic watch_durable_q;
   logic watch_media_q;
+  logic watch_faulted_q;
+  logic watch_done_q;
+  logic watch_out;
   logic watch_has_cover_q;
   lsn_t watch_cover_lsn_q;
   pos_t watch_cover_end_q;
@@ -126,11 +129,16 @@ module rfdr_barrier_tracker_formal
     watch_tag <= watch_tag;
   end
 
+  // the watched barrier is pending from its arrival until its completion shows at the output
+  assign watch_out = cpl_valid && cpl.tag == watch_tag;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       watch_seen_q       <= 1'b0;
       watch_durable_q    <= 1'b0;
       watch_media_q      <= 1'b0;
+      watch_faulted_q    <= 1'b0;
+      watch_done_q       <= 1'b0;
       watch_has_cover_q  <= 1'b0;
       watch_cover_lsn_q  <= '0;
       watch_cover_end_q  <= '0;
@@ -143,20 +151,28 @@ module rfdr_barrier_tracker_formal
       if (arrive && barrier_i.tag == watch_tag) begin
         watch_seen_q      <= 1'b1;
         watch_durable_q   <= barrier_i.durable;
-        watch_media_q     <= barrier_i.media_error;
+        watch_media_q     <= barrier_i.media_error || media_fault_i;
+        watch_faulted_q   <= barrier_i.media_error || media_fault_i;
         watch_has_cover_q <= barrier_i.has_cover;
         watch_cover_lsn_q <= barrier_i.cover_lsn;
         watch_cover_end_q <= barrier_i.cover_end;
       end
-      // the first commit pulse after arrival is the one that covers it
-      if (watch_seen_q && watch_durable_q && !watch_media_q && !watch_bound_q &&
+      // a media fault in any cycle while pending is kept, whatever comes after it
+      if (watch_seen_q && !watch_done_q && !watch_out && media_fault_i) begin
+        watch_faulted_q <= 1'b1;
+      end
+      if (watch_out) begin
+        watch_done_q <= 1'b1;
+      end
+      // the first commit pulse after arrival binds it, unless a fault came first
+      if (watch_seen_q && watch_durable_q && !watch_faulted_q && !watch_bound_q &&
           commit_done_i) begin
         watch_bound_q      <= 1'b1;
         watch_commit_end_q <= commit_end_i;
       end
       // positions count from the cycle of the pulse or of the arrival on
       if (watch_bound_q && reached(prog_pos_i, watch_commit_end_q) ||
-          watch_seen_q && watch_durable_q && !watch_media_q && !watch_bound_q && commit_done_i &&
+          watch_seen_q && watch_durable_q && !watch_faulted_q && !watch_bound_q && commit_done_i &&
           reached(prog_pos_i, commit_end_i)) begin
         watch_programmed_q <= 1'b1;
       end
@@ -164,7 +180,7 @@ module rfdr_barrier_tracker_formal
           arrive && barrier_i.tag == watch_tag && reached(staged_pos_i, barrier_i.cover_end)) begin
         watch_staged_q <= 1'b1;
       end
-      if (arrive && barrier_i.durable && !barrier_i.media_error) begin
+      if (arrive && barrier_i.durable && !barrier_i.media_error && !media_fault_i) begin
         unbound_q <= 1'b1;
       end else if (commit_done_i) begin
         unbound_q <= 1'b0;
@@ -187,7 +203,7 @@ module rfdr_barrier_tracker_formal
         assert (cpl.opcode == (watch_durable_q ? OpDurable[3:0] : OpLazy[3:0]));
         assert (cpl.result == (watch_has_cover_q ? watch_cover_lsn_q : '0));
         assert (cpl.status == StsOk || cpl.status == StsMediaError);
-        if (watch_media_q) assert (cpl.status == StsMediaError);
+        if (watch_faulted_q) assert (cpl.status == StsMediaError);
         if (cpl.status == StsOk && watch_durable_q) assert (watch_programmed_q);
         if (cpl.status == StsOk && !watch_durable_q && watch_has_cover_q) assert (watch_staged_q);
       end
@@ -213,6 +229,10 @@ module rfdr_barrier_tracker_formal
              cpl.status == StsOk && !watch_programmed_q);
       cover (commit_req && !barrier_ready);
       cover (cpl_take && cpl.tag == 16'd3 && cpl.status == StsOk && dut.head_ptr_q == '0);
+      cover (cpl_take && cpl.tag == watch_tag && watch_durable_q && watch_bound_q &&
+             watch_programmed_q && !media_fault_i && cpl.status == StsMediaError);
+      cover (cpl_take && cpl.tag == watch_tag && !watch_durable_q && !watch_media_q &&
+             !media_fault_i && cpl.status == StsMediaError);
     end
   end
 
@@ -245,7 +265,7 @@ module rfdr_barrier_tracker_formal
       assert (watch_seen_q == (watch_tag < arrival_tag_q));
       if (watch_in_table) begin
         assert (dut.entry_q[watch_slot].durable == watch_durable_q);
-        assert (dut.entry_q[watch_slot].media_error == watch_media_q);
+        assert (dut.faulted_q[watch_slot] == watch_faulted_q);
         assert (dut.entry_q[watch_slot].has_cover == watch_has_cover_q);
         assert (dut.entry_q[watch_slot].cover_lsn == watch_cover_lsn_q);
         assert (dut.bound_q[watch_slot] == watch_bound_q);
@@ -253,6 +273,8 @@ module rfdr_barrier_tracker_formal
                 (watch_bound_q ? watch_commit_end_q : watch_cover_end_q));
       end
       if (watch_bound_q) assert (watch_seen_q && watch_durable_q && !watch_media_q);
+      if (watch_media_q) assert (watch_faulted_q);
+      if (watch_in_table || !watch_seen_q) assert (!watch_done_q);
       if (watch_programmed_q) assert (watch_bound_q);
       if (watch_staged_q) assert (watch_seen_q);
       if (dut.pending) assert (unbound_q);

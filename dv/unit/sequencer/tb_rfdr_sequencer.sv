@@ -1002,38 +1002,75 @@ module tb_rfdr_sequencer;
     end
   endtask
 
-  // A durable barrier whose commit was not programmed when the media fault came must complete
-  // with MEDIA_ERROR, also when a mode command clears the fault before its cover is staged.
-  task automatic fault_mode_pending();
+  // A barrier in the tracker at a media fault must complete with MEDIA_ERROR, also when a mode
+  // command clears the fault before its cover is staged. The barrier is a durable one bound to a
+  // commit that was not programmed, a durable one with no commit yet, or a lazy one.
+  typedef enum int {
+    PendingBound,
+    PendingUnbound,
+    PendingLazy
+  } pending_kind_e;
+
+  task automatic fault_mode_pending(input pending_kind_e kind);
     int barrier_tag;
+    int modes_before;
     int unsigned waited;
+    bit committed;
     program_cycles = 3000;
+
+    // a window far beyond the run keeps the commit back while appends wait
+    if (kind == PendingUnbound) begin
+      post_mode(3'd1, 16'd256, 32'd65536, 16'd4);
+      wait_drained(100000);
+    end
     hold_staged = 1;
 
     post_append(500, 4'd1);
     barrier_tag = next_tag;
-    post(OpDurable);
-    wait (stream.size() != 0 && stream[$].rec.rtype == RecEob);
-    repeat (50) @(negedge clk);
-    if (prog_pos == seq_pos) begin
-      $display("ERROR: the commit stripe was programmed before the fault");
-      errors++;
-    end
+    post((kind == PendingLazy) ? OpLazy : OpDurable);
+    case (kind)
+      PendingBound: begin
+        wait (stream.size() != 0 && stream[$].rec.rtype == RecEob);
+        repeat (50) @(negedge clk);
+        if (prog_pos == seq_pos) begin
+          $display("ERROR: the commit stripe was programmed before the fault");
+          errors++;
+        end
+      end
+      PendingUnbound: begin
+        for (int i = 0; i < 40; i++) post_append(100, 4'd2);
+        wait (u_tracker.in_flight_q != 0);
+        repeat (4) @(negedge clk);
+        foreach (stream[i]) begin
+          if (stream[i].rec.rtype == RecCommit) committed = 1;
+        end
+        if (u_tracker.pending_mask == '0 || committed) begin
+          $display("ERROR: the durable barrier has a commit before the fault");
+          errors++;
+        end
+      end
+      default: begin
+        wait (u_tracker.in_flight_q != 0);
+        repeat (20) @(negedge clk);
+      end
+    endcase
 
     fault_start = 1'b1;
     @(negedge clk);
     fault_start = 1'b0;
+    modes_before = mode_marks.size();
     post_mode(3'd1, 16'd256, 32'd0, 16'd5);
     waited = 0;
-    while (mode_marks.size() == 0 && waited < 20000) begin
+    while (mode_marks.size() == modes_before && waited < 20000) begin
       @(negedge clk);
       waited++;
     end
     repeat (20) @(negedge clk);
-    $display("mode accepted %0d, media fault %0d, barrier completions %0d, tracker in flight %0d",
-             mode_marks.size(), media_fault, barrier_done.size(), u_tracker.in_flight_q);
-    if (mode_marks.size() == 0 || media_fault || barrier_done.size() != 0) begin
-      $display("ERROR: the case is not reached, the mode must clear the fault with the barrier held");
+    $display("%s: mode accepted %0d, media fault %0d, barrier completions %0d, in tracker %0d",
+             kind.name(), mode_marks.size() - modes_before, media_fault, barrier_done.size(),
+             u_tracker.in_flight_q);
+    if (mode_marks.size() == modes_before || media_fault || barrier_done.size() != 0) begin
+      $display("ERROR: case not reached, the mode must clear the fault with the barrier held");
       errors++;
     end
 
@@ -1045,15 +1082,15 @@ module tb_rfdr_sequencer;
       waited++;
     end
     if (barrier_done.size() == 0) begin
-      $display("ERROR: the durable barrier never completed");
+      $display("ERROR: the barrier never completed");
       errors++;
     end else begin
-      $display("durable barrier %0d completed with status %0d, cover %0d", barrier_done[0].cpl.tag,
-               barrier_done[0].cpl.status, barrier_done[0].cpl.result);
+      $display("%s: barrier %0d completed with status %0d, cover %0d", kind.name(),
+               barrier_done[0].cpl.tag, barrier_done[0].cpl.status, barrier_done[0].cpl.result);
       if (int'(barrier_done[0].cpl.tag) != barrier_tag ||
           barrier_done[0].cpl.status != StsMediaError) begin
-        $display("ERROR: durable barrier %0d pending at the media fault completed with status %0d, expected MEDIA_ERROR",
-                 barrier_done[0].cpl.tag, barrier_done[0].cpl.status);
+        $display("ERROR: barrier %0d pending at the media fault completed with status %0d, %s",
+                 barrier_done[0].cpl.tag, barrier_done[0].cpl.status, "expected MEDIA_ERROR");
         errors++;
       end
     end
@@ -1224,7 +1261,11 @@ module tb_rfdr_sequencer;
 
     if ($test$plusargs("fault_mode")) begin
       phase = "mode in media fault";
-      fault_mode_pending();
+      fault_mode_pending(PendingBound);
+      run_reset();
+      fault_mode_pending(PendingUnbound);
+      run_reset();
+      fault_mode_pending(PendingLazy);
     end else if ($test$plusargs("placement")) begin
       phase = "short end";
       place_short_end();

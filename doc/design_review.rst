@@ -72,7 +72,8 @@ second reading of the plan added the cases at the end of the table.
      - ``top_media_fault_*``, ``top_media_fault_early``,
        ``top_spare_exhausted``, ``top_l2_media_fault``,
        ``stripe_writer_faults*``, ``stripe_writer_spare_pool*``,
-       ``stripe_writer_fault_mode*``
+       ``stripe_writer_fault_mode*``, ``sequencer_fault_mode_pending`` and
+       ``top_fault_mode_held`` (barriers held across the mode command)
    * - A single header bit flip fails the whole unit's CRC, becomes a
        dropped-unit gap and loses every acknowledged record after it.
      - high

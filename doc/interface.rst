@@ -860,7 +860,10 @@ Error cases
      - Media fault: every pending and new barrier and every new append
        completes with MEDIA_ERROR, staged bytes are dropped, the log counts
        as quiesced, MEDIA_FAULT raised. The next mode command clears it and
-       starts a new generation.
+       starts a new generation. A barrier that was in flight in any cycle of
+       the fault completes with MEDIA_ERROR even when the mode command has
+       cleared the fault first, whether it is lazy or durable and whether or
+       not a commit was placed for it.
    * - log full
      - Programs stall, LOG_FULL. Logging resumes after a checkpoint write
        lets the next segment be erased.

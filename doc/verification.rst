@@ -253,6 +253,12 @@ Features and cases
    * - a mode command in media fault while records sequenced before the
        fault may still be framed
      - ``top_media_fault_early``, ``stripe_writer_fault_mode*``
+   * - a barrier in flight at a media fault whose cover's append completion
+       is held by a full completion ring until after a mode command has
+       cleared the fault (a durable barrier with its commit placed, one
+       with no commit yet, and a lazy one)
+     - ``sequencer_fault_mode_pending`` (all three), ``top_fault_mode_held``
+       (the first, at the top level)
    * - bad-block table exhausted by repeated program fails in one lane,
        the table saved over APB and loaded before the scan (with eight
        entries and 16 spares per lane the table runs out before the spare
@@ -537,7 +543,8 @@ Formal
 
 ``make formal`` runs SymbiYosys on the sequencer (no LSN issued twice or
 skipped, commit and end-of-burst placement, admission), the barrier tracker
-(issue order, no completion before its commit is programmed), the stripe
+(issue order, no completion before its commit is programmed, MEDIA_ERROR for a
+barrier in flight in any cycle of a media fault), the stripe
 writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
 beats, no stall while staging and the lanes are ready, nothing left of a
 withdrawn pass), the completion ring

@@ -61,6 +61,8 @@ module tb_rfdr_scanner;
   int unsigned rsp_latency_min;
   int unsigned rsp_latency_max;
   bit wr_err_inject;
+  bit wr_err_late;
+  int unsigned late_errors;
 
   // the media and the model that predicts the scan
   rfdr_ref_geometry geometry;
@@ -233,6 +235,8 @@ module tb_rfdr_scanner;
   int wq_beats[$];
   int beat_index;
   longint unsigned rsp_due[$];
+  longint unsigned rsp_addr[$];
+  bit report_started;
   int protocol_errors;
 
   always @(posedge clk or negedge rst_n) begin
@@ -240,6 +244,8 @@ module tb_rfdr_scanner;
       wq_addr.delete();
       wq_beats.delete();
       rsp_due.delete();
+      rsp_addr.delete();
+      report_started = 0;
       beat_index = 0;
       wr_cmd_ready <= 1'b0;
       wr_beat_ready <= 1'b0;
@@ -264,16 +270,23 @@ module tb_rfdr_scanner;
         beat_index++;
         if (beat_index == wq_beats[0]) begin
           beat_index = 0;
+          rsp_addr.push_back(wq_addr[0]);
           void'(wq_addr.pop_front());
           void'(wq_beats.pop_front());
           rsp_due.push_back(cycle + $urandom_range(rsp_latency_min, rsp_latency_max));
         end
       end
+      // with wr_err_late, replay writes answered once the result block has begun fail
+      if (u_dut.report_write) report_started = 1;
       wr_rsp_valid <= 1'b0;
       if ((rsp_due.size() != 0) && (cycle >= rsp_due[0])) begin
+        bit late;
+        late = wr_err_late && report_started && (rsp_addr[0] >= longint'(Dest));
+        if (late) late_errors++;
         void'(rsp_due.pop_front());
+        void'(rsp_addr.pop_front());
         wr_rsp_valid <= 1'b1;
-        wr_rsp.err   <= wr_err_inject;
+        wr_rsp.err   <= wr_err_inject || late;
       end
       wr_cmd_ready  <= ($urandom_range(0, 99) < wr_ready_pct);
       wr_beat_ready <= ($urandom_range(0, 99) < wr_ready_pct) && (wq_addr.size() != 0);
@@ -418,6 +431,8 @@ module tb_rfdr_scanner;
     fail_page.delete();
     protocol_errors = 0;
     wr_err_inject = 0;
+    wr_err_late = 0;
+    late_errors = 0;
     other_pct = 10;
     wr_ready_pct = 85;
     rsp_latency_min = 10;
@@ -492,6 +507,12 @@ module tb_rfdr_scanner;
     if ($value$plusargs("skip=%s", skip) && (skip == name)) return 1'b0;
     if (!$value$plusargs("only=%s", only)) return 1'b1;
     return only == name;
+  endfunction
+
+  // a test that runs only when it is named with +only
+  function automatic bit want_named(string name);
+    string only;
+    return $value$plusargs("only=%s", only) && (only == name);
   endfunction
 
   int unsigned seed;
@@ -1006,6 +1027,50 @@ module tb_rfdr_scanner;
           endcase
         end
         scan_and_check($sformatf("random_faults_%0d", round), 180, 0, 5);
+      end
+    end
+
+    // A replay write that fails after the result block has begun, so the completion reports
+    // WRITE_ERROR and result word 0 must give the same status. The log ends at a stale stripe,
+    // which needs no further read once the slow host writes have drained the parser.
+    if (want_named("write_error_late")) begin
+      reset_env();
+      wr_ready_pct = 10;
+      wr_err_late = 1;
+      old = new_log(60, 0, 10, 4, 1, 32'h0A00_0000);
+      fill_log(old, 6, 3000, 6);
+      old.write(image);
+      b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
+      fill_log(b, 6, 3000, 50);
+      for (int s = 0; s < b.stripes.size(); s++) if (s != 2) write_stripe(b, s);
+      scan_and_check("write_error_late", 60, 0, 11, StsWriteError);
+      if (late_errors == 0) begin
+        $display("write_error_late: no replay write was answered after the result block began");
+        errors++;
+      end else begin
+        $display("write_error_late: %0d replay writes answered with an error after it began",
+                 late_errors);
+      end
+    end
+
+    // a stale stripe whose lane 0 holds an older lap written with fewer lanes than the stripe
+    // before it: the lane count is lane 0's, so the stripe is stale and the log ends there
+    if (want_named("stale_fewer_lanes")) begin
+      for (int old_lanes = 1; old_lanes <= 2; old_lanes++) begin
+        string name;
+        name = $sformatf("stale_fewer_lanes_%0d", old_lanes);
+        reset_env();
+        old = new_log(60, 0, 10, old_lanes, 1, 32'h0A00_0000);
+        fill_log(old, 6, 3000, 6);
+        old.write(image);
+        b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
+        fill_log(b, 6, 3000, 50);
+        if (old.stripes[2].page != b.stripes[2].page) begin
+          $display("%s: the older lap has no stripe at page %0d", name, b.stripes[2].page);
+          errors++;
+        end
+        for (int s = 0; s < b.stripes.size(); s++) if (s != 2) write_stripe(b, s);
+        scan_and_check(name, 60, 0, 11);
       end
     end
 

@@ -50,6 +50,7 @@ module rfdr_scanner
   typedef enum logic [2:0] {
     ScIdle,
     ScRun,
+    ScSettle,
     ScReport,
     ScDrain,
     ScComplete
@@ -195,7 +196,12 @@ module rfdr_scanner
           end
         end
         ScRun: begin
-          if (ctrl_done) state_q <= ScReport;
+          if (ctrl_done) state_q <= ScSettle;
+        end
+        // Every replay write response is in before the result block starts, because the report
+        // takes the status into word 0 when it loads that beat.
+        ScSettle: begin
+          if ((outstanding_q == '0) && !wr_rsp_valid_i) state_q <= ScReport;
         end
         ScReport: begin
           state_q <= ScDrain;

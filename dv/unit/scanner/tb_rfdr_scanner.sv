@@ -236,7 +236,7 @@ module tb_rfdr_scanner;
   int beat_index;
   longint unsigned rsp_due[$];
   longint unsigned rsp_addr[$];
-  bit report_started;
+  bit replay_ended;
   int protocol_errors;
 
   always @(posedge clk or negedge rst_n) begin
@@ -245,7 +245,7 @@ module tb_rfdr_scanner;
       wq_beats.delete();
       rsp_due.delete();
       rsp_addr.delete();
-      report_started = 0;
+      replay_ended = 0;
       beat_index = 0;
       wr_cmd_ready <= 1'b0;
       wr_beat_ready <= 1'b0;
@@ -276,12 +276,13 @@ module tb_rfdr_scanner;
           rsp_due.push_back(cycle + $urandom_range(rsp_latency_min, rsp_latency_max));
         end
       end
-      // with wr_err_late, replay writes answered once the result block has begun fail
-      if (u_dut.report_write) report_started = 1;
+      // With wr_err_late, replay writes answered after the scan controller is done fail. It is
+      // done once the parser has handed over its last write, and the result block is not yet due.
+      if (u_dut.ctrl_done) replay_ended = 1;
       wr_rsp_valid <= 1'b0;
       if ((rsp_due.size() != 0) && (cycle >= rsp_due[0])) begin
         bit late;
-        late = wr_err_late && report_started && (rsp_addr[0] >= longint'(Dest));
+        late = wr_err_late && replay_ended && (rsp_addr[0] >= longint'(Dest));
         if (late) late_errors++;
         void'(rsp_due.pop_front());
         void'(rsp_addr.pop_front());
@@ -1030,9 +1031,10 @@ module tb_rfdr_scanner;
       end
     end
 
-    // A replay write that fails after the result block has begun, so the completion reports
-    // WRITE_ERROR and result word 0 must give the same status. The log ends at a stale stripe,
-    // which needs no further read once the slow host writes have drained the parser.
+    // A replay write that fails after the parser has handed over its last write, so the
+    // completion reports WRITE_ERROR and result word 0 must give the same status. The log ends at
+    // a stale stripe, which needs no further read once the slow host writes have drained the
+    // parser.
     if (want_named("write_error_late")) begin
       reset_env();
       wr_ready_pct = 10;
@@ -1045,10 +1047,10 @@ module tb_rfdr_scanner;
       for (int s = 0; s < b.stripes.size(); s++) if (s != 2) write_stripe(b, s);
       scan_and_check("write_error_late", 60, 0, 11, StsWriteError);
       if (late_errors == 0) begin
-        $display("write_error_late: no replay write was answered after the result block began");
+        $display("write_error_late: no replay write was answered after the parser was done");
         errors++;
       end else begin
-        $display("write_error_late: %0d replay writes answered with an error after it began",
+        $display("write_error_late: %0d replay writes answered with an error after it was done",
                  late_errors);
       end
     end

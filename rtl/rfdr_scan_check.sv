@@ -77,12 +77,22 @@ module rfdr_scan_check
 
   // stripe analysis
   logic                       has_ref;
-
+  logic                       use_first;
+  logic        [         1:0] slot_n_m1;
+  logic                       slot_gen;
+  logic                       slot_adopt;
 
   // the reference unit's crc and lane are checked per lane, not here
   /* verilator lint_off UNUSEDSIGNAL */
   trl_fields_t                ref_fields;
+  trl_fields_t                first_fields_q;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // lane 0 as first read
+  logic        [         1:0] first_n_m1_q;
+  logic                       first_gen_q;
+  logic                       first_adopt_q;
+  epoch_t                     first_target_q;
 
   logic        [         1:0] n_m1;
   logic                       gen;
@@ -139,11 +149,20 @@ module rfdr_scan_check
   always_comb begin
     // lane 0 gives the lane count when its trailer decodes at the position, in any epoch
     has_ref    = t_dec_q[0] && t_pos_q[0];
-    ref_fields = tf_q[0];
-    n_m1 = has_ref ? ref_fields.lane_count_m1 : default_lanes_m1_i;
-    gen = has_ref && ref_fields.flags.gen_start;
-    adopt = gen && (!last_valid_i || (ref_fields.prev_last_lsn == last_lsn_i));
-    target_epoch = adopt ? ref_fields.epoch : epoch_i;
+    slot_n_m1  = has_ref ? tf_q[0].lane_count_m1 : default_lanes_m1_i;
+    slot_gen   = has_ref && tf_q[0].flags.gen_start;
+    slot_adopt = slot_gen && (!last_valid_i || (tf_q[0].prev_last_lsn == last_lsn_i));
+
+    // Lane 0 keeps the unit of its first read, and so its lane count, when no spare of its own
+    // is taken. Its slot then holds the last spare read, so the first read's checks are used, and
+    // also while a spare whose trailer is not at the position is being probed.
+    use_first = ((probe_q[0] == PrFinal) && !fin_ok_q[0]) ||
+        ((probe_q[0] inside {PrSpare0, PrSpare1}) && !has_ref);
+    ref_fields = use_first ? first_fields_q : tf_q[0];
+    n_m1 = use_first ? first_n_m1_q : slot_n_m1;
+    gen = use_first ? first_gen_q : slot_gen;
+    adopt = use_first ? first_adopt_q : slot_adopt;
+    target_epoch = use_first ? first_target_q : (slot_adopt ? tf_q[0].epoch : epoch_i);
     capacity = 16'(UnitBodyBytes) * ({14'd0, n_m1} + 16'd1);
     for (int l = 0; l < MaxLanes; l++) begin
       active[l] = (l < Lanes) && (2'(l) <= n_m1);
@@ -278,8 +297,8 @@ module rfdr_scan_check
               push_cmd_q[l].slot         <= slot_i;
               push_cmd_q[l].cmd.page     <= slot_page_i;
               push_cmd_q[l].cmd.physical <= 1'b1;
-              // a lane outside the lane count keeps its verdict, because the count drops while lane 0
-              // itself is being probed
+              // a lane outside the lane count keeps its verdict, because the count changes while
+              // lane 0 itself is being probed
               if (active[l] && (probe_q[l] == PrNone)) begin
                 orig_ok_q[l]     <= cur_ok_q[l];
                 orig_stale_q[l]  <= cur_stale_q[l];
@@ -367,6 +386,16 @@ module rfdr_scan_check
   always_ff @(posedge clk_i) begin
     if (line_valid_q) begin
       tf_q[raw_lane_q] <= raw_fields;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if ((state_q == ChClass) && !(gen && !parser_ok_q) && (probe_q[0] == PrNone)) begin
+      first_n_m1_q   <= n_m1;
+      first_gen_q    <= gen;
+      first_adopt_q  <= adopt;
+      first_target_q <= target_epoch;
+      first_fields_q <= tf_q[0];
     end
   end
 

@@ -1076,6 +1076,36 @@ module tb_rfdr_scanner;
       end
     end
 
+    // Lane 0 of a four-lane log was remapped at 60/2 to its first spare, unsaved, and its own
+    // block still holds an older lap written with two lanes. The spare's unit gives the lane count,
+    // so lane 1 must be judged against four lanes, not the two of the unit first read.
+    if (want_named("spare_lane_count")) begin
+      rfdr_ref_scanner probe;
+      rfdr_ref_scan_result expected;
+      reset_env();
+      old = new_log(60, 0, 10, 2, 1, 32'h0A00_0000);
+      fill_log(old, 6, 3000, 6);
+      old.write(image);
+      b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
+      fill_log(b, 6, 3000, 50);
+      b.write(image);
+      for (int s = 2; s < b.stripes.size(); s++) begin
+        if (b.stripes[s].block != 60) continue;
+        image.write_page(0, SpareBase, b.stripes[s].page, b.stripes[s].unit(0));
+        if (b.stripes[s].page < old.stripes.size())
+          image.write_page(0, 60, b.stripes[s].page, old.stripes[b.stripes[s].page].unit(0));
+        else image.erase_page(0, 60, b.stripes[s].page);
+      end
+      probe = new(geometry, image);
+      expected = probe.run(60, 0, 11);
+      if (expected.entries.size() != 0) begin
+        $display("spare_lane_count: the model lists %0d gaps, the spare was not taken",
+                 expected.entries.size());
+        errors++;
+      end
+      scan_and_check("spare_lane_count", 60, 0, 11);
+    end
+
     // scan rate: a clean four-lane 2 MiB log, no host backpressure, 200 cycles of host latency
     if (want("scan_rate")) begin
       real mbps;

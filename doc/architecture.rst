@@ -552,7 +552,9 @@ probe never waits behind reads that a log end would discard. A clean log
 still costs up to six probe reads per lane at its end (the erased stripe,
 the next stripe and page 0 of the next segment). The gap list is kept in a
 256 x 32 two-port macro, three words an entry, with the closed flags in
-flops. It is written once per gap and read once at the end.
+flops. It is written once per gap and read once at the end. The result block
+is started only once every replay write has its response, so that its status
+word includes a write error answered late.
 
 Budgets
 -------

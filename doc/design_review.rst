@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row gives a case that failed on the plan, its
 severity, the fix now in the design, and the test or run that covers it. A
-second reading of the plan added the cases at the end of the table.
+second reading of the plan added the cases after it, and a review of the
+scanner RTL added the last two rows.
 
 .. list-table::
    :header-rows: 1
@@ -175,3 +176,19 @@ second reading of the plan added the cases at the end of the table.
      - Each client has its own splitter, and the write address goes to a
        client with room.
      - ``replay_dma*`` (scan responses held while completions go on)
+   * - A replay write answered with an error after the result block has
+       begun reaches the completion as WRITE_ERROR, while result word 0
+       still reads OK.
+     - medium
+     - The scanner starts the result block only once every replay write has
+       its response.
+     - ``scanner_write_error_late``
+   * - A stale stripe whose lane 0 holds an older lap with fewer lanes than
+       the stripe before it is taken as lost after lane 0's spare probes
+       fail, because the lane count then comes from the erased spare.
+     - medium
+     - The trailer check keeps the lane count and epoch of lane 0's first
+       read unless a spare is taken for lane 0.
+     - ``scanner_stale_fewer_lanes``; a spare taken for lane 0 with another
+       lane count is still open (``scanner_spare_lane_count``, a listed
+       known issue)

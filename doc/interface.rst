@@ -972,7 +972,8 @@ When a unit does not continue the log, or its body CRC fails, the scanner
 reads the same page of the lane's next unused spare blocks in the order the
 block would take them, up to two, and uses the first whose unit continues the
 log and passes its body CRC. This finds remaps made just before a power cut
-that firmware had not saved.
+that firmware had not saved. A spare used for lane 0 gives the stripe's lane
+count, and a spare that is not used does not.
 
 .. list-table::
    :header-rows: 1
@@ -1016,8 +1017,10 @@ marked closed, because no LSN is missing, and recovery resumes. Otherwise the
 log ends there. It also ends at a stale stripe, without a probe, or after one
 lap of the ring.
 
-At the end the scanner writes the result block and the gap list to the result
-address and then posts its completion.
+At the end, once every replay write has its response, the scanner writes the
+result block and the gap list to the result address and then posts its
+completion. A write error on the result block or the gap list itself is
+reported in the completion only.
 
 .. list-table::
    :header-rows: 1

@@ -401,6 +401,12 @@ Features and cases
        survived a wrong body, a stale lane whose probes find nothing, no gap
        offered between reset and the first scan
      - ``scanner``, ``scanner_s2``, ``scanner_s3``, ``scanner_spare_alone``
+   * - a replay write answered with an error after the parser's last write,
+       a stale stripe whose lane 0 holds an older lap with fewer lanes, and
+       lane 0 taken from a spare with another lane count than its first read
+       (a listed known issue)
+     - ``scanner_write_error_late``, ``scanner_stale_fewer_lanes``,
+       ``scanner_spare_lane_count``
    * - FIFO, skid buffer and RAM wrappers, also against the PDK's macro
        models
      - ``common_*``

@@ -148,9 +148,9 @@ module rfdr_scan_check
   // reference unit and per-lane checks
   always_comb begin
     // lane 0 gives the lane count when its trailer decodes at the position, in any epoch
-    has_ref    = t_dec_q[0] && t_pos_q[0];
-    slot_n_m1  = has_ref ? tf_q[0].lane_count_m1 : default_lanes_m1_i;
-    slot_gen   = has_ref && tf_q[0].flags.gen_start;
+    has_ref = t_dec_q[0] && t_pos_q[0];
+    slot_n_m1 = has_ref ? tf_q[0].lane_count_m1 : default_lanes_m1_i;
+    slot_gen = has_ref && tf_q[0].flags.gen_start;
     slot_adopt = slot_gen && (!last_valid_i || (tf_q[0].prev_last_lsn == last_lsn_i));
 
     // Lane 0 keeps the unit of its first read, and so its lane count, when no spare of its own

@@ -153,9 +153,9 @@ module rfdr_scan_check
     slot_gen = has_ref && tf_q[0].flags.gen_start;
     slot_adopt = slot_gen && (!last_valid_i || (tf_q[0].prev_last_lsn == last_lsn_i));
 
-    // Lane 0 keeps the unit of its first read, and so its lane count, when no spare of its own
-    // is taken. Its slot then holds the last spare read, so the first read's checks are used, and
-    // also while a spare whose trailer is not at the position is being probed.
+    // Lane 0 keeps its first read when its probes find nothing, and its slot then holds the last
+    // spare read, so the reference registered from the first read is used. It is also used while
+    // a spare whose trailer is not at the position is probed.
     use_first = ((probe_q[0] == PrFinal) && !fin_ok_q[0]) ||
         ((probe_q[0] inside {PrSpare0, PrSpare1}) && !has_ref);
     ref_fields = use_first ? first_fields_q : tf_q[0];

@@ -940,6 +940,13 @@ proof did not catch them: its prove tasks kill only through their base case at
 depth 2 and ended UNKNOWN, and its cover tasks check the assertions only on
 the traces they find and ended PASS.
 
+Rows M96 and M97 were placed by hand in the scanner's wait for the replay
+responses before the result block and in the trailer check's choice of lane
+0's lane count. Each was built by hand in a copy of the tree, not by
+``make mutants``, and fails its test: ``scanner_write_error_late`` reads
+result word 0 as OK against WRITE_ERROR, and ``scanner_stale_fewer_lanes``
+lists a dropped unit at 60/2 and ends the log at 60/7.
+
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for
 them, and rows M43 and M46 are proved equivalent by their miters. A run of

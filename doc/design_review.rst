@@ -197,3 +197,19 @@ later in reviews of the RTL follow them.
        barrier tracker, sequencer and space manager reset to 1, which is
        their value with nothing in flight.
      - ``top_first_access``
+   * - A replay write answered with an error after the result block has
+       begun reaches the completion as WRITE_ERROR, while result word 0
+       still reads OK.
+     - medium
+     - The scanner starts the result block only once every replay write has
+       its response.
+     - ``scanner_write_error_late``
+   * - A stale stripe whose lane 0 holds an older lap with fewer lanes than
+       the stripe before it is taken as lost after lane 0's spare probes
+       fail, because the lane count then comes from the erased spare.
+     - medium
+     - The trailer check keeps the lane count and epoch of lane 0's first
+       read unless a spare is taken for lane 0.
+     - ``scanner_stale_fewer_lanes``; a spare taken for lane 0 with another
+       lane count is still open (``scanner_spare_lane_count``, a listed
+       known issue)

@@ -416,6 +416,12 @@ Features and cases
        survived a wrong body, a stale lane whose probes find nothing, no gap
        offered between reset and the first scan
      - ``scanner``, ``scanner_s2``, ``scanner_s3``, ``scanner_spare_alone``
+   * - a replay write answered with an error after the parser's last write,
+       a stale stripe whose lane 0 holds an older lap with fewer lanes, and
+       lane 0 taken from a spare with another lane count than its first read
+       (a listed known issue)
+     - ``scanner_write_error_late``, ``scanner_stale_fewer_lanes``,
+       ``scanner_spare_lane_count``
    * - FIFO, skid buffer and RAM wrappers, also against the PDK's macro
        models
      - ``common_*``
@@ -965,6 +971,16 @@ the traces they find and ended PASS.
 Row M96 was placed by hand in the space manager's hold of an allocation
 after a firmware table write, and ``space_mgr_bbt_race`` fails with it on the
 manager's own assertion that an allocation takes the lowest unused spare.
+Row M97 puts back the register file's old reset value of the quiesced flag,
+and ``top_first_access`` fails with it. Row M98 keeps the barrier tracker's
+fault flags from being set, and ``sequencer_fault_mode_pending`` fails with it.
+
+Rows M99 and M100 were placed by hand in the scanner's wait for the replay
+responses before the result block and in the trailer check's choice of lane
+0's lane count. Each was built by hand in a copy of the tree, not by
+``make mutants``, and fails its test: ``scanner_write_error_late`` reads
+result word 0 as OK against WRITE_ERROR, and ``scanner_stale_fewer_lanes``
+lists a dropped unit at 60/2 and ends the log at 60/7.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

@@ -61,6 +61,8 @@ module tb_rfdr_scanner;
   int unsigned rsp_latency_min;
   int unsigned rsp_latency_max;
   bit wr_err_inject;
+  bit wr_err_late;
+  int unsigned late_errors;
 
   // the media and the model that predicts the scan
   rfdr_ref_geometry geometry;
@@ -233,6 +235,8 @@ module tb_rfdr_scanner;
   int wq_beats[$];
   int beat_index;
   longint unsigned rsp_due[$];
+  longint unsigned rsp_addr[$];
+  bit replay_ended;
   int protocol_errors;
 
   always @(posedge clk or negedge rst_n) begin
@@ -240,6 +244,8 @@ module tb_rfdr_scanner;
       wq_addr.delete();
       wq_beats.delete();
       rsp_due.delete();
+      rsp_addr.delete();
+      replay_ended = 0;
       beat_index = 0;
       wr_cmd_ready <= 1'b0;
       wr_beat_ready <= 1'b0;
@@ -264,16 +270,24 @@ module tb_rfdr_scanner;
         beat_index++;
         if (beat_index == wq_beats[0]) begin
           beat_index = 0;
+          rsp_addr.push_back(wq_addr[0]);
           void'(wq_addr.pop_front());
           void'(wq_beats.pop_front());
           rsp_due.push_back(cycle + $urandom_range(rsp_latency_min, rsp_latency_max));
         end
       end
+      // With wr_err_late, replay writes answered after the scan controller is done fail. It is
+      // done once the parser has handed over its last write, and the result block is not yet due.
+      if (u_dut.ctrl_done) replay_ended = 1;
       wr_rsp_valid <= 1'b0;
       if ((rsp_due.size() != 0) && (cycle >= rsp_due[0])) begin
+        bit late;
+        late = wr_err_late && replay_ended && (rsp_addr[0] >= longint'(Dest));
+        if (late) late_errors++;
         void'(rsp_due.pop_front());
+        void'(rsp_addr.pop_front());
         wr_rsp_valid <= 1'b1;
-        wr_rsp.err   <= wr_err_inject;
+        wr_rsp.err   <= wr_err_inject || late;
       end
       wr_cmd_ready  <= ($urandom_range(0, 99) < wr_ready_pct);
       wr_beat_ready <= ($urandom_range(0, 99) < wr_ready_pct) && (wq_addr.size() != 0);
@@ -418,6 +432,8 @@ module tb_rfdr_scanner;
     fail_page.delete();
     protocol_errors = 0;
     wr_err_inject = 0;
+    wr_err_late = 0;
+    late_errors = 0;
     other_pct = 10;
     wr_ready_pct = 85;
     rsp_latency_min = 10;
@@ -492,6 +508,12 @@ module tb_rfdr_scanner;
     if ($value$plusargs("skip=%s", skip) && (skip == name)) return 1'b0;
     if (!$value$plusargs("only=%s", only)) return 1'b1;
     return only == name;
+  endfunction
+
+  // a test that runs only when it is named with +only
+  function automatic bit want_named(string name);
+    string only;
+    return $value$plusargs("only=%s", only) && (only == name);
   endfunction
 
   int unsigned seed;
@@ -1007,6 +1029,81 @@ module tb_rfdr_scanner;
         end
         scan_and_check($sformatf("random_faults_%0d", round), 180, 0, 5);
       end
+    end
+
+    // A replay write that fails after the parser has handed over its last write, so the
+    // completion reports WRITE_ERROR and result word 0 must give the same status. The log ends at
+    // a stale stripe, which needs no further read once the slow host writes have drained the
+    // parser.
+    if (want_named("write_error_late")) begin
+      reset_env();
+      wr_ready_pct = 10;
+      wr_err_late = 1;
+      old = new_log(60, 0, 10, 4, 1, 32'h0A00_0000);
+      fill_log(old, 6, 3000, 6);
+      old.write(image);
+      b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
+      fill_log(b, 6, 3000, 50);
+      for (int s = 0; s < b.stripes.size(); s++) if (s != 2) write_stripe(b, s);
+      scan_and_check("write_error_late", 60, 0, 11, StsWriteError);
+      if (late_errors == 0) begin
+        $display("write_error_late: no replay write was answered after the parser was done");
+        errors++;
+      end else begin
+        $display("write_error_late: %0d replay writes answered with an error after it was done",
+                 late_errors);
+      end
+    end
+
+    // a stale stripe whose lane 0 holds an older lap written with fewer lanes than the stripe
+    // before it: the lane count is lane 0's, so the stripe is stale and the log ends there
+    if (want_named("stale_fewer_lanes")) begin
+      for (int old_lanes = 1; old_lanes <= 2; old_lanes++) begin
+        string name;
+        name = $sformatf("stale_fewer_lanes_%0d", old_lanes);
+        reset_env();
+        old = new_log(60, 0, 10, old_lanes, 1, 32'h0A00_0000);
+        fill_log(old, 6, 3000, 6);
+        old.write(image);
+        b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
+        fill_log(b, 6, 3000, 50);
+        if (old.stripes[2].page != b.stripes[2].page) begin
+          $display("%s: the older lap has no stripe at page %0d", name, b.stripes[2].page);
+          errors++;
+        end
+        for (int s = 0; s < b.stripes.size(); s++) if (s != 2) write_stripe(b, s);
+        scan_and_check(name, 60, 0, 11);
+      end
+    end
+
+    // Lane 0 of a four-lane log was remapped at 60/2 to its first spare, unsaved, and its own
+    // block still holds an older lap written with two lanes. The spare's unit gives the lane count,
+    // so lane 1 must be judged against four lanes, not the two of the unit first read.
+    if (want_named("spare_lane_count")) begin
+      rfdr_ref_scanner probe;
+      rfdr_ref_scan_result expected;
+      reset_env();
+      old = new_log(60, 0, 10, 2, 1, 32'h0A00_0000);
+      fill_log(old, 6, 3000, 6);
+      old.write(image);
+      b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
+      fill_log(b, 6, 3000, 50);
+      b.write(image);
+      for (int s = 2; s < b.stripes.size(); s++) begin
+        if (b.stripes[s].block != 60) continue;
+        image.write_page(0, SpareBase, b.stripes[s].page, b.stripes[s].unit(0));
+        if (b.stripes[s].page < old.stripes.size())
+          image.write_page(0, 60, b.stripes[s].page, old.stripes[b.stripes[s].page].unit(0));
+        else image.erase_page(0, 60, b.stripes[s].page);
+      end
+      probe = new(geometry, image);
+      expected = probe.run(60, 0, 11);
+      if (expected.entries.size() != 0) begin
+        $display("spare_lane_count: the model lists %0d gaps, the spare was not taken",
+                 expected.entries.size());
+        errors++;
+      end
+      scan_and_check("spare_lane_count", 60, 0, 11);
     end
 
     // scan rate: a clean four-lane 2 MiB log, no host backpressure, 200 cycles of host latency

@@ -150,9 +150,11 @@ Append path
 -----------
 
 The rings fetch up to eight descriptors in one burst and queue them for the
-sequencer. The batch size is decided over two cycles: the room up to the tail
-and to the ring end is registered first, and the free slots are applied in the
-next cycle, so a batch is issued at most every other cycle. The doorbells and
+sequencer. The batch size is decided over two cycles: the room up to the tail,
+the ring end and the 4 KiB page end is registered first, and the free slots
+are applied in the next cycle, so a batch is issued at most every other cycle.
+The page room is taken from address bits [11:5] alone, so a batch never needs
+the fetch DMA to split it. The doorbells and
 ring masks are registered on entry, and a new ring base or size comes with a
 restart flag from the register file, so no ring compares its geometry. The
 eight slots

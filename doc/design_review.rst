@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row gives a case that failed on the plan, its
 severity, the fix now in the design, and the test or run that covers it. A
-second reading of the plan added the cases at the end of the table.
+second reading of the plan and a review of the RTL added the cases at the end
+of the table.
 
 .. list-table::
    :header-rows: 1
@@ -175,3 +176,10 @@ second reading of the plan added the cases at the end of the table.
      - Each client has its own splitter, and the write address goes to a
        client with room.
      - ``replay_dma*`` (scan responses held while completions go on)
+   * - A descriptor batch that starts fewer than eight entries before a 4 KiB
+       boundary is read in one burst across it (SQ_BASE 0x1000_0F80, SQ_SIZE
+       5), which the AXI protocol forbids.
+     - high
+     - A batch also ends at the page end, whose room the rings take from
+       address bits [11:5], so a descriptor read never needs a split.
+     - ``top_desc_batch_page``, ``rings_page_*``, ``make formal`` (rings)

@@ -425,6 +425,10 @@ index``. Word 0 holds the opcode in bits [7:0], the identifier byte in bits
 [15:8] and a 16-bit tag in bits [31:16]. The tag is returned in the
 completion, so that ``fdr_barrier`` can return it to its caller.
 
+Descriptors are read in batches of up to eight, each in one burst. A batch
+ends at the doorbell, at the end of the ring and at a 4 KiB boundary, so
+SQ_BASE needs no alignment beyond 32 bytes.
+
 .. list-table::
    :header-rows: 1
 

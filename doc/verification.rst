@@ -391,6 +391,9 @@ Features and cases
    * - ring fetch in batches, completion writes with the phase bit,
        round-robin service of the completion sources
      - ``rings_traffic*``
+   * - descriptor reads of rings of 4, 32, 256 and 32,768 entries placed
+       across 4 KiB pages, each read checked to stay in its page
+     - ``rings_page_*``, ``top_desc_batch_page``
    * - segment ring, erase-ahead, checkpoint, bad-block table, generation
        placement
      - ``space_mgr_ring*``
@@ -540,9 +543,9 @@ skipped, commit and end-of-burst placement, admission), the barrier tracker
 (issue order, no completion before its commit is programmed), the stripe
 writer's dealer (byte k to lane k mod N, pad bytes, every lane sends G
 beats, no stall while staging and the lanes are ready, nothing left of a
-withdrawn pass), the completion ring
-of the rings (no unconsumed entry overwritten, phase bit, completion order)
-and the space manager (erase, program, bad-block, checkpoint segment and
+withdrawn pass), the rings (no unconsumed completion entry overwritten, phase
+bit, completion order, descriptor reads inside a 4 KiB page) and the space
+manager (erase, program, bad-block, checkpoint segment and
 epoch rules). The sequencer and
 barrier tracker properties are also written as concurrent SVA in the units.
 The sequencer and barrier tracker harnesses assert reset in the first cycle
@@ -578,7 +581,9 @@ CQ_BASE, CQ_SIZE and CQ_HEAD are written at most every other cycle, and the
 restart flag is raised in the cycle after a new base or size. Software moves
 CQ_HEAD only over entries whose second beat has been taken, and the four
 sources hold each offer until it is accepted. Reset and a ring move may come
-in any cycle. The submission ring is tied off. The proof shows three
+in any cycle. SQ_BASE and SQ_SIZE restart the submission ring in the same way,
+while SQ_TAIL, CTRL.ENABLE and the descriptor read ready are free in every
+cycle, and no descriptor beats are returned. The proof shows four
 properties. No entry is written while the ring already holds 2^n - 1
 unconsumed entries, so an entry that software has not consumed is never
 overwritten. Entry i after a reset or a ring move is written at
@@ -587,7 +592,10 @@ inverted on each later one. Completions are written in the order the rings accep
 unchanged and each once, which is checked on one completion chosen freely at
 its acceptance. The rings owe no more than acceptance order, because a
 barrier's completion is offered only after the completions of the appends it
-covers have been accepted (microarchitecture, Stream positions). The prove
+covers have been accepted (microarchitecture, Stream positions). Every
+descriptor read is 1 to 8 entries at an 8-byte aligned address and ends inside
+the 4 KiB page it starts in, which are the requests the fetch DMA proof
+assumes. The prove
 task takes every ring size that CQ_SIZE allows (1 to 32,768 entries) and is a
 complete proof by k-induction at depth 8. The cover task is bounded at 24
 cycles with rings of up to four entries. It reaches a write that leaves three
@@ -596,7 +604,8 @@ phase 0 on the second lap and phase 1 on the third, a tracked completion
 behind others, writes after a ring move and after a reset in mid-traffic, and
 a CQ_HEAD write with bits set above the ring size. It also reaches an entry of
 the old ring written after a move, and a command of the new ring issued while
-an entry of the old one is still pending.
+an entry of the old one is still pending, and a descriptor read cut at a page
+end inside the submission ring.
 
 An entry loaded before a move is still written to the old ring at its old slot
 and phase. The proof holds such entries to the acceptance order only, and the

@@ -101,6 +101,8 @@ module rfdr_rings
   desc_rd_req_t                       req_q;
   index_t                             avail;
   logic         [               16:0] to_end;
+  logic         [                6:0] page_slot;
+  logic         [                7:0] to_page;
   count_t                             want;
   count_t                             want_q;
   logic                               want_fresh_q;
@@ -199,11 +201,16 @@ module rfdr_rings
 
   // batch size over two cycles: the ring limits are registered, then the free slots are applied.
   // the registered size is stale for a cycle after the fetch index moves, so no batch is issued then
-  assign avail  = (sq_tail_q - fetch_index_q) & sq_mask_q;
-  assign to_end = {1'b0, sq_mask_q} + 17'd1 - {1'b0, fetch_index_q};
+  // a batch also ends at a 4 KiB page, because the fetch dma reads it in one burst. The page limit
+  // is applied first so that its adder runs beside the doorbell subtract
+  assign avail     = (sq_tail_q - fetch_index_q) & sq_mask_q;
+  assign to_end    = {1'b0, sq_mask_q} + 17'd1 - {1'b0, fetch_index_q};
+  assign page_slot = ring_cfg_i.sq_base[11:5] + fetch_index_q[6:0];
+  assign to_page   = 8'd128 - {1'b0, page_slot};
 
   always_comb begin
     want = count_t'(BatchMax);
+    if (to_page < 8'(want)) want = count_t'(to_page);
     if (avail < index_t'(want)) want = count_t'(avail);
     if (to_end < 17'(want)) want = count_t'(to_end);
   end
@@ -572,6 +579,8 @@ module rfdr_rings
   assert property (cq_cmd_valid_o && !cq_cmd_ready_i |=> cq_cmd_valid_o && $stable(cq_cmd_o));
   assert property (cq_beat_valid_o && !cq_beat_ready_i |=> cq_beat_valid_o && $stable(cq_beat_o));
   assert property (desc_rd_valid_o |-> desc_rd_o.count != '0 && desc_rd_o.count <= 4'(BatchMax));
+  assert property (desc_rd_valid_o |->
+                   {1'b0, desc_rd_o.addr[11:3]} + {4'd0, desc_rd_o.count, 2'd0} <= 10'd512);
   assert property (beat_fire |-> track_valid);
   assert property (stale_q <= track_count);
   assert property (used_q <= count_t'(DescSlots) && stored_q <= used_q);

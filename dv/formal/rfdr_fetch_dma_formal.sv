@@ -98,7 +98,8 @@ module rfdr_fetch_dma_formal
       .quiet_i  (dut.quiet)
   );
 
-  // clients: nonzero payloads, descriptor batches of 1 to 8 within a 4 KiB page
+  // clients: nonzero payloads, descriptor batches of 1 to 8 within a 4 KiB page, as the rings
+  // proof asserts of the rings
   always_comb begin
     if (pay_cmd_valid_i) assume (pay_cmd_i.len != '0);
     if (desc_rd_valid_i) begin

@@ -16,7 +16,14 @@ module rfdr_rings_formal
     input logic            cq_cmd_ready_i,
     input logic            cq_beat_ready_i,
     input logic            cq_rsp_valid_i,
-    input logic            track_pick_i
+    input logic            track_pick_i,
+    input logic            sq_base_write_i,
+    input logic     [31:5] sq_base_wdata_i,
+    input logic            sq_size_write_i,
+    input logic     [ 4:0] sq_size_wdata_i,
+    input logic     [15:0] sq_tail_i,
+    input logic            enable_i,
+    input logic            desc_rd_ready_i
 );
 
   localparam int unsigned Sources = 4;
@@ -49,7 +56,7 @@ module rfdr_rings_formal
       .ring_cfg_i         (ring_cfg),
       .ring_sts_o         (ring_sts),
       .desc_rd_valid_o    (desc_rd_valid),
-      .desc_rd_ready_i    (1'b0),
+      .desc_rd_ready_i    (desc_rd_ready_i),
       .desc_rd_o          (desc_rd),
       .desc_beat_valid_i  (1'b0),
       .desc_beat_ready_o  (desc_beat_ready),
@@ -143,8 +150,30 @@ module rfdr_rings_formal
     end
   end
 
+  logic [31:5] sq_base_q;
+  logic [ 4:0] sq_size_q;
+  logic        sq_restart_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_base_q    <= '0;
+      sq_size_q    <= '0;
+      sq_restart_q <= 1'b0;
+    end else begin
+      if (sq_base_write_i) sq_base_q <= sq_base_wdata_i;
+      if (sq_size_write_i) sq_size_q <= sq_size_wdata_i;
+      sq_restart_q <= (sq_base_write_i && sq_base_wdata_i != sq_base_q) ||
+          (sq_size_write_i && sq_size_wdata_i != sq_size_q);
+    end
+  end
+
   always_comb begin
     ring_cfg              = '0;
+    ring_cfg.sq_base      = {sq_base_q, 5'd0};
+    ring_cfg.sq_size_log2 = sq_size_q;
+    ring_cfg.sq_tail      = sq_tail_i;
+    ring_cfg.sq_restart   = sq_restart_q;
+    ring_cfg.enable       = enable_i;
     ring_cfg.cq_base      = {base_q, 4'd0};
     ring_cfg.cq_size_log2 = size_q;
     ring_cfg.cq_head      = head_q;
@@ -267,6 +296,7 @@ module rfdr_rings_formal
   // entries fully written
   always_comb begin
     assume (size_wdata_i <= 5'(MaxSizeLog2));
+    assume (sq_size_wdata_i <= 5'(MaxSizeLog2));
     assume (32'(base_write_i) + 32'(size_write_i) + 32'(head_write_i) <= 1);
     if (write_q) assume (!write);
     if (head_write_i) assume (consume <= landed_q - consumed_q);
@@ -327,6 +357,16 @@ module rfdr_rings_formal
           assert (cq_beat.data[62:0] == track_entry[62:0]);
         end
       end
+    end
+  end
+
+  // descriptor reads are 1 to 8 entries, 8-byte aligned and within one 4 KiB page, which the
+  // fetch dma issues as one burst. Descriptor beats are not returned here
+  always_comb begin
+    if (rst_ni && desc_rd_valid) begin
+      assert (desc_rd.count >= 4'd1 && desc_rd.count <= 4'd8);
+      assert (desc_rd.addr[2:0] == 3'b000);
+      assert (10'(desc_rd.addr[11:3]) + 10'({desc_rd.count, 2'b00}) <= 10'd512);
     end
   end
 
@@ -466,6 +506,18 @@ module rfdr_rings_formal
       cover (cmd_fire && size_q == 5'd1);
       cover (entry_done && stale_data != '0);
       cover (current_cmd && stale_q != '0);
+    end
+  end
+
+  // a read cut at a page end inside the ring
+  logic [16:0] read_end;
+
+  assign read_end = 17'((desc_rd.addr - {sq_base_q, 5'd0}) >> 5) + 17'(desc_rd.count);
+
+  always_comb begin
+    if (rst_ni && !sq_restart_q && desc_rd_valid && desc_rd_ready_i) begin
+      cover (8'(desc_rd.addr[11:5]) + 8'(desc_rd.count) == 8'd128
+             && read_end < (17'd1 << sq_size_q));
     end
   end
 

@@ -1,13 +1,11 @@
 module tb_rfdr_rings;
   import rfdr_pkg::*;
 
-  localparam int unsigned SqSizeLog2 = 4;
-  localparam int unsigned SqSize = 1 << SqSizeLog2;
   localparam int unsigned CqSizeLog2 = 3;
   localparam int unsigned CqSize = 1 << CqSizeLog2;
   localparam int unsigned Sources = 4;
   localparam int unsigned WatchdogCycles = 200000;
-  localparam addr_t SqBase = 32'h4000_1000;
+  localparam int unsigned PageBytes = 4096;
   localparam addr_t CqBase = 32'h5000_0200;
   localparam addr_t CqBaseMoved = 32'h5000_8000;
 
@@ -47,8 +45,14 @@ module tb_rfdr_rings;
   int unsigned                desc_posted;
   int unsigned                desc_seen;
   desc_t                      posted            [     $];
-  desc_t                      sq_mem            [SqSize];
+  desc_t                      sq_mem            [     ];
   int unsigned                sq_tail;
+  addr_t                      sq_base;
+  int unsigned                sq_size_log2;
+  int unsigned                sq_size;
+  int unsigned                post_group;
+  int unsigned                reads;
+  int unsigned                page_ends;
   int unsigned                error_injected;
   int unsigned                error_reported;
   logic                       error_pending;
@@ -163,10 +167,15 @@ module tb_rfdr_rings;
     if (rst_ni) begin
       if (desc_posted < desc_total && chance(
               40
-          ) && ((sq_tail + 1) % SqSize) != int'(ring_sts_o.sq_head)) begin
-        sq_mem[sq_tail] = posted[desc_posted];
-        desc_posted++;
-        sq_tail = (sq_tail + 1) % SqSize;
+          ) && ((sq_tail + 1) % sq_size) != int'(ring_sts_o.sq_head)) begin
+        int unsigned group;
+        group = (post_group > 1) ? $urandom_range(post_group, 1) : 1;
+        for (int unsigned i = 0; i < group && desc_posted < desc_total
+             && ((sq_tail + 1) % sq_size) != int'(ring_sts_o.sq_head); i++) begin
+          sq_mem[sq_tail] = posted[desc_posted];
+          desc_posted++;
+          sq_tail = (sq_tail + 1) % sq_size;
+        end
         ring_cfg_i.sq_tail <= 16'(sq_tail);
       end
       if (desc_error_o) begin
@@ -201,17 +210,32 @@ module tb_rfdr_rings;
       if (desc_rd_valid_o && desc_rd_ready_i) begin
         fetch_t request;
         int unsigned index;
+        longint unsigned first_byte;
+        longint unsigned last_byte;
         request.addr = desc_rd_o.addr;
         request.count = int'(desc_rd_o.count);
         request.due = cycle + $urandom_range(40, 3);
         request.error_beat = -1;
-        index = (desc_rd_o.addr - SqBase) / DescBytes;
-        if (desc_rd_o.addr < SqBase || index + request.count > SqSize || desc_rd_o.count == 0
-            || desc_rd_o.count > 8 || (desc_rd_o.addr - SqBase) % DescBytes != 0) begin
+        index = (desc_rd_o.addr - sq_base) / DescBytes;
+        if (desc_rd_o.addr < sq_base || index + request.count > sq_size || desc_rd_o.count == 0
+            || desc_rd_o.count > 8 || (desc_rd_o.addr - sq_base) % DescBytes != 0) begin
           fail($sformatf(
                "bad descriptor read addr 0x%08x count %0d", desc_rd_o.addr, desc_rd_o.count));
         end
-        for (int i = 0; i < int'(desc_rd_o.count); i++) request.data[i] = sq_mem[(index+i)%SqSize];
+
+        // one read is one burst, so its first and last byte share a page
+        first_byte = longint'(desc_rd_o.addr);
+        last_byte  = first_byte + longint'(desc_rd_o.count) * DescBytes - 1;
+        if (first_byte / longint'(PageBytes) != last_byte / longint'(PageBytes)) begin
+          fail($sformatf("descriptor read addr 0x%08x count %0d crosses a 4 KiB page",
+                         desc_rd_o.addr, desc_rd_o.count));
+        end
+        if ((last_byte + 1) % longint'(PageBytes) == 0 && index + request.count < sq_size) begin
+          page_ends++;
+        end
+        reads++;
+
+        for (int i = 0; i < int'(desc_rd_o.count); i++) request.data[i] = sq_mem[(index+i)%sq_size];
         if (!error_pending && error_injected < 6 && chance(6)) begin
           request.error_beat = $urandom_range(desc_rd_o.count * 4 - 1, 0);
           error_pending = 1'b1;
@@ -402,6 +426,16 @@ module tb_rfdr_rings;
     errors = 0;
     cycle = 0;
     desc_total = 400;
+    sq_base = 32'h4000_1000;
+    sq_size_log2 = 4;
+    post_group = 1;
+    void'($value$plusargs("sq_base=%h", sq_base));
+    void'($value$plusargs("sq_size_log2=%d", sq_size_log2));
+    void'($value$plusargs("post_group=%d", post_group));
+    sq_size = 1 << sq_size_log2;
+    sq_mem = new[sq_size];
+    reads = 0;
+    page_ends = 0;
     cpl_per_source = 80;
     desc_posted = 0;
     desc_seen = 0;
@@ -448,8 +482,8 @@ module tb_rfdr_rings;
     #1;
     rst_ni = 1'b1;
 
-    ring_cfg_i.sq_base = SqBase;
-    ring_cfg_i.sq_size_log2 = 5'(SqSizeLog2);
+    ring_cfg_i.sq_base = sq_base;
+    ring_cfg_i.sq_size_log2 = 5'(sq_size_log2);
     ring_cfg_i.sq_restart = 1'b1;
     ring_cfg_i.cq_base = CqBase;
     ring_cfg_i.cq_size_log2 = 5'(CqSizeLog2);
@@ -498,7 +532,13 @@ module tb_rfdr_rings;
 
     $display("%0d descriptors, %0d completions, %0d read errors, %0d consumed", desc_seen,
              writes_done, error_injected, consumed);
+    $display("%0d descriptor reads, %0d of them end at a page end inside the ring", reads,
+             page_ends);
     if (error_injected == 0) fail("no read error was injected");
+    if (sq_base / PageBytes != (sq_base + sq_size * DescBytes - 1) / PageBytes
+        && page_ends == 0) begin
+      fail("the ring spans a page end but no read ended there");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;

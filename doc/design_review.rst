@@ -182,4 +182,6 @@ of the table.
      - high
      - A batch also ends at the page end, whose room the rings take from
        address bits [11:5], so a descriptor read never needs a split.
-     - ``top_desc_batch_page``, ``rings_page_*``, ``make formal`` (rings)
+     - ``rings_page_*``, ``make formal`` (rings), ``top_desc_batch_page``
+       (no burst across 4 KiB, a listed known issue because its mode command
+       is refused while the next batch is read)

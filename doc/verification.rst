@@ -393,7 +393,7 @@ Features and cases
      - ``rings_traffic*``
    * - descriptor reads of rings of 4, 32, 256 and 32,768 entries placed
        across 4 KiB pages, each read checked to stay in its page
-     - ``rings_page_*``, ``top_desc_batch_page``
+     - ``rings_page_*``
    * - segment ring, erase-ahead, checkpoint, bad-block table, generation
        placement
      - ``space_mgr_ring*``

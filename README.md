@@ -139,7 +139,7 @@ antecedents of its properties:
 |---|---|---|
 | sequencer, barrier tracker | no LSN issued twice or skipped, issue order, no completion before its commit is programmed | k-induction at depth 8, reset in any cycle |
 | stripe dealer, one to four lanes | byte k to lane k mod N, pad bytes, nothing lost, lane count changing between stripes, a stripe dealt ahead sends nothing before its release, a withdrawn pass leaves nothing queued or owed, a stripe dealt again from its first beat | k-induction at depth 2 |
-| completion ring | no unconsumed entry overwritten, phase bit once per lap, completions in acceptance order, every ring size | k-induction at depth 8, reset and ring moves in any cycle |
+| rings | no unconsumed completion entry overwritten, phase bit once per lap, completions in acceptance order, every ring size, descriptor reads of 1 to 8 entries inside one 4 KiB page | k-induction at depth 8, reset and ring moves in any cycle |
 | space manager, one and two lanes of 20 log blocks | no erase of log, no program before erase, no program or erase of a retired block, head never past the checkpoint's segment, one epoch step per wrap | k-induction at depth 4, reset in any cycle |
 | fetch DMA, two IDs | bursts of at most 256 bytes inside 4 KiB, AR held, every beat to the framer once and in order, no reorder entry overwritten before it is drained | bounded, 9 cycles |
 | replay DMA | AWLEN + 1 beats with WLAST on the last, no burst across 4 KiB, AW and W held, completion after every earlier write response | bounded, 11 cycles |
@@ -289,6 +289,14 @@ failing.
   unbounded result is claimed. The fetch proof runs with two IDs, and its
   reorder-ring rule is far from a ring wrap at that depth. The unit
   testbenches check the same rules on every beat, burst and response.
+- A descriptor read in flight keeps the log from counting as quiesced,
+  because the fetch DMA's idle flag includes its descriptor reads. A mode or
+  scan command decided while the next batch is still being read therefore
+  completes NOT_QUIESCED, against the rules for quiescence, which name no
+  descriptor read. `top_desc_batch_page` fails on this since its batches are
+  cut at the 4 KiB page. By reading, a ring inside one page reaches it when
+  the batch holding the command ends at the ring end with more descriptors
+  posted behind it.
 - The microarchitecture says that a host record ends in the last 11 bytes of
   a stripe from an empty stripe as well only at one lane, for 4,041 to 4,052
   payload bytes. It does so whenever the record with its 12 bytes of

@@ -213,3 +213,12 @@ later in reviews of the RTL follow them.
      - ``scanner_stale_fewer_lanes``; a spare taken for lane 0 with another
        lane count is still open (``scanner_spare_lane_count``, a listed
        known issue)
+   * - A descriptor batch that starts fewer than eight entries before a 4 KiB
+       boundary is read in one burst across it (SQ_BASE 0x1000_0F80, SQ_SIZE
+       5), which the AXI protocol forbids.
+     - high
+     - A batch also ends at the page end, whose room the rings take from
+       address bits [11:5], so a descriptor read never needs a split.
+     - ``rings_page_*``, ``make formal`` (rings), ``top_desc_batch_page``
+       (no burst across 4 KiB, a listed known issue because its mode command
+       is refused while the next batch is read)

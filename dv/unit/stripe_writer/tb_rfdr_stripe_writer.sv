@@ -1048,7 +1048,9 @@ module tb_rfdr_stripe_writer;
       @(posedge clk);
       lsn_wr   <= 1'b0;
       next_lsn <= next_lsn_value;
-      last_prog_lsn = next_lsn_value - 1;
+      // after a media fault that dropped staged records the generation start still names the last
+      // LSN programmed, whatever NEXT_LSN is written then
+      if (!media_fault) last_prog_lsn = next_lsn_value - 1;
     end
     // jumps of under 2^31 keep the order of positions, the last one lands just below 2^32
     if (do_wrap) begin
@@ -1432,7 +1434,7 @@ module tb_rfdr_stripe_writer;
       run_phase(do_faults ? 1 : 0, 1'b0);
       if (do_faults && p == lane_plan.len() / 2) begin
         run_phase(do_pool ? 4 : 2, 1'b0);
-        mode_command(lanes_now, 1'b0);
+        mode_command(lanes_now, $test$plusargs("lsn_in_fault"));
         run_phase(0, 1'b0);
       end
       if (do_fault_mode) begin

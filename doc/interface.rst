@@ -595,6 +595,10 @@ write moves the checkpoint on. The trailers
 of the generation's first stripe carry the generation-start flag and the last
 LSN of the previous generation, which is NEXT_LSN minus one unless a media
 fault dropped staged records, and then the last LSN that was programmed.
+A fault has dropped records when a record that took its LSN before the fault
+was not programmed in full. A NEXT_LSN write between such a fault and the
+first stripe of the next generation, before or after the mode command, sets
+only the LSN of the next record.
 A mode command accepted in media fault drops every record sequenced before
 it, also those whose payload is still being fetched or framed, and the new
 generation starts with the first record sequenced after the mode command.

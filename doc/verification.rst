@@ -253,6 +253,10 @@ Features and cases
    * - a mode command in media fault while records sequenced before the
        fault may still be framed
      - ``top_media_fault_early``, ``stripe_writer_fault_mode*``
+   * - NEXT_LSN written after a media fault that dropped records, before and
+       after the mode command, and after an erase fault on an idle log that
+       dropped none
+     - ``stripe_writer_lsn_*`` (unit level only)
    * - bad-block table exhausted by repeated program fails in one lane,
        the table saved over APB and loaded before the scan (with eight
        entries and 16 spares per lane the table runs out before the spare

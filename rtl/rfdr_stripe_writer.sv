@@ -65,6 +65,8 @@ module rfdr_stripe_writer
   lsn_t                      next_lsn_q;
   lsn_t                      lsn_loaded;
   lsn_t                      last_prog_lsn_q;
+  logic                      lsn_take;
+  logic                      keep_prog_lsn_q;
   logic                      gen_pending_q;
   logic                      fault_q;
   logic                      stale_q;
@@ -201,6 +203,7 @@ module rfdr_stripe_writer
   // The next-lsn register shows a written value the cycle after the write strobe. It is taken
   // through a register here, so the load follows the strobe by two cycles.
   assign lsn_loaded = next_lsn_q - 1'b1;
+  assign lsn_take   = lsn_load_q && !keep_prog_lsn_q;
 
   rfdr_stripe_book #(
       .Cfg(Cfg)
@@ -212,7 +215,7 @@ module rfdr_stripe_writer
       .restart_pos_i     (seq_pos_i),
       .restart_lsn_i     (last_prog_lsn_q),
       .drop_i            (fault_q),
-      .lsn_load_i        (lsn_load_q),
+      .lsn_load_i        (lsn_take),
       .lsn_load_value_i  (lsn_loaded),
       .rpt_valid_i       (rpt_valid_i),
       .rpt_ready_o       (rpt_ready_o),
@@ -530,6 +533,7 @@ module rfdr_stripe_writer
       fault_pos_q     <= '0;
       prog_pos_q      <= '0;
       last_prog_lsn_q <= '1;
+      keep_prog_lsn_q <= 1'b0;
       gen_pending_q   <= 1'b0;
       fault_q         <= 1'b0;
       stale_q         <= 1'b0;
@@ -549,10 +553,19 @@ module rfdr_stripe_writer
         prog_pos_q <= run_next_q;
       end
 
-      if (lsn_load_q) begin
+      if (lsn_take) begin
         last_prog_lsn_q <= lsn_loaded;
       end else if (release_now && !fail_q) begin
         last_prog_lsn_q <= run_end_lsn_q;
+      end
+
+      // After a fault that dropped records with an LSN, the next generation start names the last
+      // LSN programmed, so NEXT_LSN writes up to its first stripe are kept out of that LSN. No LSN
+      // is sequenced in the fault, and next_lsn_q holds the last one from the cycle after it.
+      if (fault_q && !lsn_load_q && (lsn_loaded != last_prog_lsn_q)) begin
+        keep_prog_lsn_q <= 1'b1;
+      end else if (loc_take_q) begin
+        keep_prog_lsn_q <= 1'b0;
       end
 
       if (mode_set_i) begin

@@ -93,6 +93,8 @@ module tb_rfdr_stripe_writer;
   bit                                    do_pool;
   bit                                    do_ahead;
   bit                                    do_erase;
+  bit                                    do_idle_fault;
+  bit                                    lsn_after_mode;
   int unsigned                           erase_drops;
   int unsigned                           resets_in_retry;
   int unsigned                           early_modes;
@@ -117,6 +119,7 @@ module tb_rfdr_stripe_writer;
   bit                                    gen_next;
   int unsigned                           gen_prev_lsn;
   int unsigned                           last_prog_lsn;
+  bit                                    lsn_kept;
   byte unsigned                          crc_buffer    [65536];
 
   // framer model
@@ -1040,18 +1043,33 @@ module tb_rfdr_stripe_writer;
     end
   endtask
 
-  task automatic mode_command(int unsigned lanes, bit write_lsn);
-    if (write_lsn) begin
-      @(posedge clk);
-      lsn_wr <= 1'b1;
-      next_lsn_value = $urandom();
-      @(posedge clk);
-      lsn_wr   <= 1'b0;
-      next_lsn <= next_lsn_value;
-      // after a media fault that dropped staged records the generation start still names the last
-      // LSN programmed, whatever NEXT_LSN is written then
-      if (!media_fault) last_prog_lsn = next_lsn_value - 1;
+  // After a media fault that dropped records the generation start still names the last LSN
+  // programmed, whatever NEXT_LSN is written before the generation's first stripe.
+  task automatic write_next_lsn();
+    @(posedge clk);
+    lsn_wr <= 1'b1;
+    next_lsn_value = $urandom();
+    @(posedge clk);
+    lsn_wr   <= 1'b0;
+    next_lsn <= next_lsn_value;
+    if (!lsn_kept) begin
+      last_prog_lsn = next_lsn_value - 1;
+      if (gen_next) gen_prev_lsn = last_prog_lsn;
     end
+  endtask
+
+  // an erase fault on a log with every record programmed drops nothing
+  task automatic idle_erase_fault();
+    if (prog_pos != seq_pos || !writer_idle) fail("erase fault raised on a log still programming");
+    erase_fault <= 1'b1;
+    @(posedge clk);
+    while (!media_fault) @(posedge clk);
+    wait_cycles($urandom_range(40, 5));
+    $display("erase fault on an idle log at cycle %0d", cycle);
+  endtask
+
+  task automatic mode_command(int unsigned lanes, bit write_lsn);
+    if (write_lsn) write_next_lsn();
     // jumps of under 2^31 keep the order of positions, the last one lands just below 2^32
     if (do_wrap) begin
       int unsigned target;
@@ -1094,6 +1112,9 @@ module tb_rfdr_stripe_writer;
     add_directed();
     for (int unsigned b = 0; b < bursts_per_phase; b++) add_random_burst();
     compute_stripes(phase_base);
+    // the sequencer has given out every LSN of the phase, and the phase takes the first stripe
+    next_lsn <= next_lsn_value;
+    lsn_kept = 1'b0;
     if (lanes_now == 3 && expected[0].valid != 178) fail("178-byte burst not first");
 
     first_take    = loc_log.size();
@@ -1180,6 +1201,7 @@ module tb_rfdr_stripe_writer;
       phase_prev_lsn = gen_prev_lsn;
       while (!media_fault) @(posedge clk);
       if (failed_stripe != 0) last_prog_lsn = expected[failed_stripe-1].end_lsn;
+      lsn_kept = 1'b1;
       wait_cycles($urandom_range(400));
       left = records.size() - frame_index;
       $display("mode command in media fault at cycle %0d, %0d records of the phase not yet framed",
@@ -1240,6 +1262,7 @@ module tb_rfdr_stripe_writer;
       $display("erase fault at cycle %0d, %0d of %0d stripes taken", cycle, held_index - first_take,
                expected.size());
       last_prog_lsn = expected[held_index-first_take-1].end_lsn;
+      lsn_kept = 1'b1;
       mode_command(lanes_now, 1'b0);
       wait_settled(seq_pos, 1'b0);
       if (loc_log.size() != held_index) fail("a stripe was taken after the erase fault");
@@ -1262,6 +1285,7 @@ module tb_rfdr_stripe_writer;
       end
       check_phase(first_take, failed_stripe + 1, failed_stripe, failed_lane);
       if (failed_stripe != 0) last_prog_lsn = expected[failed_stripe-1].end_lsn;
+      lsn_kept = 1'b1;
       spare_budget[failed_lane] = 1000;
     end else begin
       wait_settled(seq_pos, 1'b0);
@@ -1288,6 +1312,7 @@ module tb_rfdr_stripe_writer;
     gen_open      = 0;
     next_lsn_value = 0;
     last_prog_lsn = '1;
+    lsn_kept      = 1'b0;
     lanes_now     = 1;
     phantom_lines = 0;
     line_bytes    = 0;
@@ -1360,6 +1385,8 @@ module tb_rfdr_stripe_writer;
     do_pool = $test$plusargs("pool");
     do_ahead = $test$plusargs("ahead");
     do_erase = $test$plusargs("erase_fault");
+    do_idle_fault = $test$plusargs("idle_fault");
+    lsn_after_mode = $test$plusargs("lsn_after_mode");
     do_reset  = $test$plusargs("reset");
     do_wrap   = $test$plusargs("wrap");
     do_reads  = !$test$plusargs("no_reads");
@@ -1435,6 +1462,19 @@ module tb_rfdr_stripe_writer;
       if (do_faults && p == lane_plan.len() / 2) begin
         run_phase(do_pool ? 4 : 2, 1'b0);
         mode_command(lanes_now, $test$plusargs("lsn_in_fault"));
+        if (lsn_after_mode) begin
+          write_next_lsn();
+          wait_cycles(3);
+        end
+        run_phase(0, 1'b0);
+      end
+      if (do_idle_fault && p == lane_plan.len() / 2) begin
+        idle_erase_fault();
+        mode_command(lanes_now, !lsn_after_mode);
+        if (lsn_after_mode) begin
+          write_next_lsn();
+          wait_cycles(3);
+        end
         run_phase(0, 1'b0);
       end
       if (do_fault_mode) begin

@@ -137,8 +137,10 @@ second reading of the plan added the cases at the end of the table.
        LSNs lost in the fault are listed as a closed entry, not a gap.
      - ``top_media_fault_*``, ``top_spare_exhausted`` (closed
        dropped-at-media-fault entry in a scan over both generations),
-       ``scanner*``, ``stripe_writer_faults*`` and
-       ``stripe_writer_fault_mode*`` (previous last LSN in the trailers)
+       ``scanner*``, ``stripe_writer_faults*``,
+       ``stripe_writer_fault_mode*`` and ``stripe_writer_lsn_*`` (previous
+       last LSN in the trailers, with NEXT_LSN written before or after the
+       mode command)
    * - Under load a durable barrier whose commit lands behind a long record
        in a stripe that cannot be flushed misses two program times.
      - high

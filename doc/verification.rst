@@ -938,6 +938,11 @@ proof did not catch them: its prove tasks kill only through their base case at
 depth 2 and ended UNKNOWN, and its cover tasks check the assertions only on
 the traces they find and ended PASS.
 
+Rows M96 and M97 were placed by hand in the stripe writer's hold of the last
+programmed LSN after a media fault. M96 holds it after every fault, also one
+that dropped no record, and M97 holds it only while the fault lasts, so a
+NEXT_LSN write after the mode command replaces it.
+
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for
 them, and rows M43 and M46 are proved equivalent by their miters. A run of

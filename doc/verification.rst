@@ -263,6 +263,10 @@ Features and cases
        with no commit yet, and a lazy one)
      - ``sequencer_fault_mode_pending`` (all three), ``top_fault_mode_held``
        (the first, at the top level)
+   * - NEXT_LSN written after a media fault that dropped records, before and
+       after the mode command, and after an erase fault on an idle log that
+       dropped none
+     - ``stripe_writer_lsn_*`` (unit level only)
    * - bad-block table exhausted by repeated program fails in one lane,
        the table saved over APB and loaded before the scan (with eight
        entries and 16 spares per lane the table runs out before the spare
@@ -990,6 +994,11 @@ responses before the result block and in the trailer check's choice of lane
 ``make mutants``, and fails its test: ``scanner_write_error_late`` reads
 result word 0 as OK against WRITE_ERROR, and ``scanner_stale_fewer_lanes``
 lists a dropped unit at 60/2 and ends the log at 60/7.
+
+Rows M103 and M104 were placed by hand in the stripe writer's hold of the last
+programmed LSN after a media fault. M103 holds it after every fault, also one
+that dropped no record, and M104 holds it only while the fault lasts, so a
+NEXT_LSN write after the mode command replaces it.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

@@ -196,7 +196,10 @@ latency at 8 bytes a cycle. The read address is registered at the port, and a
 burst's admission is compared a cycle late, which is safe because
 ``admit_pos`` only moves forward. The free beats of the ring are counted in a
 register, so the address grant waits on no subtraction, and a drained beat's
-flag is cleared a cycle after the drain.
+flag is cleared a cycle after the drain. The idle flag that feeds
+STATUS.QUIESCED covers payload reads alone, from the command to the last beat
+in the output buffer. A payload address or beat in a skid buffer keeps its ID
+busy, so the flag needs neither buffer's valid.
 
 The framer writes the header line first, then rotates the payload from its
 host alignment to its stream offset, runs the CRC and writes 32-byte lines

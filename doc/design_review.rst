@@ -220,5 +220,15 @@ later in reviews of the RTL follow them.
      - A batch also ends at the page end, whose room the rings take from
        address bits [11:5], so a descriptor read never needs a split.
      - ``rings_page_*``, ``make formal`` (rings), ``top_desc_batch_page``
-       (no burst across 4 KiB, a listed known issue because its mode command
-       is refused while the next batch is read)
+       (no burst across 4 KiB)
+   * - A mode or scan command decided while the next descriptor batch is
+       still being read completes NOT_QUIESCED, and a NEXT_LSN or HEAD write
+       in that window ends in PSLVERR, because the fetch DMA counts its
+       descriptor reads as work in flight. Firmware that posts a mode command
+       and appends behind it in one doorbell has the command refused.
+     - medium
+     - The fetch DMA's idle flag covers payload reads only, so descriptor
+       reads no longer hold STATUS.QUIESCED low.
+     - ``top_desc_batch_page`` (mode command at the head of a batch while the
+       next batch is read), ``fetch_dma*`` (idle held low only by payload
+       reads), ``make formal`` (fetch DMA)

@@ -382,10 +382,12 @@ Register rules
 
 The log is quiesced when no record, barrier, program, erase, scan or host
 write is in flight and every staged byte has been programmed, or when the block
-is in media fault. STATUS.QUIESCED shows it one cycle late. Mode and scan
-commands and writes to NEXT_LSN and HEAD are accepted only while the log is
-quiesced. Software quiesces the log by waiting for the completion of a durable
-barrier and then for STATUS.QUIESCED.
+is in media fault. Descriptor reads do not count, so a mode or scan command is
+accepted while the descriptors posted behind it are read. STATUS.QUIESCED
+shows the state one cycle late. Mode and scan commands and writes to NEXT_LSN
+and HEAD are accepted only while the log is quiesced. Software quiesces the log
+by waiting for the completion of a durable barrier and then for
+STATUS.QUIESCED.
 
 A checkpoint submission is accepted at any time if it moves the checkpoint
 forward, in ring order from the current checkpoint block, and not past the

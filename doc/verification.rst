@@ -392,7 +392,8 @@ Features and cases
    * - out-of-order read return, unaligned addresses, 256 bytes at offset 4,
        4 KiB crossings, read errors, reset in mid-burst with the slave's
        bursts returned after it as stray beats, requests in the first cycle
-       after reset, no address in the quiet time
+       after reset, no address in the quiet time, idle while only descriptor
+       reads are in flight
      - ``fetch_dma*``
    * - replay writes, write errors and their addresses, response order,
        stray responses after a reset, commands in the first cycle after

@@ -44,7 +44,6 @@ module rfdr_fetch_dma
   localparam int unsigned PayDepth = 4;
   localparam int unsigned PayCountWidth = $clog2(PayDepth + 1);
   localparam int unsigned DescDepth = 8;
-  localparam int unsigned DescCountWidth = $clog2(DescDepth + 1);
   localparam int unsigned DescPendingWidth = 4;
   localparam logic [DescPendingWidth-1:0] DescPendingMax = '1;
 
@@ -158,7 +157,6 @@ module rfdr_fetch_dma
   logic                                desc_push;
   logic                                desc_push_ready;
   rd_beat_t                            desc_push_beat;
-  logic         [  DescCountWidth-1:0] desc_count;
 
   // no request is taken while in reset
   logic                                running_q;
@@ -561,6 +559,8 @@ module rfdr_fetch_dma
   assign desc_push_beat.err = resp_error;
   assign desc_push_beat.last = resp.last;
 
+  // descriptor beats do not count against idle, so the queue count is left open
+  /* verilator lint_off PINCONNECTEMPTY */
   rfdr_fifo #(
       .data_t(rd_beat_t),
       .Depth (DescDepth)
@@ -574,8 +574,9 @@ module rfdr_fetch_dma
       .valid_o(desc_beat_valid_o),
       .ready_i(desc_beat_ready_i),
       .data_o (desc_beat_o),
-      .count_o(desc_count)
+      .count_o()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // descriptor bursts between address and last beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -588,10 +589,11 @@ module rfdr_fetch_dma
     end
   end
 
-  assign idle_o = !prep_valid_q && !split_valid_q && !cand_valid_q && !desc_req_valid_q &&
-      !ar_valid_o && (id_busy_q == '0) && (rob_free_q == (RobAddrWidth + 1)'(RobBeats)) &&
-      (desc_pending_q == '0) &&
-      !resp_valid && (pipe_valid_q == '0) && (pay_count == '0) && (desc_count == '0);
+  // Idle covers payload reads only, so a mode or scan command is not refused while the next
+  // descriptor batch is read. A payload address or beat still in a skid buffer keeps its id busy.
+  assign idle_o = !prep_valid_q && !split_valid_q && !cand_valid_q && (id_busy_q == '0) &&
+      (rob_free_q == (RobAddrWidth + 1)'(RobBeats)) && (pipe_valid_q == '0) && (pay_count == '0) &&
+      (!resp_valid || resp_desc);
 
   // assertions, left out of proofs of the units that use this one
 `ifndef FORMAL
@@ -620,6 +622,7 @@ module rfdr_fetch_dma
   assert property (ar_valid_o |-> {1'b0, ar_o.addr[11:3]} + 10'(ar_o.len) < 10'd512);
   assert property (ar_valid_o |-> ar_o.id == AxiIdDescRead || ar_o.id < 4'(Ids));
   assert property (quiet |-> !ar_valid_o);
+  assert property (ar_valid_o && ar_o.id != AxiIdDescRead |-> id_busy_q[ar_o.id[IdWidth-1:0]]);
 
   // id ownership
   assert property (grant_pay |-> !id_busy_q[free_id]);

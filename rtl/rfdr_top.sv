@@ -737,4 +737,36 @@ module rfdr_top
       .idle_o            (replay_idle)
   );
 
+`ifndef SYNTHESIS
+  // payload bursts on the host read port, from address to last beat
+  logic [7:0] payload_busy_q;
+  logic       payload_ar;
+  logic       payload_last;
+  logic       payload_open;
+
+  assign payload_ar   = ar_valid && ar_ready && ar.id < AxiIdDescRead;
+  assign payload_last = r_valid && r_ready && r.last && r.id < AxiIdDescRead;
+  assign payload_open = payload_busy_q != '0 || (ar_valid && ar.id < AxiIdDescRead);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      payload_busy_q <= '0;
+    end else begin
+      if (payload_last) begin
+        payload_busy_q[r.id[2:0]] <= 1'b0;
+      end
+      if (payload_ar) begin
+        payload_busy_q[ar.id[2:0]] <= 1'b1;
+      end
+    end
+  end
+
+  default clocking @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_n);
+
+  // quiescence outside a media fault leaves no payload read on the bus, descriptor reads aside
+  assert property (quiesced && !$past(media_fault) |-> !payload_open);
+`endif
+
 endmodule

@@ -292,6 +292,10 @@ module rfdr_fetch_dma_formal
       if (ar_take && ar_payload) assert (!slave_busy_q[ar.id[2:0]]);
       assert ($countones(slave_busy_q) <= Ids);
 
+      // idle means no payload burst waits for its address or is open at the slave
+      if (ar_valid && ar_payload) assert (dut.id_busy_q[ar.id[2:0]]);
+      if (idle) assert (slave_busy_q == '0 && !(ar_valid && ar_payload));
+
       // the watched beat is read from its own address
       if (watch_q && ar_take && ar_payload && watch_index_q - issued_q <= index_t'(ar.len)) begin
         assert (ar.addr[31:3] + 29'(index_t'(watch_index_q - issued_q)) == watch_addr_q);
@@ -335,6 +339,7 @@ module rfdr_fetch_dma_formal
       cover (pay_take && watch_q && delivered_q == watch_index_q && watch_err_q);
       cover (pay_take && watch_q && delivered_q == watch_index_q && reset_seen);
       cover (watch_q && watch_written_q && !watch_drained_q && dut.rob_write);
+      cover (idle && dut.resp_valid && dut.resp_desc);
     end
   end
 

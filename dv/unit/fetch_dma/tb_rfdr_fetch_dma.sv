@@ -152,6 +152,7 @@ module tb_rfdr_fetch_dma;
   longint       records_done;
   longint       reorders;
   longint       stray_beats;
+  longint       desc_idle_cycles;
   int unsigned  max_len;
 
   // slave and scoreboard
@@ -171,6 +172,8 @@ module tb_rfdr_fetch_dma;
   bit           ar_shown;
   int unsigned  desc_stall;
   int unsigned  desc_open;
+  int unsigned  payload_clear;
+  bit           other_beat;
   addr_t        last_addr;
 
   // host memory contents are a function of the address
@@ -332,12 +335,16 @@ module tb_rfdr_fetch_dma;
       admit_pos <= next_pos + pos_t'(ph.window);
       cycles_since_reset <= 0;
       desc_open <= 0;
+      payload_clear = 0;
     end else begin
-      // work accepted before this edge keeps idle_o low
-      if (idle && (exp_pay_q.size() != 0 || pay_order_q.size() != 0 || desc_req_q.size() != 0 ||
-                   desc_order_q.size() != 0)) begin
-        error("idle_o high with work in flight");
+      // payload work accepted before this edge keeps idle_o low, and descriptor reads do not
+      if (idle && (exp_pay_q.size() != 0 || pay_order_q.size() != 0)) begin
+        error("idle_o high with payload work in flight");
       end
+      if (!idle && payload_clear >= 2) begin
+        error("idle_o low with no payload work in flight");
+      end
+      if (idle && (desc_req_q.size() != 0 || desc_order_q.size() != 0)) desc_idle_cycles++;
 
       // a stray beat is reported with its id, in the order taken
       check_stray(stray, stray_id);
@@ -434,7 +441,9 @@ module tb_rfdr_fetch_dma;
       end
 
       // read data taken
+      other_beat = 1'b0;
       if (r_valid && r_ready) begin
+        other_beat = r_burst.stale || !r_burst.desc;
         r_burst.sent++;
         if (r_burst.stale) begin
           expect_stray(r_burst.id);
@@ -533,6 +542,13 @@ module tb_rfdr_fetch_dma;
           end
         end
         last_progress = cycle;
+      end
+
+      // cycles since the last payload work or stray beat
+      if (exp_pay_q.size() == 0 && pay_order_q.size() == 0 && !other_beat) begin
+        if (payload_clear < 2) payload_clear++;
+      end else begin
+        payload_clear = 0;
       end
 
       // ready and progress rules
@@ -779,6 +795,7 @@ module tb_rfdr_fetch_dma;
     records_done = 0;
     reorders = 0;
     stray_beats = 0;
+    desc_idle_cycles = 0;
 
     max_len = 0;
     ph = random_phase(0);
@@ -815,6 +832,7 @@ module tb_rfdr_fetch_dma;
     $display(
         "slave: %0d interleaved returns, %0d cycles with a burst held by admission, %0d limits on a burst's last byte",
         reorders, admit_stalls, admit_exact_hits);
+    $display("idle: %0d cycles idle with a descriptor read in flight", desc_idle_cycles);
     $display(
         "throughput at 200 cycles latency: aligned %.2f B/cycle, unaligned %.2f B/cycle, aligned with 10%% AR and R backpressure %.2f B/cycle, 256 B to 4 KiB records %.2f B/cycle (%.2f with each burst returned whole, %.2f whole with 10%% AR and R backpressure), 1 B to 24 B records %.2f B/cycle",
         aligned_rate, unaligned_rate, loaded_rate, record_rate, record_whole_rate,
@@ -823,7 +841,7 @@ module tb_rfdr_fetch_dma;
     if (aligned_rate < 7.92) error("aligned throughput below 8 B/cycle less 1%");
     if (pay_err_beats == 0 || desc_err_beats == 0 || cross_4k_cmds == 0 || offset4_cmds == 0 ||
         resets == 0 || stray_beats == 0 || first_cycle_cmds == 0 || admit_stalls == 0 || admit_exact_hits == 0 || reorders == 0 ||
-        max_len < 60000) begin
+        desc_idle_cycles == 0 || max_len < 60000) begin
       error("stimulus missed a required case");
     end
     tb_unit_pkg::finish_test(errors);

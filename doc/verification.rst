@@ -992,6 +992,11 @@ responses before the result block and in the trailer check's choice of lane
 result word 0 as OK against WRITE_ERROR, and ``scanner_stale_fewer_lanes``
 lists a dropped unit at 60/2 and ends the log at 60/7.
 
+Row M102 puts the descriptor path back into the fetch DMA's idle flag. Built
+by hand in a copy of the tree, it fails ``top_desc_batch_page``, whose mode
+command completes NOT_QUIESCED against OK, and ``fetch_dma``, which finds
+idle_o low with no payload work in flight.
+
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for
 them, and rows M43 and M46 are proved equivalent by their miters. A run of

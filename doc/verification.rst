@@ -396,7 +396,8 @@ Features and cases
    * - out-of-order read return, unaligned addresses, 256 bytes at offset 4,
        4 KiB crossings, read errors, reset in mid-burst with the slave's
        bursts returned after it as stray beats, requests in the first cycle
-       after reset, no address in the quiet time
+       after reset, no address in the quiet time, idle while only descriptor
+       reads are in flight
      - ``fetch_dma*``
    * - replay writes, write errors and their addresses, response order,
        stray responses after a reset, commands in the first cycle after
@@ -994,6 +995,11 @@ responses before the result block and in the trailer check's choice of lane
 ``make mutants``, and fails its test: ``scanner_write_error_late`` reads
 result word 0 as OK against WRITE_ERROR, and ``scanner_stale_fewer_lanes``
 lists a dropped unit at 60/2 and ends the log at 60/7.
+
+Row M102 puts the descriptor path back into the fetch DMA's idle flag. Built
+by hand in a copy of the tree, it fails ``top_desc_batch_page``, whose mode
+command completes NOT_QUIESCED against OK, and ``fetch_dma``, which finds
+idle_o low with no payload work in flight.
 
 Rows M103 and M104 were placed by hand in the stripe writer's hold of the last
 programmed LSN after a media fault. M103 holds it after every fault, also one

@@ -1,64 +1,22 @@
 module tb_rfdr_space_mgr_bbt_race;
   import rfdr_pkg::*;
 
-  // geometry of the space manager unit testbench: 20 log blocks of 4 pages, 4 spares
-  localparam rfdr_cfg_t Cfg = '{
-      Lanes: 32'd4,
-      PagesPerBlock: 32'd4,
-      BlocksPerLane: 32'd24,
-      SpareBlocks: 32'd4,
-      BbtEntries: 32'd4,
-      StagingLines: 32'd2048,
-      BurstsInFlight: 32'd8,
-      BarrierSlots: 32'd16,
-      AddrWidth: 32'd32
-  };
-  localparam int LogBlocks = 20;
+  `include "tb_space_mgr_harness.svh"
+
   localparam int Spares = 4;
-  localparam int Entries = 4;
   // a spare request is answered two cycles after it is raised, or up to two cycles later when it
   // meets a firmware write to the lane's table
   localparam int MaxSpareLatency = 4;
 
-  logic                            clk_i;
-  logic                            rst_ni;
-  mode_t                           mode_i;
-  logic                            mode_set_i;
-  mode_t                           mode_new_i;
-  logic                            loc_valid_o;
-  stripe_loc_t                     loc_o;
-  logic                            loc_take_i;
-  logic        [MaxLanes-1:0]      erase_valid_o;
-  logic        [MaxLanes-1:0]      erase_ready_i;
-  block_t      [MaxLanes-1:0]      erase_block_o;
-  logic        [MaxLanes-1:0]      erase_done_valid_i;
-  erase_done_t [MaxLanes-1:0]      erase_done_i;
-  logic        [MaxLanes-1:0]      map_req_valid_i;
-  map_req_t    [MaxLanes-1:0]      map_req_i;
-  logic        [MaxLanes-1:0]      map_rsp_valid_o;
-  block_t      [MaxLanes-1:0]      map_rsp_block_o;
-  logic        [MaxLanes-1:0]      spare_req_valid_i;
-  map_req_t    [MaxLanes-1:0]      spare_req_i;
-  logic        [MaxLanes-1:0]      spare_rsp_valid_o;
-  spare_rsp_t  [MaxLanes-1:0]      spare_rsp_o;
-  block_t      [MaxLanes-1:0][1:0] spare_next_o;
-  logic        [MaxLanes-1:0][1:0] spare_next_valid_o;
-  head_t                           head_o;
-  logic                            head_wr_i;
-  head_t                           head_wdata_i;
-  ckpt_t                           ckpt_o;
-  logic                            ckpt_wr_i;
-  ckpt_t                           ckpt_wdata_i;
-  logic                            ckpt_refused_o;
-  logic                            bbt_wr_i;
-  logic        [         1:0]      bbt_lane_i;
-  logic        [         3:0]      bbt_index_i;
-  bbt_entry_t                      bbt_wdata_i;
-  bbt_entry_t                      bbt_rdata_o;
-  logic                            bad_block_o;
-  logic                            log_full_o;
-  logic                            erase_fault_o;
-  logic                            idle_o;
+  // lane 0 table entries written by firmware
+  localparam bbt_entry_t Held0 = '{valid: 1'b1, logical: 16'd5, first_page: 8'd1,
+                                   spare: 16'(LogBlocks)};
+  localparam bbt_entry_t Held1 = '{valid: 1'b1, logical: 16'd6, first_page: 8'd3,
+                                   spare: 16'(LogBlocks + 1)};
+  localparam bbt_entry_t Taken = '{valid: 1'b1, logical: 16'd5, first_page: '0,
+                                   spare: 16'(LogBlocks)};
+  localparam bbt_entry_t Freed = '{valid: 1'b0, logical: 16'd5, first_page: 8'd1,
+                                   spare: 16'(LogBlocks)};
 
   int                              errors;
   int                              cycle;
@@ -67,13 +25,6 @@ module tb_rfdr_space_mgr_bbt_race;
   spare_rsp_t                      response;
   int                              bad_block_pulses;
   bbt_entry_t                      ref_table        [Entries];
-
-  rfdr_space_mgr #(.Cfg(Cfg)) u_dut (.*);
-
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
 
   always @(posedge clk_i) begin
     cycle++;
@@ -285,6 +236,19 @@ module tb_rfdr_space_mgr_bbt_race;
     check_table(name);
   endtask
 
+  // the race at every gap from the pulse's own cycle to three cycles after it, after the first
+  // held entries of the table are written
+  task automatic race_at_gaps(input string name, input bit erase, input int held,
+                              input bbt_entry_t entry);
+    for (int gap = 0; gap <= 3; gap++) begin
+      reset_dut();
+      if (held > 0) write_bbt(0, Held0);
+      if (held > 1) write_bbt(1, Held1);
+      if (erase) write_then_erase_fail($sformatf("%s_%0d", name, gap), 0, entry, gap);
+      else write_then_request($sformatf("%s_%0d", name, gap), 0, entry, gap);
+    end
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -298,57 +262,17 @@ module tb_rfdr_space_mgr_bbt_race;
     erase_ready_i = '0;
     erase_done_valid_i = '0;
     erase_done_i = '0;
-    map_req_valid_i = '0;
-    map_req_i = '0;
-    spare_req_valid_i = '0;
-    spare_req_i = '0;
-    head_wr_i = 1'b0;
-    head_wdata_i = '0;
-    ckpt_wr_i = 1'b0;
-    ckpt_wdata_i = '0;
-    bbt_wr_i = 1'b0;
-    bbt_lane_i = '0;
-    bbt_index_i = '0;
-    bbt_wdata_i = '0;
+    clear_requests();
 
-    // program fail after firmware takes the lowest spare
-    for (int gap = 0; gap <= 3; gap++) begin
-      reset_dut();
-      write_then_request($sformatf("program_take_%0d", gap), 0,
-                         '{valid: 1'b1, logical: 16'd5, first_page: '0, spare: 16'(LogBlocks)},
-                         gap);
-    end
+    // program fail after firmware takes or frees the lowest spare
+    race_at_gaps("program_take", 1'b0, 0, Taken);
+    race_at_gaps("program_free", 1'b0, 2, Freed);
 
-    // program fail after firmware frees the lowest spare
-    for (int gap = 0; gap <= 3; gap++) begin
-      reset_dut();
-      write_bbt(0, '{valid: 1'b1, logical: 16'd5, first_page: 8'd1, spare: 16'(LogBlocks)});
-      write_bbt(1, '{valid: 1'b1, logical: 16'd6, first_page: 8'd3, spare: 16'(LogBlocks + 1)});
-      write_then_request($sformatf("program_free_%0d", gap), 0,
-                         '{valid: 1'b0, logical: 16'd5, first_page: 8'd1, spare: 16'(LogBlocks)},
-                         gap);
-    end
+    // erase fail after firmware takes or frees the lowest spare
+    race_at_gaps("erase_take", 1'b1, 0, Taken);
+    race_at_gaps("erase_free", 1'b1, 1, Freed);
 
-    // erase fail after firmware takes the lowest spare
-    for (int gap = 0; gap <= 3; gap++) begin
-      reset_dut();
-      write_then_erase_fail($sformatf("erase_take_%0d", gap), 0,
-                            '{valid: 1'b1, logical: 16'd5, first_page: '0, spare: 16'(LogBlocks)},
-                            gap);
-    end
-
-    // erase fail after firmware frees the lowest spare
-    for (int gap = 0; gap <= 3; gap++) begin
-      reset_dut();
-      write_bbt(0, '{valid: 1'b1, logical: 16'd5, first_page: 8'd1, spare: 16'(LogBlocks)});
-      write_then_erase_fail($sformatf("erase_free_%0d", gap), 0,
-                            '{valid: 1'b0, logical: 16'd5, first_page: 8'd1, spare: 16'(LogBlocks)},
-                            gap);
-    end
-
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED");
-    $finish;
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

@@ -482,6 +482,17 @@ module tb_rfdr_scanner;
     return b;
   endfunction
 
+  // an older lap of generation 10 written at 60/0, and a four-lane log of generation 11 over it
+  // built but not written
+  function automatic void laps_at_60(int old_lanes, output rfdr_ref_log_builder old,
+                                     output rfdr_ref_log_builder b);
+    old = new_log(60, 0, 10, old_lanes, 1, 32'h0A00_0000);
+    fill_log(old, 6, 3000, 6);
+    old.write(image);
+    b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
+    fill_log(b, 6, 3000, 50);
+  endfunction
+
   // flip one bit of stream byte k of a stripe where it sits in flash
   function automatic void flip_stream(rfdr_ref_log_builder b, int s, int k, int bit_index);
     int lanes;
@@ -678,11 +689,7 @@ module tb_rfdr_scanner;
     // stale epoch: one stripe still holds the previous lap
     if (want("stale_epoch")) begin
       reset_env();
-      old = new_log(60, 0, 10, 4, 1, 32'h0A00_0000);
-      fill_log(old, 6, 3000, 6);
-      old.write(image);
-      b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
-      fill_log(b, 6, 3000, 50);
+      laps_at_60(4, old, b);
       for (int s = 0; s < b.stripes.size(); s++) if (s != 2) write_stripe(b, s);
       scan_and_check("stale_epoch", 60, 0, 11);
     end
@@ -1039,11 +1046,7 @@ module tb_rfdr_scanner;
       reset_env();
       wr_ready_pct = 10;
       wr_err_late = 1;
-      old = new_log(60, 0, 10, 4, 1, 32'h0A00_0000);
-      fill_log(old, 6, 3000, 6);
-      old.write(image);
-      b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
-      fill_log(b, 6, 3000, 50);
+      laps_at_60(4, old, b);
       for (int s = 0; s < b.stripes.size(); s++) if (s != 2) write_stripe(b, s);
       scan_and_check("write_error_late", 60, 0, 11, StsWriteError);
       if (late_errors == 0) begin
@@ -1062,11 +1065,7 @@ module tb_rfdr_scanner;
         string name;
         name = $sformatf("stale_fewer_lanes_%0d", old_lanes);
         reset_env();
-        old = new_log(60, 0, 10, old_lanes, 1, 32'h0A00_0000);
-        fill_log(old, 6, 3000, 6);
-        old.write(image);
-        b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
-        fill_log(b, 6, 3000, 50);
+        laps_at_60(old_lanes, old, b);
         if (old.stripes[2].page != b.stripes[2].page) begin
           $display("%s: the older lap has no stripe at page %0d", name, b.stripes[2].page);
           errors++;
@@ -1083,11 +1082,7 @@ module tb_rfdr_scanner;
       rfdr_ref_scanner probe;
       rfdr_ref_scan_result expected;
       reset_env();
-      old = new_log(60, 0, 10, 2, 1, 32'h0A00_0000);
-      fill_log(old, 6, 3000, 6);
-      old.write(image);
-      b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
-      fill_log(b, 6, 3000, 50);
+      laps_at_60(2, old, b);
       b.write(image);
       for (int s = 2; s < b.stripes.size(); s++) begin
         if (b.stripes[s].block != 60) continue;

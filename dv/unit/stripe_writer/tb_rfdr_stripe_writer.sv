@@ -1097,6 +1097,17 @@ module tb_rfdr_stripe_writer;
                                             seq_pos));
   endtask
 
+  // mode command at the same lane count after a media fault, NEXT_LSN written before it or after
+  // it, and a phase without faults
+  task automatic resume_after_fault(bit write_lsn);
+    mode_command(lanes_now, write_lsn);
+    if (lsn_after_mode) begin
+      write_next_lsn();
+      wait_cycles(3);
+    end
+    run_phase(0, 1'b0);
+  endtask
+
   // one phase of records at the current lane count; fault_kind 1 retries, 2 exhausts the spares,
   // 3 exhausts them and issues the mode command while the framer is still writing the phase,
   // 4 empties the spare pool of one lane by earlier retries before the failing unit
@@ -1461,21 +1472,11 @@ module tb_rfdr_stripe_writer;
       run_phase(do_faults ? 1 : 0, 1'b0);
       if (do_faults && p == lane_plan.len() / 2) begin
         run_phase(do_pool ? 4 : 2, 1'b0);
-        mode_command(lanes_now, $test$plusargs("lsn_in_fault"));
-        if (lsn_after_mode) begin
-          write_next_lsn();
-          wait_cycles(3);
-        end
-        run_phase(0, 1'b0);
+        resume_after_fault($test$plusargs("lsn_in_fault"));
       end
       if (do_idle_fault && p == lane_plan.len() / 2) begin
         idle_erase_fault();
-        mode_command(lanes_now, !lsn_after_mode);
-        if (lsn_after_mode) begin
-          write_next_lsn();
-          wait_cycles(3);
-        end
-        run_phase(0, 1'b0);
+        resume_after_fault(!lsn_after_mode);
       end
       if (do_fault_mode) begin
         run_phase(3, 1'b0);

@@ -80,8 +80,9 @@ which is now listed as a known issue.
 Everything below is built and exercised by `make test`.
 
 - APB4 register file with the full register map, interrupts and error
-  capture. Submission ring fetch in batches of up to eight descriptors and an
-  in-order completion ring with a phase bit that is never overrun.
+  capture. Submission ring fetch in batches of up to eight descriptors, each
+  inside one 4 KiB page, and an in-order completion ring with a phase bit that
+  is never overrun. Descriptor reads do not count against quiescence.
 - Appends of 0 to 65,535 bytes from 16 streams, LSNs in submission order,
   reserved types rejected, payload read errors kept with an abort marker.
 - AXI4 fetch with eight bursts of up to 32 beats in flight on IDs 0-7,
@@ -113,24 +114,24 @@ per figure), from `make test` of the final tree.
 
 | figure | target | measured, worst | make target |
 |---|---|---|---|
-| payload throughput, four lanes | >= 600 MB/s | 625.0 MB/s (6 seeds) | `make test` (`top_perf_throughput_4*`) |
-| payload throughput, one lane | >= 170 MB/s | 194.5 MB/s (7 seeds) | `make test` (`top_perf_throughput_1*`) |
-| loaded barrier latency, four lanes | <= 3,932 cycles | 3,469 over 66 barriers on 6 seeds (3,491 over 30 with barriers in pairs) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
-| loaded barrier latency, one lane | <= 3,932 cycles | 5,334 over 70 barriers on 7 seeds, one over the target on seed 113, 3,759 over the 60 of the other six seeds (3,681 over 20 with barriers in pairs) | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
-| idle barrier latency, every lane count | <= 2,062 cycles | 1,998 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
-| scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 743.8 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
+| payload throughput, four lanes | >= 600 MB/s | 625.0 MB/s (8 seeds, 629.9 on the two with a 2,048-byte group-commit window) | `make test` (`top_perf_throughput_4*`) |
+| payload throughput, one lane | >= 170 MB/s | 193.0 MB/s (9 seeds, 194.5 on the seven without a group-commit window) | `make test` (`top_perf_throughput_1*`) |
+| loaded barrier latency, four lanes | <= 3,932 cycles | 3,765 over 88 barriers on 8 seeds (3,469 over the 66 without a group-commit window, 3,491 over 30 with barriers in pairs) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
+| loaded barrier latency, one lane | <= 3,932 cycles | 5,334 over 90 barriers on 9 seeds, one over the target on seed 113, 3,759 over the 80 of the other eight seeds (3,654 over the 20 with a 2,048-byte group-commit window, 3,681 over 20 with barriers in pairs) | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
+| idle barrier latency, every lane count | <= 2,062 cycles | 1,999 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
+| scan rate, clean four-lane 2 MiB log | >= 720 MB/s | 743.8 MB/s of page reads from the first read (5 seeds); 701.2 MB/s of log from the scan command to its completion in the scanner unit test, below the target (see the known issues) | `make test` (`top_perf_scan*`, `scanner_scan_rate*`) |
 | line and branch coverage, total | >= 90% | 99.3% lines, 99.5% branches, every file at 90% or more | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` |
-| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -1.837 ns, 434 failing endpoints, 426 of them behind the dealer's withdraw (+0.082 ns after `repair_timing`, for reference) | `make synth` |
-| cells, flops and macros, full size | | 173,999 cells, 37,351 flops, 11 macros | `make synth` |
+| setup slack at 96 MHz, slow corner, after global placement | >= 0 | -1.590 ns, 689 failing endpoints in the dealer, fetch DMA and scanner (+0.030 ns after `repair_timing`, for reference) | `make synth` |
+| cells, flops and macros, full size | | 174,690 cells, 37,524 flops, 11 macros | `make synth` |
 
 The loaded-latency tests keep the throughput load running past the 1 ms
 throughput window until each seed has completed its set count of durable
 barriers (nine at four lanes, eight at one). Barriers that complete after the
-load stops are held to the same target and counted in the table. The
-throughput and barrier-latency rows were measured on revision bd70491, with
-stripes launched ahead, by the runner of `make test` on every registered seed
-of their tests.
+load stops are held to the same target and counted in the table. The rows of
+`make test` and `make coverage` were read from the run of `.ci/run` on
+revision 3261afc, and the rows of `make synth` from its run on the same
+revision.
 
 `make formal` runs these proofs, each with a cover task that reaches the
 antecedents of its properties:
@@ -205,12 +206,12 @@ edge now, because rails extended to the ring left Metal3 spacing violations
 under the ring in `rfdr_rings`. The other eleven units have no `make pnr`
 result on their final RTL (see the known issues).
 
-`make gate` passed on the netlist of `make synth` of revision 3facea2: the reset
+`make gate` passed on the netlist of `make synth` of revision 3261afc: the reset
 from X in Icarus with every control output known, and `top_smoke_one_append`
 (an append and a durable barrier), `top_power_cut_basic` (a power cut and its
 scan) and `top_program_fail_l1` (a program fail and its retry) in Verilator,
 each checked by the testbench's reference model and scoreboard as at RTL. The
-run took 22 minutes, after a synthesis of 27 minutes.
+run took 11 minutes, after a synthesis of 12 minutes.
 
 ## Known issues
 
@@ -289,14 +290,31 @@ failing.
   unbounded result is claimed. The fetch proof runs with two IDs, and its
   reorder-ring rule is far from a ring wrap at that depth. The unit
   testbenches check the same rules on every beat, burst and response.
-- A descriptor read in flight keeps the log from counting as quiesced,
-  because the fetch DMA's idle flag includes its descriptor reads. A mode or
-  scan command decided while the next batch is still being read therefore
-  completes NOT_QUIESCED, against the rules for quiescence, which name no
-  descriptor read. `top_desc_batch_page` fails on this since its batches are
-  cut at the 4 KiB page. By reading, a ring inside one page reaches it when
-  the batch holding the command ends at the ring end with more descriptors
-  posted behind it.
+- The scanner takes the lane count of a stripe from lane 0's first read, and
+  checks lanes 1 to 3 against it in the same pass. When lane 0's first read
+  is an older lap with fewer lanes and its unit is found in a spare (an
+  unsaved remap), the other lanes are never checked again against the
+  spare's lane count, so the log ends there with a gap
+  (`scanner_spare_lane_count`). A fix makes the other lanes wait for lane 0's
+  probes, which adds probe rounds at every log end, and has not been made.
+- A mode command whose new generation passes over the checkpoint completes at
+  once, and its generation waits in the space manager with STATUS.LOG_FULL
+  set until a checkpoint write moves the checkpoint on. The specification
+  says the command waits, so `top_mode_ckpt_jump_*` fail. Nothing is erased
+  in the blocks passed over, and the log and a later scan are correct.
+- The architecture's erase-time limit t_e <= F (2k - 1) / k^2 holds only for
+  the first segment after an idle log. Under a sustained load each lane
+  erases the k blocks of the next segment one after another while k blocks
+  are programmed, so the limit is one block's program time, 125,824 cycles,
+  which the specification now states. `top_perf_segments_4` (a 188,000-cycle
+  erase, inside the first limit only) reads 506.0 MB/s against 600.
+- Found by reasoning and listed in `dv/known_issues.list`, not run: a second
+  spare request of a lane while its first waits out a firmware table write,
+  a firmware write to a table entry that an allocation or conversion changes
+  in the same cycles (the specification gives no rule), and two orders of
+  NEXT_LSN writes around a media fault (a scan between the fault and the
+  next generation, and a write accepted two or three cycles before the
+  fault).
 - The microarchitecture says that a host record ends in the last 11 bytes of
   a stripe from an empty stripe as well only at one lane, for 4,041 to 4,052
   payload bytes. It does so whenever the record with its 12 bytes of
@@ -307,50 +325,29 @@ failing.
   reached by the specification's rules (a closed stale epoch, an open
   dropped-at-media-fault entry) and are listed.
 - Timing after a global placement of the whole design fails at 96 MHz by
-  1.837 ns with 434 failing endpoints (`make synth` of revision 3facea2,
-  after `repair_design`). 426 of them lie in the stripe writer's dealer,
-  behind the withdraw of a stripe dealt ahead (`deal_withdraw_q`), which
-  gates the dealer's group step and clears its window, line queue and lane
-  queues in the same cycle. The ten worst endpoints:
-
-  | slack | unit | endpoint, from `deal_withdraw_q` unless named |
-  |---|---|---|
-  | -1.837 ns | stripe dealer | `last_group_q` |
-  | -1.374 ns | stripe dealer | `need_b_q` |
-  | -1.342 ns | stripe dealer | `word_hot_q[2]` |
-  | -1.339 ns | stripe dealer | `word_hot_q[5]` |
-  | -1.337 ns | stripe dealer | `word_hot_q[4]` |
-  | -1.334 ns | stripe dealer | `word_hot_q[6]` |
-  | -1.327 ns | stripe dealer | `word_hot_q[3]` |
-  | -1.274 ns | stripe dealer | `remain_q[4]` |
-  | -0.815 ns | stripe dealer | lane 0 queue `storage_q[0][10]` |
-  | -0.812 ns | stripe dealer | lane 0 queue `storage_q[0][7]` |
-
-  Behind them lie the stripe writer's replay mask (`replay_pending_q` to
-  `done_mask_q`, `fail_q` and `prog_go_q`, -0.342 ns) and lane engine 2's
-  write queue (-0.032 ns, 8 endpoints). Every other unit passes, the framer
-  with +0.724 ns. The same placement after `repair_timing`, reported for
-  reference only, meets timing with +0.082 ns. Before the stripes launched
-  ahead, the same check gave -0.299 ns with 4 failing endpoints in the
-  framer's packer, after the space manager's checkpoint write was registered,
-  the fetch DMA's reorder-ring fit kept in a register and the barrier
-  tracker's fill split in halves (it gave -1.398 ns before those changes).
-  A withdraw registered once per load group, as the dealer's start is, or
-  a withdraw that lets the group step of its own cycle go ahead and flushes
-  it with the rest, is the next step and has not been made. Every unit timed
-  alone keeps more than +1.0 ns before placement (`make synth TOP=<unit>`,
-  lowest the parser at +1.826 ns).
-- The same placed run leaves 120 slew, load and fanout violations after
-  `repair_design` (`rules_by_unit.txt` of `make synth`). 105 are slew in the
+  1.590 ns with 689 failing endpoints (`make synth` of revision 3261afc,
+  after `repair_design`): 561 in the stripe writer's dealer, from its
+  remaining count and withdraw into the lane queues, 120 in the fetch DMA,
+  from the busy IDs into the burst splitter, and 8 in the scanner. The same
+  placement after `repair_timing`, reported for reference only, meets timing
+  with +0.030 ns, and every unit laid out on its own passes (see the layout
+  table). The placed figure varies by more than 1 ns from one placement to
+  the next: the same check gave -1.837 ns on revision 3facea2, with the
+  dealer's withdraw as the worst path, and -0.415 ns on 4f7424d, with the
+  fetch DMA's drain pointer as the worst path. A withdraw registered once per
+  load group, as the dealer's start is, has not been made.
+- The same placed run leaves 138 slew and fanout violations after
+  `repair_design` (`rules_by_unit.txt` of `make synth`). 119 are slew in the
   staging unit, on its macros' address and data inputs and the buffers that
-  drive them, and 3 on the fetch DMA's reorder macros, whose Liberty limit of
-  0.60 ns the long wires of a free whole-block placement exceed; the unit
-  layouts place these macros by hand beside their drivers. 2 are slew on the
-  reset synchronizer's output. The other 10 are `sg13g2_buf_1` cells that
-  synthesis put behind registers with 10 loads against the default fanout
-  limit of 8 (6 in the dealer's lane queues, 2 in staging, 1 each in the
-  fetch DMA and space manager), which `repair_design` did not split, and the
-  set changes from one placement to the next.
+  drive them, and 6 on the fetch DMA's reorder macros, whose Liberty limit
+  of 0.60 ns the long wires of a free whole-block placement exceed; the
+  staging layout places its macros by hand beside their drivers, and the
+  fetch DMA layout places its two macros with the flow's macro placer. 6 are
+  slew in the scanner. The other 7 are `sg13g2_buf_1` cells that synthesis
+  put behind registers with 10 loads against the default fanout limit of 8
+  (3 in the space manager, 2 in the dealer's lane queues, 1 each in the
+  fetch DMA and sequencer), which `repair_design` did not split, and the set
+  changes from one placement to the next.
 - Layout: of the fifteen units that `make pnr` names, `rfdr_replay_dma`,
   `rfdr_rings`, `rfdr_staging` and `rfdr_scan_report` pass every check on
   their final RTL. The runs of the other units did not finish in the time

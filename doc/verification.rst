@@ -991,8 +991,8 @@ fault flags from being set, and ``sequencer_fault_mode_pending`` fails with it.
 
 Rows M99 and M100 were placed by hand in the scanner's wait for the replay
 responses before the result block and in the trailer check's choice of lane
-0's lane count. Each was built by hand in a copy of the tree, not by
-``make mutants``, and fails its test: ``scanner_write_error_late`` reads
+0's lane count. Each fails its test, built by hand in a copy of the tree and
+in ``make mutants``: ``scanner_write_error_late`` reads
 result word 0 as OK against WRITE_ERROR, and ``scanner_stale_fewer_lanes``
 lists a dropped unit at 60/2 and ends the log at 60/7.
 

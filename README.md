@@ -60,20 +60,21 @@ memory in LSN order, with a list of the gaps it found.
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
 mutants and formal. The test command is `make test`. On a clean clone of
-revision 3facea2 on 8 cores it took 48.9 minutes, beside a synthesis and
-gate-level run and, for its last 12 minutes, one layout run of two cores:
+revision 3261afc on 8 cores it took 58.1 minutes, beside three layout runs of
+three cores each and, for its first 25 minutes, a synthesis and gate-level
+run:
 
 | stage | time | load average at its end |
 |---|---|---|
-| lint | 9 s | 9.7 |
-| elab | 11 s | 8.5 |
-| test | 1,565 s | 6.2 |
-| coverage | 18 s | 5.3 |
-| mutants | 1,045 s | 9.9 |
-| formal | 280 s | 6.7 |
+| lint | 4 s | 9.7 |
+| elab | 6 s | 9.8 |
+| test | 1,758 s | 15.1 |
+| coverage | 11 s | 14.3 |
+| mutants | 1,429 s | 15.0 |
+| formal | 273 s | 11.0 |
 
-It ended with 319 checks passed and one failed, `stripe_writer_ahead_s2`,
-which is now listed as a known issue.
+It ended with 360 checks passed and none failed. The 21 listed known issues
+among the tests failed as listed.
 
 ## Features
 
@@ -157,13 +158,14 @@ proofs by k-induction did not close (see the known issues). Every property is
 also a concurrent assertion that the unit testbenches run in Verilator.
 
 The planted-fault table (deliberate test bugs, applied to copies only) holds
-68 rows: 25 of the first draw, 24 of a second draw that takes one control and
+77 rows: 25 of the first draw, 24 of a second draw that takes one control and
 one datapath line from each of twelve units the first draw missed, 13 placed
-by hand for the proofs and 6 placed by hand in the logic of stripes launched
+by hand for the proofs, 6 placed by hand in the logic of stripes launched
 ahead (a control and a datapath line in each of the stripe writer, dealer and
-lane engine). In the last `make mutants` run 62 rows were caught by their
-test or proof and 6 proved equivalent (M08, M17, M43, M45 and M46 by miter,
-M30 by eqy). No row is waived.
+lane engine) and 9 placed by hand in the fixes of the RTL review findings. In
+the last `make mutants` run 71 rows were caught by their test or proof and 6
+proved equivalent (M08, M17, M43, M45 and M46 by miter, M30 by eqy). No row
+is waived.
 
 The idle-latency tests also report three cases that need a second program
 time (see the known issues), up to 3,967 cycles.
@@ -354,8 +356,11 @@ failing.
   available: a run takes up to three hours with two cores beside two other
   runs, and the stripe writer, lane engine, space manager, framer, fetch DMA
   and barrier tracker changed late.
-- CI takes 48.9 minutes on 8 cores against the 50 it aims at, so little
-  room is left. The test stage takes 26 minutes and the planted faults 17.
+- CI took 58.1 minutes on 8 cores beside three layout runs, against the 50
+  it aims at. It was not timed alone; the run before the review fixes took
+  48.9 minutes with a synthesis beside it, and the fixes added 36 tests and
+  9 planted faults, so it is likely over 50 minutes alone as well. The test
+  stage takes 29 minutes and the planted faults 24.
 - Stream byte positions cross 2^32 only in the unit testbenches. At the top
   level it takes 4 GiB of logging, about 690 million cycles. LSNs cross 2^32
   at the top level (`top_lsn_wrap_cut_*`).

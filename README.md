@@ -171,7 +171,7 @@ The idle-latency tests also report three cases that need a second program
 time (see the known issues), up to 3,967 cycles.
 
 Layout (`make pnr`) runs unit by unit at full size, because the whole block
-(173,999 cells) is about four times what one run takes, and reduced sizes
+(174,690 cells) is about four times what one run takes, and reduced sizes
 would shrink the very tables and buffers whose timing matters. The scanner is
 laid out as its four parts. The ports are timed against the clock at one of
 the unit's own registers rather than at the clock port. The macros of
@@ -184,29 +184,40 @@ global placement, which held it for over 50 minutes.
 The top-level assembly of the units is not laid out. It needs a floorplan of
 unit blocks with their macros and a top-level route of the wide buses between
 them, and no run of the whole block fits the time a layout run may take here.
-Before that assembly, the block's area is the sum of its units: 5.80 mm2 of
-cells and macros after synthesis (`make synth`), of which the eleven macros
-are 2.40 mm2.
+Before that assembly, the block's area is the sum of its units: 5.82 mm2 of
+cells and macros after synthesis (`make synth` of revision 3261afc), of which
+the eleven macros are 2.40 mm2.
 
-Results of `make pnr`, each run with two cores beside two other runs and the
-team's simulations (load average 7 to 24). Each revision holds the final RTL
-of its unit.
+Results of `make pnr`, each run with two or three cores beside two other
+layout runs, the simulations and CI (load average 6 to 25). The RTL of each
+unit is the same at its revision as in the present tree. The wall time is the
+flow's own, from synthesis to the last report.
 
 | unit | revision | cells | cell area | macros | core utilization | slow setup / hold | fast setup / hold | routed nets | DRC | wall time | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `rfdr_replay_dma` | 195be7c | 10,009 | 0.173 mm2 | 0 | 30% | +4.132 / +0.419 ns | +6.055 / +0.181 ns | 10,155 | 0 | 2.92 h | passes every check |
-| `rfdr_rings` | 195be7c | 14,313 | 0.276 mm2 | 0 | 30% | +2.863 / +0.411 ns | +5.548 / +0.181 ns | 14,858 | 0 | 3.20 h | passes every check |
 | `rfdr_staging` | 195be7c | 8,416 | 0.122 mm2 | 8 (2.11 mm2) | 30% | +0.900 / +0.389 ns | +5.495 / +0.173 ns | 9,778 | 0 | 3.21 h | passes every check |
 | `rfdr_scan_report` | 195be7c | 2,784 | 0.038 mm2 | 1 | 20% | +2.387 / +0.421 ns | +3.593 / +0.183 ns | 3,217 | 0 | 0.39 h, and 52 minutes paused while CI ran | passes every check |
+| `rfdr_lane_engine` | 4f7424d | 6,238 | 0.117 mm2 | 0 | 30% | +3.588 / +0.429 ns | +5.824 / +0.182 ns | 6,532 | 0 | 0.70 h | passes every check |
+| `rfdr_regs` | e3709ad | 3,135 | 0.052 mm2 | 0 | 30% | +3.166 / +0.412 ns | +5.667 / +0.172 ns | 3,500 | 0 | 0.18 h | passes every check |
+| `rfdr_framer` | 4f7424d | 26,137 | 0.431 mm2 | 0 | 30% | +2.512 / +0.411 ns | +5.399 / +0.164 ns | 26,204 | 0 | 2.15 h | passes every check |
+| `rfdr_fetch_dma` | 3261afc | 13,961 | 0.251 mm2 | 2 | 30% | +0.860 / +0.437 ns | +5.589 / +0.182 ns | 14,145 | 0 | 0.44 h | passes every check |
+| `rfdr_stripe_writer` | 5182f6e | 35,832 | 0.621 mm2 | 0 | 30% | +2.613 / +0.413 ns | +5.429 / +0.176 ns | 36,058 | 0 | 2.01 h | passes every check |
+| `rfdr_space_mgr` | e3709ad | 19,011 | 0.280 mm2 | 0 | 30% | +2.930 / +0.393 ns | +5.564 / +0.171 ns | 19,292 | 0 | 2.18 h | passes every check |
+| `rfdr_sequencer` | 37ce354 | 13,795 | 0.234 mm2 | 0 | 30% | +2.801 / +0.410 ns | +5.524 / +0.173 ns | 14,025 | 0 | 0.35 h | passes every check |
+| `rfdr_scan_ctrl` | cb51b29 | 11,985 | 0.206 mm2 | 0 | 30% | +2.751 / +0.399 ns | +3.770 / +0.166 ns | 12,412 | 0 | 0.38 h | passes every check |
+| `rfdr_barrier_tracker` | 37ce354 | 12,205 | 0.193 mm2 | 0 | 30% | +2.786 / +0.468 ns | +5.528 / +0.194 ns | 12,367 | 0 | 0.48 h | passes every check |
 
 `rfdr_staging` had failed hold at the slow corner by 0.093 ns, because the
 hold repair before routing estimated its macros' data pins 0.59 ns faster
 than the routed design. Hold into the macros' clock pins is now repaired
 against 0.7 ns more than the other registers (`syn/pnr/hold.tcl`), and
 sign-off takes that margin away again. The core rails also stop at the core
-edge now, because rails extended to the ring left Metal3 spacing violations
-under the ring in `rfdr_rings`. The other eleven units have no `make pnr`
-result on their final RTL (see the known issues).
+edge, because rails extended to the ring left Metal3 spacing violations under
+the ring in `rfdr_rings`. `rfdr_rings` passed every check on revision 195be7c
+(+2.863 ns slow setup), before its descriptor batches were cut at the 4 KiB
+page, and has no result on its present RTL. `rfdr_scan_parse` and
+`rfdr_scan_destripe` have no `make pnr` result either (see the known issues).
 
 `make gate` passed on the netlist of `make synth` of revision 3261afc: the reset
 from X in Icarus with every control output known, and `top_smoke_one_append`
@@ -350,12 +361,12 @@ failing.
   (3 in the space manager, 2 in the dealer's lane queues, 1 each in the
   fetch DMA and sequencer), which `repair_design` did not split, and the set
   changes from one placement to the next.
-- Layout: of the fifteen units that `make pnr` names, `rfdr_replay_dma`,
-  `rfdr_rings`, `rfdr_staging` and `rfdr_scan_report` pass every check on
-  their final RTL. The runs of the other units did not finish in the time
-  available: a run takes up to three hours with two cores beside two other
-  runs, and the stripe writer, lane engine, space manager, framer, fetch DMA
-  and barrier tracker changed late.
+- Layout: of the fifteen units that `make pnr` names, twelve pass every check
+  on their present RTL. `rfdr_scan_parse`, `rfdr_scan_destripe` and
+  `rfdr_rings` (whose batches are now cut at the 4 KiB page) were still being
+  laid out when the time ran out; the parser and de-striper were started only
+  after the units whose RTL the review fixes changed. Each run took 0.2 to
+  2.2 hours here.
 - CI took 58.1 minutes on 8 cores beside three layout runs, against the 50
   it aims at. It was not timed alone; the run before the review fixes took
   48.9 minutes with a synthesis beside it, and the fixes added 36 tests and

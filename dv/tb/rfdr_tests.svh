@@ -526,7 +526,8 @@ class rfdr_test_perf_throughput extends rfdr_test;
     erase_cycles = 96_000;
   endfunction
 
-  // the specification's bound t_e <= F (2k - 1) / k^2 for k blocks a segment
+  // the architecture's first-segment bound t_e <= F (2k - 1) / k^2 for k blocks a segment, which
+  // the stimulus must meet so that a shortfall shows that the bound does not hold under a load
   function void check_erase_bound(int unsigned segment_kib);
     longint unsigned blocks;
     longint unsigned fill;

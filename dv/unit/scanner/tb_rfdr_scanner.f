@@ -22,4 +22,5 @@ rtl/rfdr_scanner.sv
 dv/tb/rfdr_zlib.c
 dv/tb/rfdr_tb_cfg_pkg.sv
 dv/tb/rfdr_ref_pkg.sv
+dv/unit/common/tb_unit_pkg.sv
 dv/unit/scanner/tb_rfdr_scanner.sv

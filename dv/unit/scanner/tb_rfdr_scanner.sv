@@ -1132,14 +1132,7 @@ module tb_rfdr_scanner;
       end
     end
 
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $display("%0d errors", errors);
-      $display("TEST FAILED");
-      $fatal(1);
-    end
+    tb_unit_pkg::finish_test(errors);
   end
 
 endmodule

@@ -177,7 +177,12 @@ ahead, so carrying out a dispatch only selects among the sums, and the cover
 and commit ends are loaded from their own sums. The idle flag waits for a
 decision through the dispatch flags of the next cycle, so no input reaches it
 through the decision. No dispatch is decided in the cycle a NEXT_LSN write
-arrives. An append decided in the cycle before the block enters media fault
+arrives. A mode or scan command is decided on a quiesced flag that the top
+level forms from the idle flags of the same cycle, not on the register file's
+copy, which is a cycle late, so no unit starts work between the decision and
+the command. A mode command keeps the head register until the space manager
+drops ``mode_busy``, and only then is its completion written, so the commands
+behind it wait with it and the sequencer's idle flag stays low meanwhile. An append decided in the cycle before the block enters media fault
 is dropped when the fault arrives and decided again, so it completes with
 MEDIA_ERROR and takes no LSN. The record and payload queues write their free
 slot in every cycle, so the fault reaches only their pointers.
@@ -402,8 +407,14 @@ A barrier can arrive after its cover has been placed, so the sequencer also
 never places a host record that would end in the last 11 bytes of a stripe or
 exactly at its end, where no commit could follow it in the same stripe. The
 open stripe is closed before such a record instead, unless the record would
-end there from an empty stripe as well. That happens only at one lane, for a
-record of 4,041 to 4,052 payload bytes. On an idle log the open stripe is also
+end there from an empty stripe as well. That is the case at any lane count
+for a record whose size with its 12 bytes of overhead is 0 to 11 bytes short
+of a whole number of stripes, for example 4,041 to 4,052 payload bytes at one
+lane and 8,105 to 8,116 at one or two lanes. The size is taken modulo the
+stripe as the descriptor enters the head register, from its quotient by 4 KiB
+(a unit is 32 bytes short of 4 KiB, so that quotient is at most one unit
+low), and the check then needs only the room of the open stripe and of one
+more stripe, however many stripe ends the record crosses. On an idle log the open stripe is also
 closed before a record that does not fit in it, which the sequencer takes to
 be the case whenever the stripe writer has nothing to program. The same close
 is made when a durable barrier follows the record in the input queue,
@@ -471,7 +482,15 @@ it is raised, which the lane engine waits for. The erase pointer has
 comparators of its own, with a register between the compare and the pick, and
 its result is used once the table and the pointer have held for two cycles.
 The refusal of the erase at the pointer is registered too, so an erase starts
-a cycle after anything that can change it. Firmware writes to the table and
+a cycle after anything that can change it. The idle flag is low in every
+cycle from which an erase step, a conversion or a spare allocation can start
+within two cycles, which covers a checkpoint write or a head move into the next
+block from its own cycle, while the refusal is still registered from before
+it. The register file accepts table and head writes on that flag of the
+write's own cycle, and they land two cycles later. ``mode_busy`` is high
+from the cycle after a mode command until the new generation is placed,
+except while only a checkpoint in the generation's first segment holds it,
+because that holds the log as at any segment the head enters. Firmware writes to the table and
 to the head are registered in the space manager and land a cycle after their
 pulse, and its table read port and head output show them in that cycle. A
 checkpoint write is judged in the cycle of its pulse against the head and

@@ -234,3 +234,52 @@ later in reviews of the RTL follow them.
      - ``top_desc_batch_page`` (mode command at the head of a batch while the
        next batch is read), ``fetch_dma*`` (idle held low only by payload
        reads), ``make formal`` (fetch DMA)
+   * - A mode command whose new generation passes over the checkpoint
+       completes at once (head at 2/5, checkpoint at block 8, generation at
+       block 16), and only the generation waits in the space manager, so
+       firmware takes the log as started while it waits for a checkpoint
+       write.
+     - medium
+     - The sequencer keeps the mode command in its head register until the
+       space manager drops ``mode_busy``, then writes the completion. The
+       commands behind it wait with it.
+     - ``top_mode_ckpt_jump_s1``, ``top_mode_ckpt_jump_s2``,
+       ``sequencer_tracker*``, ``space_mgr_ring*``
+   * - A record that crosses three or more stripe ends and would end in the
+       last 11 bytes of a stripe only behind another record is placed
+       without a close (at one lane, a 100-byte record and then one of
+       16,127 payload bytes), because the sequencer compared the record's end
+       with three stripe ends only. Its commit then goes into the next
+       stripe. Such records exist at every lane count.
+     - medium
+     - The record's size is taken modulo the stripe as it enters the head
+       register, so every stripe end is covered.
+     - ``sequencer_placement``
+   * - The space manager reports idle in the cycle of a checkpoint write that
+       releases a refused erase and in the cycle after it, in the cycle the
+       head moves into a block whose segment needs an erase, and while a
+       spare request is pending. A HEAD or BBT_SPARE write accepted on that
+       flag lands beside the erase step or the allocation.
+     - medium
+     - The idle flag drops from the cycle of such an event and while a spare
+       request is pending, so it is low whenever an erase step, a conversion
+       or an allocation can start within two cycles.
+     - ``space_mgr_ring*`` (idle flag against every erase request and table
+       change), ``make formal`` (space manager)
+   * - Mode and scan commands are decided on the register file's quiesced
+       flag, which is a cycle late, so an erase step released in the
+       cycle before the decision can start in the cycle of the command.
+     - low
+     - The sequencer takes a quiesced flag formed from the idle flags of the
+       decision's own cycle.
+     - no test builds the race. The top-level tests listed in the
+       verification plan for mode commands run with the change
+   * - The barrier tracker proof leaves the media fault free and counts a
+       barrier as pending only from its arrival, so it does not show that a
+       barrier held in the sequencer's handoff register while a fault starts
+       reaches the tracker with its fault.
+     - low
+     - None in the RTL. The tracker proof counts a barrier as pending from
+       its first offer and lets the fault fall only with no barrier held, and
+       the sequencer proof shows that none is held around a mode command.
+     - ``make formal`` (barrier tracker and sequencer)

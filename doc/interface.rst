@@ -597,7 +597,11 @@ a scan can find it without knowing either. Its first segment is erased
 first. The jump can pass over up to 15 blocks, so while the checkpoint lies
 between the head and the new generation's first segment, and does not equal
 the head, the mode command waits with STATUS.LOG_FULL set until a checkpoint
-write moves the checkpoint on. The trailers
+write moves the checkpoint on. Its completion is written once it stops
+waiting, the commands posted behind it wait with it, and STATUS.QUIESCED
+stays low meanwhile. A checkpoint in the first segment itself does not hold
+the command. It holds the log with STATUS.LOG_FULL, as at any segment that
+the head enters (see Flash layout). The trailers
 of the generation's first stripe carry the generation-start flag and the last
 LSN of the previous generation, which is NEXT_LSN minus one unless a media
 fault dropped staged records, and then the last LSN that was programmed.

@@ -216,6 +216,14 @@ Features and cases
        appends, a one-lane record that ends short of a commit from an
        empty stripe too and is placed without a close
      - ``sequencer_placement``
+   * - every record that ends 0 to 11 bytes short of a whole number of
+       stripes at one to four lanes (396 sizes from 4,041 to 65,012 payload
+       bytes), placed from an empty stripe and behind a 100-byte record
+       without a close, records of two or more whole stripes behind one that
+       leaves 5 bytes, and records that cross two or more stripe ends and
+       would end 0, 5 or 11 bytes short only behind a 100-byte record, which
+       start a new stripe
+     - ``sequencer_placement``
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid_traffic*``, ``top_regs_reset``, ``regs_map*``
    * - reset in mid-burst with a host bus that keeps its bursts: no address
@@ -340,6 +348,24 @@ Features and cases
        checkpoint write during the erase, refused writes (backward and past
        the head)
      - ``top_log_full``, ``space_mgr_ring*``
+   * - a mode command whose generation passes over the checkpoint: no
+       completion, STATUS.LOG_FULL and no erase below the generation's start
+       until a checkpoint write onto the head block, then the completion and
+       the log from the new start
+     - ``top_mode_ckpt_jump_s1``, ``top_mode_ckpt_jump_s2``
+   * - a mode command held 3,000 cycles by the space manager with an append
+       and a barrier behind it: no record, payload command, barrier or
+       completion while it waits, and its completion with the previous mode
+       after the wait
+     - ``sequencer_tracker*`` (unit level)
+   * - ``mode_busy`` from the cycle after a mode command, high while the
+       generation passes over the checkpoint and low with only the
+       checkpoint in its first segment
+     - ``space_mgr_ring*`` (unit level)
+   * - the space manager's idle flag low in the three cycles before every
+       erase request and the two before every table change, also where a
+       checkpoint write releases the erase
+     - ``space_mgr_ring*``, ``make formal`` (space manager)
    * - mode commands with a lane count or segment size out of range
      - ``top_bad_mode``, ``top_l2_bad_mode``
    * - host write error in the scan's replay: the scan runs to its end,
@@ -579,7 +605,25 @@ The sequencer and barrier tracker harnesses assert reset in the first cycle
 and leave it free after that, so a reset may come at any cycle, and a cover
 shows a completion after such a reset. The tracker harness counts a position
 as reached from the cycle of the commit pulse or of the barrier's arrival on,
-because the tracker samples the positions into registers. Both are proved by
+because the tracker samples the positions into registers.
+
+A barrier counts as pending in the tracker proof from the first cycle it is
+offered, while it is held in the sequencer's handoff register, so a fault
+that starts there must also give it MEDIA_ERROR. The harness holds an offered
+barrier unchanged until it is taken and lets the media fault fall only in a
+cycle where no barrier is offered and none was held in the cycle before. The
+fault falls only in the cycle after a mode command (read from the stripe
+writer's code, where nothing else clears it), and the sequencer proof shows
+the other half: no barrier waits in the handoff register while a mode command
+is dispatched or waits for the space manager, and an offered barrier stays
+unchanged until it is taken. Without the harness's condition on the fault the
+tracker proof fails in its base case. A cover reaches a durable barrier whose
+fault starts while it is held unflagged and has cleared before it completes
+with MEDIA_ERROR.
+
+The space manager proof shows that its idle flag is low in any cycle in which
+an erase step, a conversion or a spare allocation starts, or one of the two
+cycles before an erase step starts. Both are proved by
 k-induction of depth 8, and their covers run to depths 16 (sequencer) and 24
 (barrier tracker).
 

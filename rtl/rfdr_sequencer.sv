@@ -17,6 +17,7 @@ module rfdr_sequencer
     input  lsn_t       lsn_wdata_i,
     output logic       mode_set_o,
     output mode_t      mode_new_o,
+    input  logic       mode_busy_i,
     output logic       scan_valid_o,
     input  logic       scan_ready_i,
     output scan_cmd_t  scan_o,
@@ -77,7 +78,7 @@ module rfdr_sequencer
     return pos & ~pos_t'(LineBytes - 1);
   endfunction
 
-  function automatic decoded_t decode_head(input desc_t desc);
+  function automatic decoded_t decode_head(input desc_t desc, input logic [2:0] lanes);
     decoded_t head;
     head = '0;
     head.desc = desc;
@@ -91,6 +92,7 @@ module rfdr_sequencer
     endcase
     head.reserved = desc.ident[3:0] >= RecCommit;
     head.size = size_t'(desc.w1[15:0]) + size_t'(RecOverhead);
+    head.tail = stripe_tail(head.size, lanes);
     head.need = room_t'(desc.w1[15:0]) + room_t'(RecOverhead + CommitRoom);
     head.mode_ok = desc.w1[2:0] != 3'd0 && 32'(desc.w1[2:0]) <= Cfg.Lanes &&
         32'(desc.w1[2:0]) <= MaxLanes && segment_ok(desc.w1[31:16]);
@@ -108,6 +110,7 @@ module rfdr_sequencer
   decoded_t head_d;
   logic head_valid_q;
   logic head_consume;
+  logic [2:0] lanes_q;
   logic head_load;
 
   // log state
@@ -130,6 +133,8 @@ module rfdr_sequencer
   logic commit_done_q;
   pos_t commit_end_q;
   logic scan_wait;
+  logic mode_wait_q;
+  mode_t mode_prev;
   logic append_waiting_q;
   logic stripe_tight_q;
   logic idle_q;
@@ -185,9 +190,18 @@ module rfdr_sequencer
   );
 
   // head decode
-  assign head_d = decode_head(input_desc);
+  assign head_d = decode_head(input_desc, lanes_q);
 
-  assign head_load = input_valid && (!head_valid_q || head_consume);
+  // the lane count of the open stripe, which changes only while a mode command holds the head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_q <= 3'd1;
+    end else if (dispatch.mode) begin
+      lanes_q <= head_q.desc.w1[2:0];
+    end
+  end
+
+  assign head_load   = input_valid && (!head_valid_q || head_consume);
   assign input_ready = !head_valid_q || head_consume;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -220,6 +234,8 @@ module rfdr_sequencer
       .next_durable_i (input_valid && input_desc.opcode == OpDurable),
       .stepping_i     (catching_up),
       .scan_wait_i    (scan_wait),
+      .mode_wait_i    (mode_wait_q),
+      .mode_done_i    (!mode_set_o && !mode_busy_i),
       .settled_i      (settled),
       .eob_owed_i     (eob_owed_q),
       .marker_open_i  (marker_open_q),
@@ -255,8 +271,7 @@ module rfdr_sequencer
     dispatch.append = decided.append && !media_fault_i;
   end
 
-  assign head_consume = dispatch.append || dispatch.barrier || dispatch.complete || dispatch.mode ||
-      dispatch.scan;
+  assign head_consume = dispatch.append || dispatch.barrier || dispatch.complete || dispatch.scan;
   assign abort_pop = dispatch.abort_marker;
 
   // stream position, open stripe and admission
@@ -271,6 +286,7 @@ module rfdr_sequencer
       .put_mode_i    (dispatch.mode),
       .mode_lanes_i  (head_q.desc.w1[2:0]),
       .head_size_i   (head_q.size),
+      .head_tail_i   (head_q.tail),
       .head_need_i   (head_q.need),
       .prog_pos_i    (prog_pos_i),
       .seq_pos_o     (seq_pos),
@@ -322,14 +338,26 @@ module rfdr_sequencer
     cpl_push_data.opcode = head_q.desc.opcode[3:0];
     cpl_push_data.status = complete_status;
     cpl_push_data.tag    = head_q.desc.tag;
-    if (dispatch.mode) begin
-      cpl_push_data.result = {mode_i.segment_kib, 13'd0, mode_i.lanes};
-      cpl_push_data.w2     = mode_i.group_commit;
-      cpl_push_data.w3     = {16'd0, mode_i.epoch};
+    if (mode_wait_q) begin
+      cpl_push_data.result = {mode_prev.segment_kib, 13'd0, mode_prev.lanes};
+      cpl_push_data.w2     = mode_prev.group_commit;
+      cpl_push_data.w3     = {16'd0, mode_prev.epoch};
     end
   end
 
-  assign cpl_push = dispatch.complete || dispatch.mode;
+  assign cpl_push = dispatch.complete;
+
+  // A mode command keeps the head until the space manager has placed the new generation, which
+  // can wait for a checkpoint write, and only then completes with the mode it replaced.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_wait_q <= 1'b0;
+    end else if (dispatch.mode) begin
+      mode_wait_q <= 1'b1;
+    end else if (dispatch.complete) begin
+      mode_wait_q <= 1'b0;
+    end
+  end
 
   rfdr_fifo #(
       .data_t    (rec_cmd_t),
@@ -501,6 +529,8 @@ module rfdr_sequencer
       .scan_wait_o (scan_wait),
       .mode_set_o  (mode_set_o),
       .mode_new_o  (mode_new_o),
+      .mode_i      (mode_i),
+      .mode_prev_o (mode_prev),
       .scan_valid_o(scan_valid),
       .scan_ready_i(scan_ready_i),
       .scan_o      (scan_o),
@@ -518,7 +548,7 @@ module rfdr_sequencer
       stripe_tight_q <= head_valid_q && host_append && !catching_up && durable_open_q && tight;
       idle_q <= decided == '0 && !rec_valid_o && !pay_cmd_valid_o && !barrier_valid_q &&
           !scan_valid && !abort_valid && !eob_owed_q && !commit_done_q && !mode_set_o &&
-          !scan_wait && seq_pos == prog_pos_i;
+          !mode_wait_q && !scan_wait && seq_pos == prog_pos_i;
     end
   end
 
@@ -593,6 +623,13 @@ module rfdr_sequencer
   default disable iff (!rst_ni);
 
   assert property (barrier_valid_o && !barrier_ready_i |=> barrier_valid_o && $stable(barrier_o));
+
+  // A media fault clears only after a mode command, and no barrier waits in the handoff register
+  // then, so none can miss the fault there.
+  assert property (dispatch.mode || mode_wait_q |-> !barrier_valid_q);
+  assert property (mode_wait_q |-> !eob_owed_q);
+  assert property (mode_set_o |-> mode_wait_q);
+  assert property (dispatch.complete && mode_wait_q |-> !mode_busy_i && !mode_set_o);
   assert property (commit_done_o |=> !commit_done_o);
 
   // lsns are issued consecutively, each once, to host types only
@@ -629,7 +666,8 @@ module rfdr_sequencer
   assert property (dispatch != '0 |-> $past(dispatch) == '0);
 
   assert property (32'(input_count) <= InputDepth);
-  assert property (head_valid_q |-> head_q == decode_head(head_q.desc));
+  assert property (head_valid_q && !mode_wait_q |-> head_q == decode_head(head_q.desc, lanes_q));
+  assert property (32'(lanes_q) * UnitBodyBytes == 32'(u_stream.capacity_q));
   assert property (32'(rec_count) <= OutputDepth);
   assert property (32'(pay_count) <= OutputDepth);
   assert property (32'(cpl_count) <= OutputDepth);
@@ -650,7 +688,11 @@ module rfdr_sequencer
       if (eob_owed_q) assert (dispatch == '0 || dispatch.eob);
       if (eob_owed_q || dispatch.commit) assert (flush_space);
       if (dispatch.append && durable_open_q) assert (u_stream.room_q >= head_q.need);
-      if (head_valid_q) assert (head_q == decode_head(head_q.desc));
+      if (head_valid_q && !mode_wait_q) assert (head_q == decode_head(head_q.desc, lanes_q));
+      if (dispatch.mode || mode_wait_q) assert (!barrier_valid_q);
+      if (mode_wait_q) assert (!eob_owed_q);
+      if (mode_set_o) assert (mode_wait_q);
+      assert (32'(lanes_q) * UnitBodyBytes == 32'(u_stream.capacity_q));
       assert (32'(rec_count) <= OutputDepth);
       assert (32'(pay_count) <= OutputDepth);
       assert (32'(cpl_count) <= OutputDepth);
@@ -663,6 +705,9 @@ module rfdr_sequencer
       if ($past(dispatch.append && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q) + 1'b1);
       if ($past(!dispatch.append && !lsn_wr_i)) assert (next_lsn_q == $past(next_lsn_q));
       if ($past(dispatch.commit)) assert (eob_owed_q);
+      if ($past(barrier_valid_o && !barrier_ready_i)) begin
+        assert (barrier_valid_o && barrier_o == $past(barrier_o));
+      end
       if (dispatch.append) assert ($past(header_admitted));
     end
   end

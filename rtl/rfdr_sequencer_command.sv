@@ -14,6 +14,8 @@ module rfdr_sequencer_command
     output logic      scan_wait_o,
     output logic      mode_set_o,
     output mode_t     mode_new_o,
+    input  mode_t     mode_i,
+    output mode_t     mode_prev_o,
     output logic      scan_valid_o,
     input  logic      scan_ready_i,
     output scan_cmd_t scan_o,
@@ -28,6 +30,7 @@ module rfdr_sequencer_command
   logic scan_wait_q;
   logic mode_set_q;
   mode_t mode_new_q;
+  mode_t mode_prev_q;
   logic scan_valid_q;
   scan_cmd_t scan_q;
 
@@ -68,6 +71,7 @@ module rfdr_sequencer_command
           group_commit: desc_i.w2,
           epoch: desc_i.w3[15:0]
       };
+      mode_prev_q <= mode_i;
     end
     if (scan_go_i) begin
       scan_q <= '{
@@ -86,6 +90,7 @@ module rfdr_sequencer_command
   assign scan_wait_o  = scan_wait_q;
   assign mode_set_o   = mode_set_q;
   assign mode_new_o   = mode_new_q;
+  assign mode_prev_o  = mode_prev_q;
   assign scan_valid_o = scan_valid_q;
   assign scan_o       = scan_q;
 

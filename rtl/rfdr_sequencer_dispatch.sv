@@ -14,6 +14,8 @@ module rfdr_sequencer_dispatch
     input  logic            next_durable_i,
     input  logic            stepping_i,
     input  logic            scan_wait_i,
+    input  logic            mode_wait_i,
+    input  logic            mode_done_i,
     input  logic            settled_i,
     input  logic            eob_owed_i,
     input  logic            marker_open_i,
@@ -78,6 +80,8 @@ module rfdr_sequencer_dispatch
       decision = ActNone;
     end else if (eob_owed_i) begin
       if (rec_space_i) decision = ActEob;
+    end else if (mode_wait_i) begin
+      if (mode_done_i && cpl_space_i) decision = ActComplete;
     end else if (scan_wait_i || stepping_i) begin
       decision = ActNone;
     end else if (commit_req_i && !commit_done_i) begin

@@ -45,6 +45,37 @@ package rfdr_sequencer_pkg;
     return ((low[split] ? high_next : high) << split) | (low & low_mask(split));
   endfunction
 
+  // Size modulo a stripe of a given lane count, for sizes below 2^17. A unit is 32 bytes short of
+  // 4 KiB, so the quotient by 4 KiB is the unit count or one less, and the remainder by the stripe
+  // adds the units left over past the last whole stripe.
+  localparam int unsigned UnitShift = $clog2(UnitBodyBytes);
+  localparam int unsigned UnitGap = (1 << UnitShift) - UnitBodyBytes;
+  localparam int unsigned UnitCountWidth = SizeWidth - UnitShift + 1;
+
+  function automatic room_t stripe_tail(input size_t size, input logic [2:0] lanes);
+    logic [UnitCountWidth-1:0] unit_count;
+    logic [UnitShift+1:0] rest;
+    logic [1:0] extra_units;
+    unit_count = UnitCountWidth'(size >> UnitShift);
+    rest = (UnitShift + 2)'(size[UnitShift-1:0]) + (UnitShift + 2)'(32'(unit_count) * UnitGap);
+    if (rest >= (UnitShift + 2)'(UnitBodyBytes)) begin
+      rest = rest - (UnitShift + 2)'(UnitBodyBytes);
+      unit_count = unit_count + 1'b1;
+    end
+    extra_units = '0;
+    case (lanes)
+      3'd2: extra_units = {1'b0, unit_count[0]};
+      3'd4: extra_units = unit_count[1:0];
+      3'd3: begin
+        for (int unsigned count = 0; count < (1 << UnitCountWidth); count++) begin
+          if (unit_count == UnitCountWidth'(count)) extra_units = 2'(count % 3);
+        end
+      end
+      default: extra_units = '0;
+    endcase
+    return room_t'(rest) + room_t'(32'(extra_units) * UnitBodyBytes);
+  endfunction
+
   typedef enum logic [2:0] {
     KindAppend,
     KindDurable,
@@ -84,6 +115,7 @@ package rfdr_sequencer_pkg;
     kind_e kind;
     logic  reserved;
     size_t size;
+    room_t tail;
     room_t need;
     logic  mode_ok;
   } decoded_t;

@@ -12,6 +12,7 @@ module rfdr_sequencer_stream
     input  logic                        put_mode_i,
     input  logic        [          2:0] mode_lanes_i,
     input  logic        [SizeWidth-1:0] head_size_i,
+    input  logic signed [RoomWidth-1:0] head_tail_i,
     input  logic signed [RoomWidth-1:0] head_need_i,
     input  pos_t                        prog_pos_i,
     output pos_t                        seq_pos_o,
@@ -148,10 +149,7 @@ module rfdr_sequencer_stream
   // head flags
   wide_t end_room;
   wide_t end_room_next;
-  wide_t end_room_last;
   wide_t fresh_room;
-  wide_t fresh_room_next;
-  wide_t fresh_room_last;
   logic short_end;
   logic short_fresh;
   logic tight_q;
@@ -341,30 +339,13 @@ module rfdr_sequencer_stream
   assign oldest_flushed = first_valid_q && reached(one_ahead_q, first_flush_q);
 
   // A host record never ends in the last bytes of a stripe, where its commit would not fit,
-  // unless it does so from an empty stripe too. A record spans at most two stripe ends here.
-  // Each room is summed from the registers on its own rather than from the one before, so that
-  // synthesis merges its terms into one carry-save sum instead of chaining three adders.
-  assign end_room = wide_t'(room_q) - wide_t'(head_size_i);
-  assign end_room_next = wide_t'(room_q) + wide_t'(capacity_q) - wide_t'(head_size_i);
-  assign end_room_last = wide_t'(room_q) + (wide_t'(capacity_q) <<< 1) - wide_t'(head_size_i);
-  assign fresh_room = wide_t'(capacity_q) - wide_t'(head_size_i);
-  assign fresh_room_next = (wide_t'(capacity_q) <<< 1) - wide_t'(head_size_i);
-  assign fresh_room_last = wide_t'(capacity_q) + (wide_t'(capacity_q) <<< 1) - wide_t'(head_size_i);
-  assign short_end = short_of_commit(
-      end_room
-  ) || short_of_commit(
-      end_room_next
-  ) || short_of_commit(
-      end_room_last
-  );
-  assign short_fresh = short_of_commit(
-      fresh_room
-  ) || short_of_commit(
-      fresh_room_next
-  ) || short_of_commit(
-      fresh_room_last
-  );
-
+  // unless it does so from an empty stripe too. The size is taken modulo the stripe, so a record
+  // that crosses any number of stripe ends needs only the room of the open stripe and one more.
+  assign end_room = wide_t'(room_q) - wide_t'(head_tail_i);
+  assign end_room_next = wide_t'(room_q) + wide_t'(capacity_q) - wide_t'(head_tail_i);
+  assign fresh_room = wide_t'(capacity_q) - wide_t'(head_tail_i);
+  assign short_end = short_of_commit(end_room) || short_of_commit(end_room_next);
+  assign short_fresh = (head_tail_i == '0) || short_of_commit(fresh_room);
 
   // flags for the head as it stands, read a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -46,6 +46,7 @@ module rfdr_space_mgr
     output logic                            bad_block_o,
     output logic                            log_full_o,
     output logic                            erase_fault_o,
+    output logic                            mode_busy_o,
     output logic                            idle_o
 );
 
@@ -135,6 +136,9 @@ module rfdr_space_mgr
   logic                                      erase_fault;
   logic                                      late_take_q;
   logic                                      idle_q;
+  logic                                      ckpt_release_open;
+  logic                                      ckpt_release;
+  logic                                      head_release;
 
   // checkpoint
   ckpt_t                                     ckpt_q;
@@ -478,9 +482,17 @@ module rfdr_space_mgr
       refused_stale_q <= step_done || (mode_state_q == ModeArm) || head_write_q || ckpt_wr_i
           || leave_block || mode_set_i;
       idle_q <= !step_active_q && lanes_idle && ((todo_q == '0) || refused)
-          && ((mode_state_q == ModeIdle) || mode_blocked);
+          && ((mode_state_q == ModeIdle) || mode_blocked) && !ckpt_release
+          && !head_release && (spare_pending_q == '0) && (spare_req_valid_i[Lanes-1:0] == '0);
     end
   end
+
+  // A checkpoint write or a head move into the next block can release an erase step or a waiting
+  // mode command two cycles later, so the idle flag drops from the cycle of the event on, before
+  // the refusal is registered again.
+  assign ckpt_release_open = (gen_active_q && (todo_q != '0)) || (mode_state_q == ModeCheck);
+  assign ckpt_release = ckpt_wr_i && ckpt_accept && ckpt_release_open;
+  assign head_release = leave_block && gen_active_q;
 
   // checkpoint moves forward in ring order and never past the head. a checkpoint on the head
   // block from an earlier lap spans the whole ring, so any block is forward
@@ -853,7 +865,11 @@ module rfdr_space_mgr
   assign bad_block_o = bad_block_q;
   assign log_full_o = log_full_q;
   assign erase_fault_o = erase_fault_q;
-  assign idle_o = idle_q;
+  // The mode command completes once nothing is passed over. A checkpoint left in the first
+  // segment only holds the log, as it would at any segment the head enters.
+  assign mode_busy_o = (mode_state_q != ModeIdle) && !((mode_state_q == ModeCheck) && !ckpt_skipped);
+  assign idle_o = idle_q && !(ckpt_wr_i && ckpt_release_open) && !head_release
+      && (spare_req_valid_i[Lanes-1:0] == '0);
 
   // assertions
   function automatic logic [Spares-1:0] spare_used_of(input bbt_entry_t entries[Entries]);
@@ -899,6 +915,9 @@ module rfdr_space_mgr
   assert property (mode_state_q == ModeArm |-> (cand_q & GenerationMask) == '0);
   assert property (ckpt_take_q |-> ckpt_wdata_q.block <= LastLogBlock);
   assert property (ckpt_take_q |-> !ckpt_refused_q);
+  assert property (idle_o |-> !step_start && (alloc == '0) && (spare_pending_q == '0));
+  assert property (idle_o |=> !step_start ##1 !step_start);
+  assert property (mode_set_i |=> mode_busy_o);
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_assert
     assert property (erase_valid_o[lane] && !erase_ready_i[lane] |=> erase_valid_o[lane] && $stable(

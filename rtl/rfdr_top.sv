@@ -27,6 +27,7 @@ module rfdr_top
   ring_sts_t ring_sts;
   mode_t mode;
   logic quiesced;
+  logic quiesced_now;
   logic media_fault;
   logic log_full;
   logic erase_fault;
@@ -91,6 +92,7 @@ module rfdr_top
 
   // sequencer outputs
   logic mode_set;
+  logic mode_busy;
   mode_t mode_new;
   logic scan_valid;
   logic scan_ready;
@@ -420,13 +422,14 @@ module rfdr_top
       .desc_ready_o    (desc_ready),
       .desc_i          (desc),
       .mode_i          (mode),
-      .quiesced_i      (quiesced),
+      .quiesced_i      (quiesced_now),
       .media_fault_i   (media_fault),
       .next_lsn_o      (next_lsn),
       .lsn_wr_i        (lsn_wr),
       .lsn_wdata_i     (lsn_wdata),
       .mode_set_o      (mode_set),
       .mode_new_o      (mode_new),
+      .mode_busy_i     (mode_busy),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready),
       .scan_o          (scan_cmd),
@@ -594,6 +597,11 @@ module rfdr_top
     );
   end
 
+  // mode and scan commands are judged on the idle flags of their own cycle, so nothing can start
+  // between the decision and the command
+  assign quiesced_now = media_fault || (seq_idle && fetch_idle && framer_idle && writer_idle
+      && barrier_idle && space_idle && scan_idle && replay_idle && (&lane_idle));
+
   rfdr_space_mgr #(
       .Cfg(Cfg)
   ) u_space_mgr (
@@ -635,6 +643,7 @@ module rfdr_top
       .bad_block_o       (bad_block),
       .log_full_o        (log_full),
       .erase_fault_o     (erase_fault),
+      .mode_busy_o       (mode_busy),
       .idle_o            (space_idle)
   );
 

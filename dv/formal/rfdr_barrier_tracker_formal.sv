@@ -98,6 +98,34 @@ module rfdr_barrier_tracker_formal
     end
   end
 
+  // The sequencer holds a barrier in its handoff register until the tracker takes it. The fault
+  // clears only in the cycle after a mode command, which the sequencer issues with that register
+  // empty and leaves empty in the next cycle, so a held barrier never sees the fault fall.
+  logic held_q;
+  logic fault_q;
+  barrier_t held_barrier_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q  <= 1'b0;
+      fault_q <= 1'b0;
+    end else begin
+      held_q  <= barrier_valid_i && !barrier_ready;
+      fault_q <= media_fault_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_barrier_q <= barrier_i;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (held_q) assume (barrier_valid_i && barrier_i == held_barrier_q);
+      if (fault_q && !media_fault_i) assume (!held_q && !barrier_valid_i);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arrival_tag_q <= '0;
@@ -123,14 +151,19 @@ module rfdr_barrier_tracker_formal
   pos_t watch_commit_end_q;
   logic watch_programmed_q;
   logic watch_staged_q;
+  logic watch_early_fault_q;
+  logic watch_held_rise_q;
+  logic watch_offered;
   logic unbound_q;
 
   always_ff @(posedge clk_i) begin
     watch_tag <= watch_tag;
   end
 
-  // the watched barrier is pending from its arrival until its completion shows at the output
+  // The watched barrier is pending from the first cycle it is offered, held in the sequencer's
+  // handoff register, until its completion shows at the output.
   assign watch_out = cpl_valid && cpl.tag == watch_tag;
+  assign watch_offered = barrier_valid_i && barrier_i.tag == watch_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -146,13 +179,20 @@ module rfdr_barrier_tracker_formal
       watch_commit_end_q <= '0;
       watch_programmed_q <= 1'b0;
       watch_staged_q     <= 1'b0;
+      watch_early_fault_q <= 1'b0;
+      watch_held_rise_q  <= 1'b0;
       unbound_q          <= 1'b0;
     end else begin
+      // a fault while it waits in the handoff register, flagged or not
+      if (watch_offered && !watch_seen_q && media_fault_i && !barrier_i.media_error) begin
+        watch_early_fault_q <= 1'b1;
+        if (held_q && !fault_q) watch_held_rise_q <= 1'b1;
+      end
       if (arrive && barrier_i.tag == watch_tag) begin
         watch_seen_q      <= 1'b1;
         watch_durable_q   <= barrier_i.durable;
-        watch_media_q     <= barrier_i.media_error || media_fault_i;
-        watch_faulted_q   <= barrier_i.media_error || media_fault_i;
+        watch_media_q     <= barrier_i.media_error || media_fault_i || watch_early_fault_q;
+        watch_faulted_q   <= barrier_i.media_error || media_fault_i || watch_early_fault_q;
         watch_has_cover_q <= barrier_i.has_cover;
         watch_cover_lsn_q <= barrier_i.cover_lsn;
         watch_cover_end_q <= barrier_i.cover_end;
@@ -233,6 +273,10 @@ module rfdr_barrier_tracker_formal
              watch_programmed_q && !media_fault_i && cpl.status == StsMediaError);
       cover (cpl_take && cpl.tag == watch_tag && !watch_durable_q && !watch_media_q &&
              !media_fault_i && cpl.status == StsMediaError);
+      // a fault that starts while the barrier waits unflagged in the handoff register and has
+      // cleared by its completion
+      cover (cpl_take && cpl.tag == watch_tag && watch_held_rise_q && watch_durable_q &&
+             !media_fault_i && cpl.status == StsMediaError);
     end
   end
 
@@ -273,6 +317,10 @@ module rfdr_barrier_tracker_formal
                 (watch_bound_q ? watch_commit_end_q : watch_cover_end_q));
       end
       if (watch_bound_q) assert (watch_seen_q && watch_durable_q && !watch_media_q);
+      if (watch_early_fault_q && !watch_seen_q) begin
+        assert (fault_q && held_q && held_barrier_q.tag == watch_tag);
+      end
+      if (watch_early_fault_q && watch_seen_q) assert (watch_media_q);
       if (watch_media_q) assert (watch_faulted_q);
       if (watch_in_table || !watch_seen_q) assert (!watch_done_q);
       if (watch_programmed_q) assert (watch_bound_q);

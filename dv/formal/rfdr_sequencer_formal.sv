@@ -8,6 +8,7 @@ module rfdr_sequencer_formal
     input mode_t      mode_i,
     input logic       quiesced_i,
     input logic       media_fault_i,
+    input logic       mode_busy_i,
     input logic       lsn_wr_i,
     input lsn_t       lsn_wdata_i,
     input logic       scan_ready_i,
@@ -63,6 +64,7 @@ module rfdr_sequencer_formal
       .lsn_wdata_i     (lsn_wdata_i),
       .mode_set_o      (mode_set),
       .mode_new_o      (mode_new),
+      .mode_busy_i     (mode_busy_i),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready_i),
       .scan_o          (scan),
@@ -216,6 +218,7 @@ module rfdr_sequencer_formal
       cover (dut.u_stream.room_q <= 0);
       cover (dut.u_stream.put_eob_i && dut.commit_close && !dut.eob_owed_q);
       cover (dut.u_stream.flush_count_q == 3'd2);
+      cover (dut.dispatch.complete && dut.mode_wait_q);
     end
   end
 

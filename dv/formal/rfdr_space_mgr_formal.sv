@@ -62,7 +62,9 @@ module rfdr_space_mgr_formal
   logic                            bad_block;
   logic                            log_full;
   logic                            erase_fault;
+  logic                            mode_busy;
   logic                            idle;
+  logic                            idle_q;
 
   rfdr_space_mgr #(
       .Cfg(FormalCfg)
@@ -105,6 +107,7 @@ module rfdr_space_mgr_formal
       .bad_block_o       (bad_block),
       .log_full_o        (log_full),
       .erase_fault_o     (erase_fault),
+      .mode_busy_o       (mode_busy),
       .idle_o            (idle)
   );
 
@@ -254,6 +257,28 @@ module rfdr_space_mgr_formal
       cover (loc_take_i && loc.gen_start && loc.epoch != '0);
       cover (check.ckpt_to_head && check.live_q != '0);
       cover (log_full && !dut.mode_blocked && check.live_now != '0);
+    end
+  end
+
+  // The register file accepts table and head writes on an idle flag of the same cycle, so no
+  // erase step, conversion or allocation may start then or in the next cycle.
+  logic idle_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b0;
+      idle_before_q <= 1'b0;
+    end else begin
+      idle_q <= idle;
+      idle_before_q <= idle_q;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      if (idle) assert (!dut.step_start && dut.alloc == '0 && dut.spare_pending_q == '0);
+      if (idle_q || idle_before_q) assert (!dut.step_start);
+      cover (idle_q && !idle && ckpt_wr_i);
     end
   end
 

@@ -36,6 +36,7 @@ module tb_rfdr_sequencer;
   lsn_t lsn_wdata;
   logic mode_set;
   mode_t mode_new;
+  logic mode_busy;
   logic scan_valid;
   logic scan_ready;
   scan_cmd_t scan_cmd;
@@ -96,6 +97,7 @@ module tb_rfdr_sequencer;
       .lsn_wdata_i     (lsn_wdata),
       .mode_set_o      (mode_set),
       .mode_new_o      (mode_new),
+      .mode_busy_i     (mode_busy),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready),
       .scan_o          (scan_cmd),
@@ -197,6 +199,53 @@ module tb_rfdr_sequencer;
       if (mode_set) mode <= mode_new;
       quiesced <= media_fault || (seq_idle && barrier_idle && framer_idle && writer_idle &&
                                   scanner_idle);
+    end
+  end
+
+  // space manager model: busy from the cycle after a mode command until the generation is placed,
+  // for a few cycles or for mode_hold_cycles when the checkpoint holds it
+  int unsigned mode_hold_cycles;
+  int unsigned mode_hold_left;
+  int unsigned mode_set_cycle;
+  int unsigned mode_done_cycle;
+  bit mode_busy_seen;
+  int mode_waits;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_busy <= 1'b0;
+      mode_hold_left = 0;
+    end else if (mode_set) begin
+      mode_busy <= 1'b1;
+      mode_hold_left = (mode_hold_cycles != 0) ? mode_hold_cycles : $urandom_range(6, 3);
+    end else if (mode_hold_left > 1) begin
+      mode_hold_left--;
+    end else begin
+      mode_hold_left = 0;
+      mode_busy <= 1'b0;
+    end
+  end
+
+  // nothing moves while the mode command waits, and it completes only once the model is done
+  always @(posedge clk) begin
+    if (rst_n && mode_set) begin
+      mode_set_cycle = cycle;
+      mode_busy_seen = 0;
+    end
+    if (rst_n && mode_busy) mode_busy_seen = 1;
+    if (rst_n && (mode_set || mode_busy) && (u_seq.cpl_push || u_seq.rec_push || u_seq.pay_push ||
+                                             barrier_valid || scan_valid)) begin
+      $display("ERROR: dispatch while a mode command waits for the space manager");
+      errors++;
+    end
+    if (rst_n && u_seq.cpl_push && u_seq.cpl_push_data.opcode == OpMode[3:0] &&
+        u_seq.cpl_push_data.status == StsOk) begin
+      if (!mode_busy_seen) begin
+        $display("ERROR: mode command completed before the space manager took it");
+        errors++;
+      end
+      mode_done_cycle = cycle;
+      mode_waits++;
     end
   end
 
@@ -383,9 +432,9 @@ module tb_rfdr_sequencer;
   int commit_room_checks;
   bit idle_at_push[int];
 
-  // room left after a record in the stripe where it ends, for records spanning up to two ends
+  // room left after a record in the stripe where it ends, over as many stripe ends as it crosses
   function automatic int end_room(input pos_t stripe, input int unsigned capacity, input pos_t stop);
-    for (int unsigned k = 1; k <= 3; k++) begin
+    for (int unsigned k = 1; k <= 64; k++) begin
       if (!earlier(stripe + pos_t'(k * capacity), stop)) return int'(stripe + pos_t'(k * capacity) - stop);
     end
     return -1;
@@ -935,6 +984,139 @@ module tb_rfdr_sequencer;
     program_cycles = 200;
   endtask
 
+  // the record of a tag, the record before it and where a record ends
+  function automatic pos_t record_end(input int at);
+    return stream[at].rec.pos + pos_t'(RecOverhead) + pos_t'(stream[at].rec.len);
+  endfunction
+
+  task automatic post_sequenced(input int unsigned len, input logic [3:0] rtype, output int tag);
+    int records_then;
+    records_then = host_records;
+    tag = next_tag;
+    post_append(len, rtype);
+    wait (host_records == records_then + 1);
+  endtask
+
+  // Records 0 to 11 bytes short of a whole number of stripes end there from an empty stripe as
+  // well, so they are placed where the stream stands. Records that cross two or more stripe ends
+  // and would end short only behind another record are placed in a new stripe instead.
+  int stripe_multiples;
+  int behind_multiples;
+  int far_closes;
+  int whole_behind;
+
+  task automatic place_stripe_multiples();
+    int tag;
+    int lead_tag;
+    int at;
+    int lead_at;
+    int unsigned capacity;
+    int unsigned len;
+    rec_ready_pct = 100;
+    pay_ready_pct = 100;
+    desc_gap_pct = 0;
+    instant_framer = 1;
+
+    for (int unsigned lanes = 1; lanes <= 4; lanes++) begin
+      program_cycles = 4;
+      post_mode(3'(lanes), 16'd256, 32'd0, 16'(20 + lanes));
+      wait_drained(100000);
+      check_phase(0);
+      capacity = capacity_for(3'(lanes));
+
+      for (int unsigned stripes = 1; stripes * capacity <= 65535 + RecOverhead + 11; stripes++) begin
+        for (int unsigned short_by = 0; short_by < RecOverhead; short_by++) begin
+          if (stripes * capacity < RecOverhead + short_by ||
+              stripes * capacity - RecOverhead - short_by > 65535) continue;
+          len = stripes * capacity - RecOverhead - short_by;
+
+          // from an empty stripe
+          program_cycles = 4;
+          post_sequenced(len, 4'd1, tag);
+          post(OpDurable);
+          wait_drained(200000);
+          check_phase(0);
+          at = stream_at(tag, 0);
+          if (at < 1 || stream[at-1].rec.rtype != RecEob ||
+              end_room(stream[at].rec.pos, capacity, record_end(at)) != int'(short_by)) begin
+            $display("ERROR: %0d lanes, record of %0d bytes at %0h, expected at a stripe start",
+                     lanes, len, (at < 0) ? '0 : stream[at].rec.pos);
+            errors++;
+          end
+          stripe_multiples++;
+
+          // Behind a 100-byte record. A record that fits in a stripe is placed behind it only
+          // while the writer is busy, so a full stripe goes first and takes 3,000 cycles.
+          if (stripes == 1) begin
+            program_cycles = 3000;
+            post_sequenced(capacity - RecOverhead, 4'd2, lead_tag);
+            wait (!writer_idle);
+          end
+          post_sequenced(100, 4'd3, lead_tag);
+          post_sequenced(len, 4'd4, tag);
+          post(OpDurable);
+          wait_drained(200000);
+          check_phase(0);
+          lead_at = stream_at(lead_tag, 0);
+          at = stream_at(tag, 0);
+          if (lead_at < 0 || at != lead_at + 1 || stream[at].rec.pos != record_end(lead_at)) begin
+            $display("ERROR: %0d lanes, record of %0d bytes not placed behind the one before it",
+                     lanes, len);
+            errors++;
+          end
+          behind_multiples++;
+        end
+      end
+
+      // Behind a record that leaves 5 bytes of its stripe, a record of whole stripes ends 5 bytes
+      // short, as it ends at a stripe end from an empty stripe.
+      for (int unsigned stripes = 2; stripes * capacity <= 65535 + RecOverhead; stripes++) begin
+        post_sequenced(capacity - RecOverhead - 5, 4'd6, lead_tag);
+        post_sequenced(stripes * capacity - RecOverhead, 4'd7, tag);
+        post(OpDurable);
+        wait_drained(200000);
+        check_phase(0);
+        lead_at = stream_at(lead_tag, 0);
+        at = stream_at(tag, 0);
+        if (lead_at < 0 || at != lead_at + 1 || stream[at].rec.pos != record_end(lead_at)) begin
+          $display("ERROR: %0d lanes, record of %0d stripes not placed behind the one before it",
+                   lanes, stripes);
+          errors++;
+        end
+        whole_behind++;
+      end
+
+      // behind a 100-byte record, ending 0, 5 or 11 bytes short after two or more stripe ends
+      program_cycles = 4;
+      for (int unsigned stripes = 3; stripes <= 16; stripes++) begin
+        for (int unsigned pick = 0; pick < 3; pick++) begin
+          int unsigned short_by;
+          short_by = (pick == 0) ? 0 : (pick == 1) ? 5 : 11;
+          len = (capacity - 100 - RecOverhead) + (stripes - 1) * capacity - RecOverhead - short_by;
+          if (len > 65535) continue;
+          post_sequenced(100, 4'd3, lead_tag);
+          post_sequenced(len, 4'd5, tag);
+          post(OpDurable);
+          wait_drained(200000);
+          check_phase(0);
+          lead_at = stream_at(lead_tag, 0);
+          at = stream_at(tag, 0);
+          if (lead_at < 0 || at != lead_at + 2 || stream[at-1].rec.rtype != RecEob) begin
+            $display("ERROR: %0d lanes, record of %0d bytes ending %0d bytes short placed %s",
+                     lanes, len, short_by, "without a close before it");
+            errors++;
+          end
+          far_closes++;
+        end
+      end
+    end
+    instant_framer = 0;
+    program_cycles = 200;
+    $display("stripe multiples: %0d from an empty stripe, %0d behind a record, %0d closes",
+             stripe_multiples, behind_multiples, far_closes);
+    $display("%0d records of whole stripes behind a record", whole_behind);
+  endtask
+
   // one durable barrier ahead of a run of appends, then one at its end
   task automatic place_group_commit(input int unsigned window);
     localparam int unsigned RecordBytes = 100;
@@ -1138,9 +1320,21 @@ module tb_rfdr_sequencer;
     abort_pct = 0;
 
     phase = "mode";
-    // mode changes once quiesced, with a bad one between
+    // mode changes once quiesced, with a bad one between. The first waits 3,000 cycles for the
+    // space manager with appends and a barrier queued behind it.
+    mode_hold_cycles = 3000;
     post_mode(3'd4, 16'd1024, 32'd2048, 16'd7);
+    post_append(300, 4'd5);
+    post(OpDurable);
+    wait (mode_busy);
+    mode_hold_cycles = 0;
     wait_drained(100000);
+    check_phase(0);
+    if (mode_done_cycle < mode_set_cycle + 3000) begin
+      $display("ERROR: mode command completed %0d cycles after it was taken, held for 3000",
+               mode_done_cycle - mode_set_cycle);
+      errors++;
+    end
     post_mode(3'd5, 16'd1024, 32'd2048, 16'd7);
     post_mode(3'd2, 16'd300, 32'd2048, 16'd7);
     post_random(200, 400);
@@ -1233,7 +1427,9 @@ module tb_rfdr_sequencer;
              full_closes, eob_closes, stats_modes, stats_not_quiesced);
     $display("%0d scans, %0d records checked for the idle close, %0d near a stripe end", stats_scans,
              idle_close_checks, commit_room_checks);
+    $display("%0d mode completions after the space manager was done", mode_waits);
     if (full_closes == 0 || eob_closes == 0 || stats_modes < 3 || stats_scans == 0 ||
+        mode_waits < stats_modes ||
         idle_close_checks == 0 || commit_room_checks == 0) begin
       $display("ERROR: a case this test is for did not happen");
       errors++;
@@ -1255,6 +1451,12 @@ module tb_rfdr_sequencer;
     abort_pct = 0;
     instant_framer = 0;
     hold_staged = 0;
+    mode_hold_cycles = 0;
+    mode_waits = 0;
+    stripe_multiples = 0;
+    behind_multiples = 0;
+    far_closes = 0;
+    whole_behind = 0;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     run_reset();
@@ -1271,6 +1473,14 @@ module tb_rfdr_sequencer;
       place_short_end();
       phase = "group commit";
       place_group_commit(1024);
+      phase = "stripe multiples";
+      place_stripe_multiples();
+      if (stripe_multiples != 396 || behind_multiples != 396 || far_closes == 0 ||
+          whole_behind == 0) begin
+        $display("ERROR: %0d and %0d stripe multiples placed, expected 396 each",
+                 stripe_multiples, behind_multiples);
+        errors++;
+      end
     end else begin
       run_traffic();
     end

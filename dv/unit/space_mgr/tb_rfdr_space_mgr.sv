@@ -313,6 +313,36 @@ module tb_rfdr_space_mgr;
     end
   end
 
+  // The register file takes table and head writes on the idle flag of their own cycle, and they
+  // land two cycles later, so the flag must be low in the three cycles before an erase request
+  // rises and in the two before a table change.
+  logic [2:0] idle_history;
+  logic [2:0] ckpt_history;
+  logic [MaxLanes-1:0] erase_valid_last;
+  int idle_checks;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      idle_history <= '0;
+      ckpt_history <= '0;
+      erase_valid_last <= '0;
+    end else begin
+      if ((erase_valid_o & ~erase_valid_last) != '0) begin
+        idle_checks++;
+        if (idle_history != '0) begin
+          fail($sformatf("erase request after idle (idle %b, checkpoint writes %b, oldest left)",
+                         idle_history, ckpt_history));
+        end
+      end
+      if (bad_block_o && idle_history[1:0] != '0) begin
+        fail($sformatf("table change after idle (idle %b, oldest left)", idle_history));
+      end
+      idle_history <= {idle_history[1:0], idle_o};
+      ckpt_history <= {ckpt_history[1:0], ckpt_wr_i};
+      erase_valid_last <= erase_valid_o;
+    end
+  end
+
   task automatic cycles(input int count);
     repeat (count) @(negedge clk_i);
   endtask
@@ -558,6 +588,7 @@ module tb_rfdr_space_mgr;
     };
     @(negedge clk_i);
     mode_set_i = 1'b0;
+    if (!mode_busy_o) fail("mode command not shown busy in the cycle after it");
     mode_i = mode_new_i;
     seg_blocks = segment_blocks;
     active_lanes = lanes;
@@ -632,6 +663,7 @@ module tb_rfdr_space_mgr;
   initial begin
     errors = 0;
     cycle = 0;
+    idle_checks = 0;
     takes = 0;
     steps = 0;
     bad_block_pulses = 0;
@@ -818,13 +850,16 @@ module tb_rfdr_space_mgr;
     cycles(200);
     if (!log_full_o || loc_valid_o || erase_valid_o != '0)
       fail("mode command jumped over the checkpoint");
+    if (!mode_busy_o) fail("mode command not shown busy while it passes over the checkpoint");
     write_ckpt(GenerationBlocks + 1, 1'b1);
     cycles(200);
     if (!log_full_o || loc_valid_o || erase_valid_o != '0)
       fail("mode command did not wait for the checkpoint in its segment");
+    if (mode_busy_o) fail("mode command shown busy with the checkpoint in its first segment");
     if (!idle_o) fail("not idle while a mode command waits for the checkpoint");
     write_ckpt(LogBlocks - 1, 1'b1);
     run_stripes(10, 1'b1);
+    if (mode_busy_o) fail("mode command still shown busy after its generation started");
 
     // mode command with the checkpoint in the candidate segment waits for the checkpoint
     wait_idle();
@@ -835,6 +870,7 @@ module tb_rfdr_space_mgr;
     cycles(200);
     if (!log_full_o || loc_valid_o || erase_valid_o != '0)
       fail("mode command did not wait for the checkpoint");
+    if (mode_busy_o) fail("mode command shown busy with the checkpoint in its first segment");
     if (!idle_o) fail("not idle while a mode command waits for the checkpoint");
     write_ckpt((ckpt_o.block + 2) % LogBlocks, 1'b1);
     run_stripes(SegBlocks * Pages, 1'b0);
@@ -911,6 +947,8 @@ module tb_rfdr_space_mgr;
 
     $display("%0d stripes, %0d erase steps, %0d erase fails, %0d bad-block pulses, %0d refusals",
              takes, steps, erase_fails, bad_block_pulses, refused_pulses);
+    $display("%0d erase requests checked against the idle flag", idle_checks);
+    if (idle_checks == 0) fail("no erase request was checked against the idle flag");
     if (steps < 3 * LogBlocks) fail("too few erase steps to cover the ring");
     if (erase_fails < 3) fail("fewer erase fails than planted");
     if (ckpt_during_erase == 0) fail("no checkpoint was accepted while an erase was in flight");

@@ -53,6 +53,7 @@
   logic                            bad_block_o;
   logic                            log_full_o;
   logic                            erase_fault_o;
+  logic                            mode_busy_o;
   logic                            idle_o;
 
   initial begin

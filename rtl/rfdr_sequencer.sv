@@ -629,7 +629,7 @@ module rfdr_sequencer
   assert property (dispatch.mode || mode_wait_q |-> !barrier_valid_q);
   assert property (mode_wait_q |-> !eob_owed_q);
   assert property (mode_set_o |-> mode_wait_q);
-  assert property (dispatch.complete && mode_wait_q |-> !mode_busy_i && !mode_set_o);
+  assert property (dispatch.complete && mode_wait_q |-> $past(!mode_busy_i && !mode_set_o));
   assert property (commit_done_o |=> !commit_done_o);
 
   // lsns are issued consecutively, each once, to host types only

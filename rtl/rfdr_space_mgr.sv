@@ -867,7 +867,8 @@ module rfdr_space_mgr
   assign erase_fault_o = erase_fault_q;
   // The mode command completes once nothing is passed over. A checkpoint left in the first
   // segment only holds the log, as it would at any segment the head enters.
-  assign mode_busy_o = (mode_state_q != ModeIdle) && !((mode_state_q == ModeCheck) && !ckpt_skipped);
+  assign mode_busy_o = (mode_state_q != ModeIdle)
+      && !((mode_state_q == ModeCheck) && !ckpt_skipped && !cand_free);
   assign idle_o = idle_q && !(ckpt_wr_i && ckpt_release_open) && !head_release
       && (spare_req_valid_i[Lanes-1:0] == '0);
 

@@ -617,7 +617,9 @@ writer's code, where nothing else clears it), and the sequencer proof shows
 the other half: no barrier waits in the handoff register while a mode command
 is dispatched or waits for the space manager, and an offered barrier stays
 unchanged until it is taken. Without the harness's condition on the fault the
-tracker proof fails in its base case. A cover reaches a durable barrier whose
+tracker proof fails in its base case. The sequencer harness lets quiesced rise
+with work in flight while the media fault is high, as the register file does.
+A cover reaches a durable barrier whose
 fault starts while it is held unflagged and has cleared before it completes
 with MEDIA_ERROR.
 
@@ -1049,6 +1051,21 @@ Rows M103 and M104 were placed by hand in the stripe writer's hold of the last
 programmed LSN after a media fault. M103 holds it after every fault, also one
 that dropped no record, and M104 holds it only while the fault lasts, so a
 NEXT_LSN write after the mode command replaces it.
+
+Rows M105 to M110 were placed by hand. M105 completes a mode command without
+waiting for ``mode_busy`` and fails ``sequencer_tracker``, M106 drops
+``mode_busy`` while the generation passes over the checkpoint and fails
+``space_mgr_ring``, M107 leaves out the whole-stripe term of the placement
+rule and M108 takes four-lane sizes modulo one unit, and both fail
+``sequencer_placement``. M109 keeps the space manager's idle flag high in the
+cycle after a checkpoint write that releases an erase and fails
+``space_mgr_ring``. M110 decides a mode command without the sequencer's own
+idle flag. The sequencer proof fails its induction with it but passes its base
+case of depth 8, so the row survives as UNKNOWN and is listed as a known
+issue. Row M44 was moved onto the line that replaced it, with the same fault
+on the size taken modulo the stripe. A run of rows M10, M22, M31 to M34, M41
+to M44, M71 to M74, M96, M98 and M105 to M110 at two jobs took 1,777 s, and
+every row but M110 was caught (M43 by its miter).
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

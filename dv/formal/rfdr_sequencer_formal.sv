@@ -121,11 +121,12 @@ module rfdr_sequencer_formal
     else idle_before_q <= idle;
   end
 
-  // the register file writes the lsn and reports quiesced only behind an idle sequencer
+  // The register file writes the lsn only behind an idle sequencer, and reports quiesced behind
+  // one too, except in media fault, when the log counts as quiesced whatever is in flight.
   always_comb begin
     if (initial_q) assume (!rst_ni);
     if (lsn_wr_i) assume (idle);
-    if (quiesced_i) assume (idle_before_q);
+    if (quiesced_i && !media_fault_i) assume (idle_before_q);
   end
 
   // induction strengthening: the library queues keep their pointers and flags consistent

@@ -62,15 +62,20 @@ class rfdr_ref_checker extends rfdr_checker;
   bit fault_declared;
   lsn_t fault_lsn;
 
-  // The stored image is not walked once a test has resumed behind a fault that only the reads
-  // show, because the stored walk then finds the abandoned records and never the new generation.
-  bit media_unchecked;
+  // A fault that only the reads show leaves the abandoned records whole in the stored image, so a
+  // stored walk never reaches the generation that resumed behind them. From that generation on
+  // the image is walked again from the generation's own start.
+  int resumed_generation = -1;
 
   // bad-block table as firmware loaded it after the last reset
   int unsigned bbt_lane[$];
   int unsigned bbt_logical[$];
   int unsigned bbt_first_page[$];
   int unsigned bbt_spare[$];
+
+  // durable barriers as sequenced, with the generation that was open then
+  rfdr_ref_prediction durable_issued[$];
+  rfdr_ref_generation durable_issued_in[$];
 
   // durable completions with a cover, which tests wait on
   rfdr_cmd durable_cmds[$];
@@ -130,7 +135,11 @@ class rfdr_ref_checker extends rfdr_checker;
         stored_payload(cmd, stored_bytes, read_error);
         p = model.append(cmd.desc.ident, stored_bytes, read_error, forced);
       end
-      OpDurable: p = model.barrier(1'b1, forced);
+      OpDurable: begin
+        p = model.barrier(1'b1, forced);
+        durable_issued.push_back(p);
+        durable_issued_in.push_back(model.current);
+      end
       OpLazy: p = model.barrier(1'b0, forced);
       OpMode: begin
         p = model.mode(cmd.desc.w1, cmd.desc.w2, cmd.desc.w3, forced);
@@ -241,6 +250,11 @@ class rfdr_ref_checker extends rfdr_checker;
     fault_lsn = lsn;
   endfunction
 
+  // call before the mode command that resumes behind a corruption seen on reads only
+  function void resume_behind_read_fault();
+    resumed_generation = model.generations.size();
+  endfunction
+
   function rfdr_ref_scan_result walk(bit [15:0] block, bit [7:0] page, bit [15:0] epoch,
                                      bit as_read);
     rfdr_ref_scanner scanner;
@@ -268,13 +282,86 @@ class rfdr_ref_checker extends rfdr_checker;
 
   function void check_media(bit [15:0] block, bit [7:0] page, bit [15:0] epoch,
                             rfdr_ref_report report);
+    rfdr_ref_generation resumed;
+    bit [15:0] start_block;
+    if (resumed_generation < 0 || resumed_generation >= model.generations.size()) begin
+      check_walk(block, page, epoch, 0, model.generations.size(), report);
+      return;
+    end
+
+    // up to the abandoned records, then the resumed generations from their first stripe
+    resumed = model.generations[resumed_generation];
+    check_walk(block, page, epoch, 0, resumed_generation, report);
+    if (!resumed.from_head) begin
+      report.fail($sformatf("media: %s resumed with no head written", resumed.describe()));
+      return;
+    end
+    log_check.boundary(resumed.head_block, resumed.head_page, start_block);
+    check_walk(start_block, 0, resumed.epoch, resumed_generation, model.generations.size(),
+               report);
+  endfunction
+
+  // one stored walk, held against the generations first to last - 1 only
+  function void check_walk(bit [15:0] block, bit [7:0] page, bit [15:0] epoch, int first,
+                           int last, rfdr_ref_report report);
     rfdr_ref_scan_result walked;
     int unsigned earlier_findings;
+    bit in_scope[$];
+    foreach (model.generations[i]) begin
+      in_scope.push_back(model.generations[i].in_scope);
+      if (i < first || i >= last) model.generations[i].in_scope = 1'b0;
+    end
     walked = walk(block, page, epoch, 1'b0);
     earlier_findings = report.count;
     log_check.check(walked, model, report);
     media_checks++;
-    if (report.count == earlier_findings) check_commit_times(walked, report);
+    if (report.count == earlier_findings) begin
+      check_commit_times(walked, report);
+      check_commit_sources(walked, report);
+    end
+    foreach (in_scope[i]) model.generations[i].in_scope = in_scope[i];
+  endfunction
+
+  // the stream position of a barrier: behind its cover, or ahead of every record of its generation
+  function lsn_t barrier_position(rfdr_ref_prediction p, rfdr_ref_generation g);
+    if (p.has_cover && p.cover_generation == g) return p.result;
+    return g.first_lsn - 1;
+  endfunction
+
+  // A commit is placed only for a durable barrier that has no commit yet, so every commit must
+  // take at least one. A barrier behind the commit's own cover may have been sequenced after the
+  // commit, so the check takes one such barrier only when it needs it.
+  function void check_commit_sources(rfdr_ref_scan_result walked, rfdr_ref_report report);
+    foreach (model.generations[m]) begin
+      rfdr_ref_generation g;
+      lsn_t positions[$];
+      int unsigned next;
+      g = model.generations[m];
+      if (!g.in_scope || g.matched < 0) continue;
+      foreach (durable_issued[i])
+        if (durable_issued_in[i] == g) positions.push_back(barrier_position(durable_issued[i], g));
+      next = 0;
+      foreach (walked.parsed[r]) begin
+        rfdr_ref_record commit;
+        int unsigned taken;
+        commit = walked.parsed[r];
+        if (commit.generation != g.matched || commit.rtype != RecCommit) continue;
+        taken = 0;
+        while (next < positions.size() && ref_lsn_before(positions[next], commit.lsn)) begin
+          next++;
+          taken++;
+        end
+        if (taken == 0 && next < positions.size() && positions[next] == commit.lsn) begin
+          next++;
+          taken++;
+        end
+        if (taken == 0)
+          report.fail($sformatf(
+                      "media: %s in %s covers no durable barrier (%0d of %0d sequenced barriers taken by earlier commits)",
+                      commit.describe(), walked.stripes[commit.stripe_index].where(), next,
+                      positions.size()));
+      end
+    end
   endfunction
 
   // a durable completion needs a commit that covers it programmed on every lane beforehand
@@ -352,7 +439,7 @@ class rfdr_ref_checker extends rfdr_checker;
     end
 
     // the log as stored must be what the descriptors made
-    if (!media_unchecked) check_media(block, page, epoch, report);
+    check_media(block, page, epoch, report);
 
     // the scan as the block reads the lanes
     scanner = make_scanner(seen);
@@ -571,7 +658,7 @@ class rfdr_ref_checker extends rfdr_checker;
       waited++;
     end
     if ($test$plusargs("ref_dump")) dump_media();
-    if (walk_known && !media_unchecked) check_media(walk_block, walk_page, walk_epoch, report);
+    if (walk_known) check_media(walk_block, walk_page, walk_epoch, report);
     if (rfdr_ref_crc::mismatches != 0) report.fail({"crc: ", rfdr_ref_crc::first_mismatch});
     flush(report);
     rfdr_log::info($sformatf(

@@ -218,9 +218,9 @@ class rfdr_test_corrupt_resume extends rfdr_fault_test;
     end
 
     // firmware resumes behind the last record recovered, the corrupted one left in the media.
-    // The flips are seen by reads only, so from here on the scans are checked against the
-    // prediction from the pages as read and against the appended records, not by a stored walk.
-    model.media_unchecked = 1'b1;
+    // The flips are seen by reads only, so the stored walk of the new generation starts at its
+    // own first stripe.
+    model.resume_behind_read_fault();
     resume(scan);
     start_log(lanes);
     appends(rng.range(10, 20));

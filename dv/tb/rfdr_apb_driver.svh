@@ -12,12 +12,22 @@ class rfdr_apb_driver;
     bus = new(1);
   endfunction
 
-  // pready must be low in reset
+  // pready must be low in reset and at the synchronizer's edges after it
   task monitor();
+    int unsigned edges_out_of_reset;
     vif.req <= '0;
+    edges_out_of_reset = 0;
     forever begin
       @(posedge vif.clk_i);
-      if (!vif.rst_ni && vif.rsp.pready) rfdr_log::error("apb: pready high in reset");
+      if (!vif.rst_ni) begin
+        edges_out_of_reset = 0;
+        if (vif.rsp.pready) rfdr_log::error("apb: pready high in reset");
+      end else if (edges_out_of_reset < ResetSyncEdges) begin
+        edges_out_of_reset++;
+        if (vif.rsp.pready)
+          rfdr_log::error($sformatf("apb: pready high at edge %0d after rst_ni rose, still in reset",
+                                    edges_out_of_reset));
+      end
     end
   endtask
 

@@ -84,6 +84,7 @@ class rfdr_flash_lane;
   flash_req_t last_req;
   flash_rsp_t last_rsp;
   flash_rsp_t rsp;
+  int unsigned edges_out_of_reset;
 
   // statistics
   longint unsigned programs;
@@ -202,7 +203,16 @@ class rfdr_flash_lane;
     seen = rsp;
     now  = rfdr_log::now();
 
+    if (vif.rst_ni && edges_out_of_reset < ResetSyncEdges) begin
+      edges_out_of_reset++;
+      if (req.cmd_valid || req.wr_valid || req.rd_ready || req.sts_ready)
+        rfdr_log::error($sformatf(
+                        "lane %0d: valid or ready output high at edge %0d after rst_ni rose, still in reset",
+                        lane, edges_out_of_reset));
+    end
+
     if (!vif.rst_ni) begin
+      edges_out_of_reset = 0;
       if (req.cmd_valid || req.wr_valid || req.rd_ready || req.sts_ready)
         rfdr_log::error($sformatf("lane %0d: valid or ready output high in reset", lane));
       cut();

@@ -3,6 +3,9 @@ typedef struct {
   addr_t high;
 } rfdr_range_t;
 
+// edges after rst_ni rises at which the block is still held by its reset synchronizer
+localparam int unsigned ResetSyncEdges = 3;
+
 class rfdr_mem_observer;
   // a write burst has been applied to memory (or refused with an error response)
   virtual function void written(logic [3:0] id, addr_t addr, int unsigned beats, logic [1:0] resp,
@@ -67,6 +70,7 @@ class rfdr_host_mem;
   longint unsigned stray_cycle;
   bit in_reset;
   longint unsigned released_at;
+  int unsigned edges_out_of_reset;
 
   rfdr_axi_burst reads[$];
   rfdr_axi_burst current;
@@ -170,7 +174,16 @@ class rfdr_host_mem;
     seen = rsp;
     now  = rfdr_log::now();
 
+    if (vif.rst_ni && edges_out_of_reset < ResetSyncEdges) begin
+      edges_out_of_reset++;
+      if (req.ar_valid || req.aw_valid || req.w_valid || req.r_ready || req.b_ready)
+        rfdr_log::error($sformatf(
+                        "axi: valid or ready output high at edge %0d after rst_ni rose, still in reset",
+                        edges_out_of_reset));
+    end
+
     if (!vif.rst_ni) begin
+      edges_out_of_reset = 0;
       if (req.ar_valid || req.aw_valid || req.w_valid || req.r_ready || req.b_ready)
         rfdr_log::error("axi: valid or ready output high in reset");
       if (!keep_bursts) begin

@@ -133,6 +133,9 @@ class rfdr_series_test extends rfdr_fault_test;
   rfdr_program_monitor ports;
   // the case must meet a stripe held in the lanes behind the running one
   bit held;
+  // a durable barrier behind every append of the free load, so that each stripe is closed and
+  // staged as soon as its record is
+  bit close_each;
 
   // a held command starts within about five cycles of the last status before it, and one that
   // is launched only after that status takes 20 or more
@@ -201,8 +204,9 @@ class rfdr_series_test extends rfdr_fault_test;
         covers.push_back(last);
         group_barriers.push_back(cmd);
       end else begin
-        fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(256, max_len), cmd);
-        if (rng.percent(barrier_pct)) fw.fdr_barrier(1'b1, cmd);
+        fw.fdr_append(rng.range(0, 15), rng.range(0, 11),
+                      rng.range(256, close_each ? 1024 : max_len), cmd);
+        if (close_each || rng.percent(barrier_pct)) fw.fdr_barrier(1'b1, cmd);
       end
     end
     env.traffic_running--;
@@ -796,6 +800,20 @@ class rfdr_test_series_erase extends rfdr_series_fault_test;
         longint unsigned start;
         int unsigned earlier;
         start = rfdr_log::now();
+
+        // The free load stages a full four-lane stripe only every 2,000 cycles or more, which
+        // leaves the lanes idle between stripes. From 32 stripes before the erase, which starts
+        // as the head enters the block before, every stripe is closed after one short record,
+        // so stripes queue up behind the running one and start right after each status. The
+        // submission ring still holds up to about nine full stripes of the earlier load then.
+        if (!fitted && !held) begin
+          while (!(env.lanes[0].program_active && env.lanes[0].program_block == block - 2 &&
+                   env.lanes[0].program_page >= 32) && rfdr_log::now() - start < 2_000_000)
+            @(posedge env.sys.clk_i);
+          close_each = 1'b1;
+          rfdr_log::info($sformatf("each stripe closed by a durable barrier from %0d/%0d on",
+                                   env.lanes[0].program_block, env.lanes[0].program_page));
+        end
         while (!(env.lanes[lane].erase_active && env.lanes[lane].erase_block == block) &&
                rfdr_log::now() - start < 2_000_000)
           @(posedge env.sys.clk_i);

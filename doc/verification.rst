@@ -63,6 +63,32 @@ The testbench builds the block with four lanes. ``dv/tb/rfdr_tb_top_l2.f``
 builds it with ``Cfg.Lanes`` of two (``RFDR_TB_LANES``) for the
 ``top_l2_*`` tests.
 
+The host memory and flash lane models require the block's valid and ready
+outputs to be low while ``rst_ni`` is low and at the first three rising edges
+after it rises, which the reset synchronizer still holds in reset. The APB
+driver requires the same of ``pready``.
+
+Media check
+~~~~~~~~~~~
+
+At each scan and at the end of a test the reference model walks the stored
+flash image with the specification's scan and holds each generation found
+against the mode command that made it, record by record and unit byte by
+unit byte. A commit record must take at least one durable barrier of its
+generation that no earlier commit took. A barrier whose cover is the commit's
+LSN field may have been sequenced after that commit, so it is taken only
+where the commit has no other. A durable completion must come after the
+commit that covers it has been programmed on all active lanes.
+
+A record corrupted on reads only (``top_corrupt_resume_*``) stays whole in
+the stored image, so the stored walk finds the abandoned records behind it
+and never reaches the generation that firmware resumed behind the last record
+recovered. The stored image is then walked twice. The first walk is held
+against the generations before the resume, and the second starts at the
+resumed generation's first stripe, the first multiple of 16 blocks at or
+after the HEAD that firmware wrote, and is held against the generations from
+there on.
+
 Media faults
 ~~~~~~~~~~~~
 
@@ -103,6 +129,16 @@ records follow the cover at once. Under the free load every host record that
 ends in the next stripe must have completed before the fail. The record that
 runs on from there into the stripe after it is not seen, because its CRC
 cannot be staged while the failed stripe is unprogrammed.
+
+The erase tests under the free load (``top_series_erase_l1``,
+``top_series_erase_l4`` and ``top_series_erase_long_l4``) require two stripes
+started on lane 0 during the erase of the failing block. At four lanes the
+free load stages a full stripe only every 2,000 to 2,500 cycles, so two
+starts within a 4,800-cycle erase depend on the phase of the load. The erase
+of a block starts when the head enters the block before it, so from page 32
+of the block two before the failing one the load closes each stripe with a
+durable barrier behind one record of 256 to 1,024 bytes. The queue of short
+stripes keeps the lanes programming back to back while the erase runs.
 
 ``+tail=`` sets the lane model's time from the last write beat of a program to
 its status. The spare, held-stripe and lane-change tests use 2,000 cycles
@@ -370,8 +406,7 @@ Features and cases
        records, a power cut and a scan over both generations, a power cut
        in a stripe's array time, and a durable barrier whose commit lies in
        the stripe after its cover's with a fail on the cover's stripe
-     - ``top_series_*`` (``top_series_erase_l4`` no longer reaches its case,
-       see the known issues, and ``top_series_erase_long_l4`` does)
+     - ``top_series_*``
    * - the same faults meeting a stripe held in the lanes behind the running
        one: a program fail that takes a spare, with the held stripe started
        behind the retry at its place in the spare, a fail with no entry left
@@ -451,6 +486,17 @@ Features and cases
        bytes before their stripe end, idle and under the throughput load,
        at one and four lanes
      - ``top_barrier_room_*``
+   * - ring writes with CTRL.ENABLE set, then with CTRL.ENABLE at 0 a CQ_BASE
+       or CQ_SIZE write set up in each cycle from 12 before to 6 after the
+       write response of a durable barrier's completion, each completion
+       checked for its ring, slot and phase and each refused write for an
+       unchanged ring
+     - ``top_cq_move_sweep``
+   * - BBT_SPARE writes back to back from 24 cycles before a program fail's
+       status to 24 cycles after the retry's command, on each of four lanes,
+       and the table read back against the spare allocations of the bad-block
+       rules
+     - ``top_bbt_write_sweep``
 
 LSNs are carried past 2^32 by writing NEXT_LSN while the log is quiesced.
 Stream byte positions cannot be set from the ports: HEAD and NEXT_LSN are the
@@ -475,9 +521,15 @@ Figures
      - ``top_perf_throughput_4*``, ``top_perf_throughput_1*``,
        ``top_loaded_*``, ``top_barrier_room_loaded_*``
    * - scan rate of a clean four-lane 2 MiB log
-     - ``top_perf_scan*`` (bytes read over the time from the first read),
-       ``scanner_scan_rate*`` (log bytes over the whole scan, unit lane
-       model)
+     - ``top_perf_scan_user*`` (log bytes from the scan command to the
+       scan's completion), ``top_perf_scan*`` (bytes read over the time from
+       the first read), ``scanner_scan_rate*`` (log bytes over the whole
+       scan, unit lane model)
+
+``top_perf_scan_user*`` write the log of ``top_perf_scan*`` on the same seeds.
+They count the log as the pages of its stripes found by the stored walk
+(4,096 bytes on each of four lanes) and time the scan from the cycle its
+descriptor is posted to the cycle its completion lands in host memory.
 
 Each figure is measured on five seeds, and the worst seed is the one
 reported. The idle-latency test also measures, without holding them to the

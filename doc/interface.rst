@@ -177,9 +177,9 @@ reset. A write takes effect at the end of that cycle, and a read returns the
 register as it is in that cycle. ``prdata`` and ``pslverr`` are driven from
 flops in the access phase, so a hardware update in the access phase is seen
 by the next read.
-An access to an unmapped offset, and a write to NEXT_LSN or HEAD while the log
-is not quiesced, completes with ``pslverr`` and changes nothing. Writes to
-read-only registers are ignored. ``pstrb`` is ignored (whole words are
+An access to an unmapped offset, and a write that the register rules below
+refuse, completes with ``pslverr`` and changes nothing. Writes to read-only
+registers are ignored. ``pstrb`` is ignored (whole words are
 written).
 
 .. list-table::
@@ -216,12 +216,14 @@ written).
      - SQ_BASE
      - RW
      - 0
-     - Submission ring base address, bits [4:0] read as zero
+     - Submission ring base address, bits [4:0] read as zero. Writable only
+       while CTRL.ENABLE is 0 and the log is quiesced.
    * - 0x014
      - SQ_SIZE
      - RW
      - 0
-     - [4:0] log2 of the number of entries (0 to 15)
+     - [4:0] log2 of the number of entries (0 to 15). Writable only while
+       CTRL.ENABLE is 0 and the log is quiesced.
    * - 0x018
      - SQ_TAIL
      - RW
@@ -238,12 +240,14 @@ written).
      - CQ_BASE
      - RW
      - 0
-     - Completion ring base address, bits [3:0] read as zero
+     - Completion ring base address, bits [3:0] read as zero. Writable only
+       while CTRL.ENABLE is 0 and the log is quiesced.
    * - 0x024
      - CQ_SIZE
      - RW
      - 0
-     - [4:0] log2 of the number of entries (0 to 15)
+     - [4:0] log2 of the number of entries (0 to 15). Writable only while
+       CTRL.ENABLE is 0 and the log is quiesced.
    * - 0x028
      - CQ_HEAD
      - RW
@@ -313,8 +317,9 @@ written).
      - BBT_SPARE
      - RW
      - 0
-     - [15:0] spare block. A write stores the selected entry. A read returns
-       the selected entry's spare block.
+     - [15:0] spare block. A write stores the selected entry and is
+       accepted only while the log is quiesced. A read returns the selected
+       entry's spare block.
    * - 0x070
      - IRQ_STATUS
      - W1C
@@ -381,13 +386,49 @@ Register rules
 ~~~~~~~~~~~~~~
 
 The log is quiesced when no record, barrier, program, erase, scan or host
-write is in flight and every staged byte has been programmed, or when the block
-is in media fault. Descriptor reads do not count, so a mode or scan command is
-accepted while the descriptors posted behind it are read. STATUS.QUIESCED
-shows the state one cycle late. Mode and scan commands and writes to NEXT_LSN
-and HEAD are accepted only while the log is quiesced. Software quiesces the log
-by waiting for the completion of a durable barrier and then for
-STATUS.QUIESCED.
+write is in flight, no completion waits in the block to be written, every
+staged byte has been programmed, and all of this has held for the last 8
+cycles. It is also quiesced whenever the block is in media fault.
+A write to CKPT_BLOCK, SQ_TAIL or CTRL can start work, so the log is not
+quiesced in the setup phase of such a write nor in the 8 cycles after it,
+whether or not the write started anything. A write to any other register
+starts no work on a quiesced log.
+
+STATUS.QUIESCED reads the state on which a write in the same setup phase is
+judged. Software quiesces the log by waiting for the completion of a durable
+barrier and then for STATUS.QUIESCED.
+
+Descriptors do not count for mode and scan commands, so such a command is
+accepted while the descriptors posted behind it are read. For STATUS.QUIESCED
+and the register writes below they do count: the log is not quiesced while a
+descriptor is being read or waits in the block, nor in the 8 cycles after the
+last one was passed on to be carried out.
+
+The following are accepted only while the log is quiesced. Otherwise a
+command completes with NOT_QUIESCED and a write completes with ``pslverr``,
+and nothing changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command or register
+     - Also required
+   * - mode and scan commands
+     -
+   * - NEXT_LSN, HEAD
+     -
+   * - BBT_SPARE
+     -
+   * - SQ_BASE, SQ_SIZE, CQ_BASE, CQ_SIZE
+     - CTRL.ENABLE is 0
+
+A write is judged in its setup phase, and nothing that can start work lands
+between that cycle and the write. For example, a HEAD write whose setup phase
+comes 2 to 8 cycles after the setup phase of a CKPT_BLOCK write always
+completes with ``pslverr``, and so does a CQ_BASE write that meets a
+completion still waiting for room in the completion ring. A bad-block table
+write therefore never meets a change of the same entry by the block, and a
+ring is never moved while a descriptor or completion of it is in flight.
 
 A checkpoint submission is accepted at any time if it moves the checkpoint
 forward, in ring order from the current checkpoint block, and not past the

@@ -33,6 +33,8 @@ module rfdr_regs
     output bbt_entry_t                 bbt_wdata_o,
     input  bbt_entry_t                 bbt_rdata_i,
     input  logic       [IdleUnits-1:0] unit_idle_i,
+    input  logic                       cpl_idle_i,
+    input  logic                       desc_idle_i,
     input  logic                       media_fault_i,
     input  logic                       log_full_i,
     input  logic                       scanning_i,
@@ -47,6 +49,9 @@ module rfdr_regs
   localparam int unsigned WordAddrWidth = 10;
   localparam logic [31:0] IdValue = 32'h5246_4452;
   localparam logic [4:0] MaxSizeLog2 = 5'd15;
+  localparam int unsigned QuietCycles = 8;
+  localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
+  localparam logic [QuietWidth-1:0] QuietFull = QuietWidth'(QuietCycles);
 
   // word offsets
   localparam logic [WordAddrWidth-1:0] RegId = 10'h000;
@@ -93,6 +98,9 @@ module rfdr_regs
   logic       [WordAddrWidth-1:0] word_addr;
   logic                           mapped;
   logic                           guarded;
+  logic                           ring_register;
+  logic                           refused;
+  logic                           store;
   logic       [             31:0] read_data;
   logic       [             31:0] wdata;
   logic       [             31:0] rdata_q;
@@ -109,7 +117,17 @@ module rfdr_regs
   logic                           sq_restart_q;
   logic                           cq_restart_q;
   mode_t                          mode_q;
-  logic                           quiesced_q;
+
+  logic                           units_idle;
+  logic                           releasing;
+  logic                           fetching;
+  logic       [   QuietWidth-1:0] unit_quiet_q;
+  logic       [   QuietWidth-1:0] desc_quiet_q;
+  logic       [   QuietWidth-1:0] ring_quiet_q;
+  logic                           fault_q;
+  logic                           log_quiesced;
+  logic                           write_quiesced;
+  logic                           ring_writable;
 
   lsn_t                           ckpt_lsn_q;
   epoch_t                         ckpt_epoch_q;
@@ -146,7 +164,11 @@ module rfdr_regs
   assign write = start && apb_req_i.pwrite;
   assign word_addr = apb_req_i.paddr[11:2];
   assign wdata = apb_req_i.pwdata;
-  assign guarded = (word_addr == RegNextLsn) || (word_addr == RegHead);
+  assign guarded = (word_addr == RegNextLsn) || (word_addr == RegHead) || (word_addr == RegBbtSpare);
+  assign ring_register = (word_addr == RegSqBase) || (word_addr == RegSqSize)
+      || (word_addr == RegCqBase) || (word_addr == RegCqSize);
+  assign refused = (guarded && !write_quiesced) || (ring_register && !ring_writable);
+  assign store = write && !refused;
 
   always_comb begin
     case (word_addr)
@@ -172,7 +194,7 @@ module rfdr_regs
       end
       RegCtrl: read_data[0] = enable_q;
       RegStatus: begin
-        read_data[0] = quiesced_q;
+        read_data[0] = write_quiesced;
         read_data[1] = media_fault_i;
         read_data[2] = log_full_i;
         read_data[3] = scanning_i;
@@ -225,7 +247,7 @@ module rfdr_regs
       slverr_q <= 1'b0;
     end else begin
       rdata_q  <= (start && !apb_req_i.pwrite) ? read_data : '0;
-      slverr_q <= start && (!mapped || (apb_req_i.pwrite && guarded && !quiesced_q));
+      slverr_q <= start && (!mapped || (apb_req_i.pwrite && refused));
     end
   end
 
@@ -266,7 +288,7 @@ module rfdr_regs
       bbt_logical_q    <= '0;
       bbt_first_page_q <= '0;
       irq_enable_q     <= '0;
-    end else if (write) begin
+    end else if (store) begin
       case (word_addr)
         RegCtrl:      enable_q <= wdata[0];
         RegSqBase:    sq_base_q <= wdata[31:5];
@@ -298,25 +320,71 @@ module rfdr_regs
       sq_restart_q <= 1'b0;
       cq_restart_q <= 1'b0;
     end else begin
-      sq_restart_q <= write && (((word_addr == RegSqBase) && (wdata[31:5] != sq_base_q))
+      sq_restart_q <= store && (((word_addr == RegSqBase) && (wdata[31:5] != sq_base_q))
           || ((word_addr == RegSqSize) && (size_wdata != sq_size_q)));
-      cq_restart_q <= write && (((word_addr == RegCqBase) && (wdata[31:4] != cq_base_q))
+      cq_restart_q <= store && (((word_addr == RegCqBase) && (wdata[31:4] != cq_base_q))
           || ((word_addr == RegCqSize) && (size_wdata != cq_size_q)));
     end
   end
 
-  // mode and quiescence
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mode_q     <= ResetMode;
-      quiesced_q <= 1'b1;
-    end else begin
-      if (mode_set_i) begin
-        mode_q <= mode_new_i;
-      end
-      quiesced_q <= media_fault_i || (&unit_idle_i);
+      mode_q <= ResetMode;
+    end else if (mode_set_i) begin
+      mode_q <= mode_new_i;
     end
   end
+
+  // Every idle flag is a flop, and the register file sees it a cycle or two after the state it
+  // describes, so the log is taken as quiesced only after QuietCycles cycles with every flag
+  // idle. A write that can start work restarts that count in its own setup phase, so a
+  // quiesced-only write or command is never judged on state from before that work started.
+  // On a quiesced log work can start only from these writes or from a descriptor. CKPT_BLOCK
+  // can release a refused erase, whose space manager flag drops three cycles after the pulse.
+  // SQ_TAIL and CTRL start descriptor reads, which the ring unit flags four cycles after the
+  // write. A descriptor passed to the sequencer is taken on an idle log within a few cycles
+  // and its dispatch drops the sequencer flag, well inside the count after desc_idle_i rises.
+  // Other writes start nothing: HEAD ends the generation, and CQ_HEAD only releases
+  // completions, which hold cpl_idle_i low while they wait. Mode and scan commands are judged
+  // without the descriptor terms, as descriptors behind them may be read meanwhile.
+  assign units_idle = &unit_idle_i && cpl_idle_i;
+  assign releasing  = write && (word_addr == RegCkptBlock);
+  assign fetching   = write && ((word_addr == RegSqTail) || (word_addr == RegCtrl));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unit_quiet_q <= QuietFull;
+      desc_quiet_q <= QuietFull;
+      ring_quiet_q <= QuietFull;
+      fault_q      <= 1'b0;
+    end else begin
+      fault_q <= media_fault_i;
+
+      if (!units_idle || releasing) begin
+        unit_quiet_q <= '0;
+      end else if (unit_quiet_q != QuietFull) begin
+        unit_quiet_q <= unit_quiet_q + 1'b1;
+      end
+
+      if (!units_idle || releasing || fetching || !desc_idle_i) begin
+        desc_quiet_q <= '0;
+      end else if (desc_quiet_q != QuietFull) begin
+        desc_quiet_q <= desc_quiet_q + 1'b1;
+      end
+
+      // a ring moves only with nothing of it in flight, also in media fault
+      if (!cpl_idle_i || !desc_idle_i || fetching) begin
+        ring_quiet_q <= '0;
+      end else if (ring_quiet_q != QuietFull) begin
+        ring_quiet_q <= ring_quiet_q + 1'b1;
+      end
+    end
+  end
+
+  assign log_quiesced = fault_q || ((unit_quiet_q == QuietFull) && !releasing);
+  assign write_quiesced = fault_q || ((desc_quiet_q == QuietFull) && units_idle && desc_idle_i);
+  assign ring_writable = write_quiesced && (ring_quiet_q == QuietFull) && cpl_idle_i
+      && desc_idle_i && !enable_q;
 
   // side-effect pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -326,10 +394,10 @@ module rfdr_regs
       ckpt_wr_q <= 1'b0;
       bbt_wr_q  <= 1'b0;
     end else begin
-      lsn_wr_q  <= write && (word_addr == RegNextLsn) && quiesced_q;
-      head_wr_q <= write && (word_addr == RegHead) && quiesced_q;
-      ckpt_wr_q <= write && (word_addr == RegCkptBlock);
-      bbt_wr_q  <= write && (word_addr == RegBbtSpare);
+      lsn_wr_q  <= store && (word_addr == RegNextLsn);
+      head_wr_q <= store && (word_addr == RegHead);
+      ckpt_wr_q <= store && (word_addr == RegCkptBlock);
+      bbt_wr_q  <= store && (word_addr == RegBbtSpare);
     end
   end
 
@@ -397,7 +465,7 @@ module rfdr_regs
   end
 
   assign mode_o       = mode_q;
-  assign quiesced_o   = quiesced_q;
+  assign quiesced_o   = log_quiesced;
   assign lsn_wr_o     = lsn_wr_q;
   assign lsn_wdata_o  = lsn_wdata_q;
   assign head_wr_o    = head_wr_q;
@@ -421,8 +489,13 @@ module rfdr_regs
   assert property (apb_rsp_o.pslverr || apb_rsp_o.prdata != '0 |-> $past(start));
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> apb_req_i.psel);
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> $stable(apb_req_i.paddr));
-  assert property (lsn_wr_o |-> $past(quiesced_o));
-  assert property (head_wr_o |-> $past(quiesced_o));
+  assert property (lsn_wr_o || head_wr_o || bbt_wr_o |-> $past(write_quiesced));
+  assert property (ring_cfg_o.sq_restart || ring_cfg_o.cq_restart |-> $past(
+      ring_writable
+  ) && !ring_cfg_o.enable);
+  assert property (write_quiesced |-> log_quiesced || releasing);
+  assert property (releasing |-> !log_quiesced || fault_q);
+
   assert property (lsn_wr_o |=> !lsn_wr_o);
   assert property (ckpt_wr_o |=> !ckpt_wr_o);
   assert property (bbt_wr_o |=> !bbt_wr_o);
@@ -430,5 +503,24 @@ module rfdr_regs
   assert property (($past(irq_set) & ~irq_status_q) == '0);
   assert property (irq_o == $past(|(irq_status_q & irq_enable_q)));
   assert property (err_code_q != '0 && !err_clear |=> $stable(err_code_q) && $stable(err_addr_q));
+
+  // no quiesced-only decision within QuietCycles of a write that can start work
+`ifndef SYNTHESIS
+  logic [QuietCycles-1:0] started_q;
+  logic [QuietCycles-1:0] released_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q  <= '0;
+      released_q <= '0;
+    end else begin
+      started_q  <= {started_q[QuietCycles-2:0], releasing || fetching};
+      released_q <= {released_q[QuietCycles-2:0], releasing};
+    end
+  end
+
+  assert property (started_q != '0 && !fault_q |-> !write_quiesced);
+  assert property ((released_q != '0 || releasing) && !fault_q |-> !log_quiesced);
+`endif
 
 endmodule

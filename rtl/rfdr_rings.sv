@@ -45,7 +45,9 @@ module rfdr_rings
     /* verilator lint_on UNUSEDSIGNAL */
     output logic         cpl_written_o,
     output logic         desc_error_o,
-    output addr_t        desc_error_addr_o
+    output addr_t        desc_error_addr_o,
+    output logic         desc_idle_o,
+    output logic         cpl_idle_o
 );
 
   localparam int unsigned IndexWidth = 16;
@@ -560,6 +562,12 @@ module rfdr_rings
           last: beat_sel_q
       };
   assign cpl_written_o = cpl_written_q;
+
+  // nothing read or held for the submission ring, and no completion offered, queued or on its
+  // way to the write port
+  assign desc_idle_o = !req_valid_q && (track_count == '0) && (used_q == '0);
+  assign cpl_idle_o = (source_valid == '0) && (grant_q == '0) && !queue_valid && !cmd_valid_q
+      && !write_valid;
 
   assign ring_sts_o = '{sq_head: sq_head_q, cq_tail: cq_tail_q, sq_stopped: sq_stopped_q};
 

@@ -228,6 +228,8 @@ module rfdr_top
   logic scan_idle;
   logic replay_idle;
   logic [MaxLanes-1:0] lane_idle;
+  logic desc_idle;
+  logic cpl_idle;
 
   rfdr_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -330,6 +332,8 @@ module rfdr_top
         replay_idle,
         &lane_idle
       }),
+      .cpl_idle_i(cpl_idle),
+      .desc_idle_i(desc_idle),
       .media_fault_i(media_fault),
       .log_full_i(log_full),
       .scanning_i(!scan_idle),
@@ -379,7 +383,9 @@ module rfdr_top
       .cq_rsp_i           (cq_rsp),
       .cpl_written_o      (cpl_written),
       .desc_error_o       (desc_error),
-      .desc_error_addr_o  (desc_error_addr)
+      .desc_error_addr_o  (desc_error_addr),
+      .desc_idle_o        (desc_idle),
+      .cpl_idle_o         (cpl_idle)
   );
 
   rfdr_fetch_dma #(
@@ -767,6 +773,20 @@ module rfdr_top
 
   // quiescence outside a media fault leaves no payload read on the bus, descriptor reads aside
   assert property (quiesced && !$past(media_fault) |-> !payload_open);
+
+  // a quiesced-only write lands on a log where nothing has started since it was judged
+  logic units_idle;
+
+  assign units_idle = seq_idle && fetch_idle && framer_idle && writer_idle && barrier_idle
+      && space_idle && scan_idle && replay_idle && (&lane_idle) && cpl_idle;
+
+  assert property ((lsn_wr || head_wr || bbt_wr) && !media_fault && !$past(
+      media_fault
+  ) |-> units_idle && desc_idle);
+  assert property (mode_set && !media_fault && !$past(
+      media_fault, 2
+  ) |-> fetch_idle && framer_idle && writer_idle && barrier_idle && space_idle && scan_idle &&
+      (&lane_idle));
 `endif
 
 endmodule

@@ -2,9 +2,15 @@ module tb_rfdr_regs;
   import rfdr_pkg::*;
 
   localparam rfdr_cfg_t Cfg = RfdrDefaultCfg;
-  localparam int unsigned WatchdogCycles = 20000;
+  localparam int unsigned WatchdogCycles = 60000;
   localparam logic [31:0] ConfigValue = 32'h0810_4004;
   localparam logic [31:0] ModeResetValue = 32'h0100_0001;
+  localparam int unsigned QuietCycles = 8;
+  localparam int unsigned IdleUnits = 9;
+  localparam int unsigned SpaceUnit = 3;
+  localparam int unsigned CplFlag = IdleUnits;
+  localparam int unsigned DescFlag = IdleUnits + 1;
+  localparam int unsigned Flags = IdleUnits + 2;
 
   // byte offsets
   localparam logic [11:0] Id = 12'h000;
@@ -59,6 +65,8 @@ module tb_rfdr_regs;
   bbt_entry_t                 bbt_wdata_o;
   bbt_entry_t                 bbt_rdata_i;
   logic        [         8:0] unit_idle_i;
+  logic                       cpl_idle_i;
+  logic                       desc_idle_i;
   logic                       media_fault_i;
   logic                       log_full_i;
   logic                       scanning_i;
@@ -211,6 +219,80 @@ module tb_rfdr_regs;
     repeat (count) @(negedge clk_i);
   endtask
 
+  task automatic wait_quiet();
+    wait_cycles(QuietCycles + 2);
+  endtask
+
+  task automatic set_flag(input int unsigned flag, input logic value);
+    if (flag == CplFlag) cpl_idle_i = value;
+    else if (flag == DescFlag) desc_idle_i = value;
+    else unit_idle_i[flag] = value;
+  endtask
+
+  function automatic string flag_name(input int unsigned flag);
+    if (flag == CplFlag) return "completion";
+    if (flag == DescFlag) return "descriptor";
+    return $sformatf("unit %0d", flag);
+  endfunction
+
+  // A write whose setup phase ends at posedge T, with one idle flag low only at posedge
+  // T - lead (after the write for a negative lead). Inputs change at negedges.
+  task automatic write_near_busy(input logic [11:0] addr, input logic [31:0] wdata,
+                                 input int unsigned flag, input int lead, output logic slverr);
+    int first;
+    first = (lead > 0) ? -lead : 0;
+    slverr = 1'b0;
+    for (int step = first; step <= 3; step++) begin
+      @(negedge clk_i);
+      set_flag(flag, step != -lead);
+      if (step == 0) begin
+        apb_req_i.psel    = 1'b1;
+        apb_req_i.penable = 1'b0;
+        apb_req_i.pwrite  = 1'b1;
+        apb_req_i.paddr   = addr;
+        apb_req_i.pwdata  = wdata;
+      end else if (step == 1) begin
+        apb_req_i.penable = 1'b1;
+        #1;
+        check(apb_rsp_o.pready, "write near a busy cycle waited");
+        slverr = apb_rsp_o.pslverr;
+      end else if (step == 2) begin
+        apb_req_i = '0;
+      end
+    end
+    set_flag(flag, 1'b1);
+  endtask
+
+  // refused when the flag was low in the setup phase or the QuietCycles cycles before it
+  function automatic logic refused_near_busy(input int lead);
+    return lead >= 0 && lead <= int'(QuietCycles);
+  endfunction
+
+  // refused when the setup phase is at most QuietCycles after that of a write that can start
+  // work
+  function automatic logic refused_after_start(input int unsigned distance);
+    return distance <= QuietCycles;
+  endfunction
+
+  localparam logic [11:0] Starts[3] = '{CkptBlock, SqTail, Ctrl};
+  localparam logic [11:0] Targets[4] = '{NextLsn, Head, BbtSpare, CqBase};
+
+  // the count that an accepted write to the target moves
+  function automatic int unsigned target_pulses(input logic [11:0] addr);
+    case (addr)
+      NextLsn: return lsn_pulses;
+      Head: return head_pulses;
+      BbtSpare: return bbt_pulses;
+      default: return cq_restarts;
+    endcase
+  endfunction
+
+  // a fresh value for each write, so that every accepted CQ_BASE write moves the ring
+  function automatic logic [31:0] target_word(input logic [11:0] addr, input int unsigned salt);
+    if (addr == CqBase) return {ring_cfg_o.cq_base[31:12] + 20'd1, 8'(salt), 4'd0};
+    return {16'd0, 8'(salt), 8'h5A};
+  endfunction
+
   function automatic logic [31:0] head_word(input head_t value);
     return {8'd0, value.page, value.block};
   endfunction
@@ -284,7 +366,9 @@ module tb_rfdr_regs;
     next_lsn_i    = $urandom;
     head_i        = '{block: 16'($urandom), page: 8'($urandom), epoch: 16'($urandom)};
     ckpt_i        = '{block: 16'($urandom), lsn: $urandom, epoch: 16'($urandom)};
-    unit_idle_i   = '0;
+    unit_idle_i   = '1;
+    cpl_idle_i    = 1'b1;
+    desc_idle_i   = 1'b1;
     media_fault_i = 1'b0;
     log_full_i    = 1'b0;
     scanning_i    = 1'b0;
@@ -325,23 +409,23 @@ module tb_rfdr_regs;
     check_reset_values();
 
     // software registers: base low bits read zero, sizes saturate at 15
-    write_ok(Ctrl, 32'hFFFF_FFFF);
-    expect_read("CTRL", Ctrl, 32'h1);
-    check(ring_cfg_o.enable, "ring enable not set");
     write_ok(SqBase, 32'h1234_567F);
     expect_read("SQ_BASE", SqBase, 32'h1234_5660);
     write_ok(SqSize, 32'hFFFF_FFEC);
     expect_read("SQ_SIZE", SqSize, 32'd12);
     write_ok(SqSize, 32'd31);
     expect_read("SQ_SIZE saturated", SqSize, 32'd15);
-    write_ok(SqTail, 32'hABCD_1234);
-    expect_read("SQ_TAIL", SqTail, 32'h0000_1234);
     write_ok(CqBase, 32'h8765_4327);
     expect_read("CQ_BASE", CqBase, 32'h8765_4320);
     write_ok(CqSize, 32'd3);
     expect_read("CQ_SIZE", CqSize, 32'd3);
     write_ok(CqSize, 32'd16);
     expect_read("CQ_SIZE saturated", CqSize, 32'd15);
+    write_ok(Ctrl, 32'hFFFF_FFFF);
+    expect_read("CTRL", Ctrl, 32'h1);
+    check(ring_cfg_o.enable, "ring enable not set");
+    write_ok(SqTail, 32'hABCD_1234);
+    expect_read("SQ_TAIL", SqTail, 32'h0000_1234);
     write_ok(CqHead, 32'hFFFF_0042);
     expect_read("CQ_HEAD", CqHead, 32'h0000_0042);
     check(
@@ -349,10 +433,20 @@ module tb_rfdr_regs;
           && ring_cfg_o.sq_tail == 16'h1234 && ring_cfg_o.cq_base == 32'h8765_4320
           && ring_cfg_o.cq_size_log2 == 5'd15 && ring_cfg_o.cq_head == 16'h0042,
         "ring configuration does not follow the registers");
+
+    // ring moves are refused while the ring is enabled
+    wait_quiet();
+    expect_error(1'b1, SqBase);
+    expect_error(1'b1, SqSize);
+    expect_error(1'b1, CqBase);
+    expect_error(1'b1, CqSize);
+    expect_read("SQ_BASE after a refused write", SqBase, 32'h1234_5660);
+    expect_read("CQ_SIZE after a refused write", CqSize, 32'd15);
     write_ok(Ctrl, 32'h0);
     expect_read("CTRL", Ctrl, 32'h0);
 
     // a rewrite of the same base or size restarts nothing
+    wait_quiet();
     write_ok(SqBase, 32'h1234_5660);
     write_ok(SqSize, 32'd16);
     write_ok(CqBase, 32'h8765_432F);
@@ -411,6 +505,9 @@ module tb_rfdr_regs;
     media_fault_i = 1'b1;
     log_full_i    = 1'b1;
     scanning_i    = 1'b1;
+    unit_idle_i   = '0;
+    cpl_idle_i    = 1'b0;
+    desc_idle_i   = 1'b0;
     wait_cycles(2);
     check(quiesced_o, "media fault does not quiesce");
     expect_read("STATUS", Status, 32'h1F);
@@ -419,27 +516,41 @@ module tb_rfdr_regs;
     scanning_i    = 1'b0;
     ring_sts_i.sq_stopped = 1'b0;
     unit_idle_i   = 9'h1FF;
-    wait_cycles(2);
+    cpl_idle_i    = 1'b1;
+    desc_idle_i   = 1'b1;
+    wait_cycles(QuietCycles - 1);
+    check(!quiesced_o, "quiesced before the quiet time");
+    wait_quiet();
     check(quiesced_o, "all units idle does not quiesce");
     expect_read("STATUS", Status, 32'h01);
-    for (int bit_index = 0; bit_index < 9; bit_index++) begin
-      unit_idle_i = 9'h1FF & ~(9'd1 << bit_index);
+    for (int flag = 0; flag < Flags; flag++) begin
+      unit_idle_i = '1;
+      cpl_idle_i  = 1'b1;
+      desc_idle_i = 1'b1;
+      wait_quiet();
+      set_flag(flag, 1'b0);
       wait_cycles(2);
-      check(!quiesced_o, $sformatf("quiesced with unit %0d busy", bit_index));
+      check(quiesced_o == (flag == DescFlag),
+            $sformatf("mode and scan quiescence wrong with the %s flag busy", flag_name(flag)));
+      expect_read($sformatf("STATUS with the %s flag busy", flag_name(flag)), Status, 32'h00);
     end
-    expect_read("STATUS", Status, 32'h00);
+    unit_idle_i = 9'h1FE;
+    cpl_idle_i  = 1'b1;
+    desc_idle_i = 1'b1;
 
     // guarded writes while busy: error, no pulse
     first_lsn_pulses = lsn_pulses;
     expect_error(1'b1, NextLsn);
     expect_error(1'b1, Head);
+    expect_error(1'b1, BbtSpare);
     wait_cycles(2);
-    check(lsn_pulses == first_lsn_pulses && head_pulses == 0, "guarded write pulsed while busy");
+    check(lsn_pulses == first_lsn_pulses && head_pulses == 0 && bbt_pulses == 0,
+          "guarded write pulsed while busy");
     expect_read("NEXT_LSN after refused write", NextLsn, 32'hDEAD_BEEF);
 
     // guarded writes while quiesced
     unit_idle_i = 9'h1FF;
-    wait_cycles(2);
+    wait_quiet();
     write_ok(NextLsn, 32'h0000_2A42);
     wait_cycles(2);
     check(lsn_pulses == first_lsn_pulses + 1 && last_lsn_wdata == 32'h0000_2A42,
@@ -452,12 +563,27 @@ module tb_rfdr_regs;
         "HEAD write pulse wrong");
     media_fault_i = 1'b1;
     unit_idle_i   = '0;
+    desc_idle_i   = 1'b0;
     wait_cycles(2);
     write_ok(NextLsn, 32'h0000_0001);
     wait_cycles(2);
     check(lsn_pulses == first_lsn_pulses + 2, "NEXT_LSN write in media fault refused");
-    media_fault_i = 1'b0;
+
+    // a ring move needs idle rings also in media fault
+    expect_error(1'b1, CqBase);
+    desc_idle_i = 1'b1;
+    cpl_idle_i  = 1'b0;
+    wait_quiet();
+    expect_error(1'b1, SqSize);
+    cpl_idle_i = 1'b1;
+    wait_quiet();
+    write_ok(CqBase, 32'h8765_4330);
     wait_cycles(2);
+    check(cq_restarts == 4, "CQ_BASE write in media fault with idle rings did not move the ring");
+    write_ok(CqBase, 32'h8765_4320);
+    media_fault_i = 1'b0;
+    unit_idle_i   = 9'h1FF;
+    wait_quiet();
 
     // checkpoint shadows and commit
     write_ok(CkptLsn, 32'h1111_2222);
@@ -490,6 +616,92 @@ module tb_rfdr_regs;
     wait_cycles(2);
     expect_read("BBT_LOGICAL", BbtLogical, 32'h0003_0005);
     expect_read("BBT_SPARE", BbtSpare, 32'h0000_00F4);
+
+    // quiesced-only writes and STATUS at each distance after a write that can start work
+    for (int start_index = 0; start_index < 3; start_index++) begin
+      for (int target_index = 0; target_index < 4; target_index++) begin
+        for (int gap = 0; gap <= QuietCycles; gap++) begin
+          logic [31:0] rdata;
+          logic slverr;
+          int unsigned earlier;
+          int unsigned later;
+          int unsigned distance;
+          logic expect_refused;
+          distance = 2 + gap;
+          expect_refused = refused_after_start(distance);
+          wait_quiet();
+          earlier = target_pulses(Targets[target_index]);
+          write_ok(Starts[start_index], 32'h0000_0000);
+          wait_cycles(gap);
+          apb(1'b1, Targets[target_index], target_word(Targets[target_index], distance), rdata,
+              slverr);
+          wait_cycles(2);
+          later = target_pulses(Targets[target_index]);
+          check(slverr == expect_refused && (later == earlier + 1) == !expect_refused,
+                $sformatf("write to 0x%03x %0d cycles after a write to 0x%03x %s",
+                          Targets[target_index], distance, Starts[start_index],
+                          expect_refused ? "accepted" : "refused"));
+        end
+      end
+      for (int gap = 0; gap <= QuietCycles; gap++) begin
+        wait_quiet();
+        write_ok(Starts[start_index], 32'h0000_0000);
+        wait_cycles(gap);
+        expect_read($sformatf("STATUS %0d cycles after a write to 0x%03x", 2 + gap,
+                              Starts[start_index]), Status,
+                    {31'd0, !refused_after_start(2 + gap)});
+      end
+    end
+
+    // mode and scan commands see a checkpoint write from its setup phase, and descriptor
+    // reads not at all
+    for (int start_index = 0; start_index < 3; start_index++) begin
+      wait_quiet();
+      for (int step = 0; step <= QuietCycles + 3; step++) begin
+        @(negedge clk_i);
+        if (step == 0) begin
+          apb_req_i.psel   = 1'b1;
+          apb_req_i.pwrite = 1'b1;
+          apb_req_i.paddr  = Starts[start_index];
+          apb_req_i.pwdata = '0;
+        end else if (step == 1) begin
+          apb_req_i.penable = 1'b1;
+        end else if (step == 2) begin
+          apb_req_i = '0;
+        end
+        #1;
+        check(quiesced_o == (Starts[start_index] != CkptBlock || step > QuietCycles),
+              $sformatf("quiesced_o %0d cycles after the setup of a write to 0x%03x", step,
+                        Starts[start_index]));
+      end
+    end
+
+    // quiesced-only writes with one idle flag low in a single cycle around the setup phase
+    for (int flag = 0; flag < Flags; flag++) begin
+      for (int lead = -2; lead <= int'(QuietCycles) + 2; lead++) begin
+        for (int target_index = 0; target_index < 4; target_index++) begin
+          logic slverr;
+          int unsigned earlier;
+          int unsigned later;
+          if (!(Targets[target_index] == NextLsn
+                || (Targets[target_index] == BbtSpare && flag == SpaceUnit)
+                || (Targets[target_index] == CqBase && flag inside {CplFlag, DescFlag})))
+            continue;
+          wait_quiet();
+          earlier = target_pulses(Targets[target_index]);
+          write_near_busy(Targets[target_index],
+                          target_word(Targets[target_index], 32'(lead + 16)), flag, lead,
+                          slverr);
+          wait_cycles(2);
+          later = target_pulses(Targets[target_index]);
+          check(slverr == refused_near_busy(lead)
+                && (later == earlier + 1) == !refused_near_busy(lead),
+                $sformatf("write to 0x%03x with the %s flag low %0d cycles before it %s",
+                          Targets[target_index], flag_name(flag), lead,
+                          refused_near_busy(lead) ? "accepted" : "refused"));
+        end
+      end
+    end
 
     // mode register loads on mode_set
     @(negedge clk_i);

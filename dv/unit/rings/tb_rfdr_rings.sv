@@ -36,6 +36,8 @@ module tb_rfdr_rings;
   logic                       cpl_written_o;
   logic                       desc_error_o;
   addr_t                      desc_error_addr_o;
+  logic                       desc_idle_o;
+  logic                       cpl_idle_o;
 
   // test state
   int                         errors;
@@ -58,6 +60,9 @@ module tb_rfdr_rings;
   logic                       error_pending;
   addr_t                      error_addr;
   int unsigned                restart_at;
+  int unsigned                desc_checks;
+  int unsigned                cpl_idle_cycles;
+  int unsigned                desc_idle_cycles;
 
   typedef struct {
     addr_t       addr;
@@ -409,6 +414,24 @@ module tb_rfdr_rings;
     end
   end
 
+  // idle flags against what the stand-ins hold: a completion counts from its offer to its
+  // second beat, a descriptor from the read request to its hand-over
+  always @(negedge clk_i) begin
+    if (rst_ni) begin
+      desc_checks++;
+      if (cpl_idle_o != ((cpl_valid == '0) && (accepted.size() == 0))) begin
+        fail($sformatf("completion idle %b with %0d offered and %0d taken and not written",
+                       cpl_idle_o, $countones(cpl_valid), accepted.size()));
+      end
+      if (desc_idle_o != !(desc_rd_valid_o || (fetches.size() != 0) || desc_valid_o)) begin
+        fail($sformatf("descriptor idle %b with request %b, %0d reads out, output valid %b",
+                       desc_idle_o, desc_rd_valid_o, fetches.size(), desc_valid_o));
+      end
+      if (cpl_idle_o) cpl_idle_cycles++;
+      if (desc_idle_o) desc_idle_cycles++;
+    end
+  end
+
   // completion consumer: reads an entry once its phase says it is new
   always @(posedge clk_i) begin
     if (rst_ni && chance(consumer_rate)) begin
@@ -444,6 +467,9 @@ module tb_rfdr_rings;
     error_reported = 0;
     error_pending = 1'b0;
     restart_at = 0;
+    desc_checks = 0;
+    cpl_idle_cycles = 0;
+    desc_idle_cycles = 0;
     writes_done = 0;
     rsp_sent = 0;
     written_pulses = 0;
@@ -514,6 +540,7 @@ module tb_rfdr_rings;
     // moving the completion ring starts a new first lap at slot 0
     consumer_rate = 100;
     repeat (50) @(negedge clk_i);
+    if (!cpl_idle_o) fail("completion ring busy where the test moves it");
     ring_cfg_i.cq_base = CqBaseMoved;
     ring_cfg_i.cq_restart = 1'b1;
     ring_cfg_i.cq_head = '0;
@@ -534,6 +561,12 @@ module tb_rfdr_rings;
              writes_done, error_injected, consumed);
     $display("%0d descriptor reads, %0d of them end at a page end inside the ring", reads,
              page_ends);
+    $display("idle flags checked in %0d cycles, completion side idle in %0d, descriptor side in %0d",
+             desc_checks, cpl_idle_cycles, desc_idle_cycles);
+    if (cpl_idle_cycles == 0 || cpl_idle_cycles == desc_checks || desc_idle_cycles == 0
+        || desc_idle_cycles == desc_checks) begin
+      fail("an idle flag kept one value through the whole run");
+    end
     if (error_injected == 0) fail("no read error was injected");
     if (sq_base / PageBytes != (sq_base + sq_size * DescBytes - 1) / PageBytes
         && page_ends == 0) begin

@@ -49,6 +49,8 @@ module rfdr_rings_formal
   logic               cpl_written;
   logic               desc_error;
   addr_t              desc_error_addr;
+  logic               desc_idle;
+  logic               cpl_idle;
 
   rfdr_rings dut (
       .clk_i              (clk_i),
@@ -86,7 +88,9 @@ module rfdr_rings_formal
       .cq_rsp_i           ('0),
       .cpl_written_o      (cpl_written),
       .desc_error_o       (desc_error),
-      .desc_error_addr_o  (desc_error_addr)
+      .desc_error_addr_o  (desc_error_addr),
+      .desc_idle_o        (desc_idle),
+      .cpl_idle_o         (cpl_idle)
   );
 
   function automatic cpl_t entry_of(cpl_req_t request);
@@ -508,6 +512,40 @@ module rfdr_rings_formal
       cover (current_cmd && stale_q != '0);
     end
   end
+
+  // The register file moves a ring only while it is disabled and holds nothing of that ring, so
+  // no entry is loaded for the old ring after a move. Here the rule is assumed for the cycle of
+  // the write alone, which the register file's quiet time only narrows.
+`ifdef RING_MOVE_RULE
+  always_comb begin
+    if (base_write_i || size_write_i) assume (cpl_idle && !enable_i);
+    if (sq_base_write_i || sq_size_write_i) assume (desc_idle && !enable_i);
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (stale_q == '0 && !stale_cmd_q);
+      if (restart_q) begin
+        assert (!dut.cmd_valid_q && dut.u_write_data.count_q == '0);
+        assert (dut.u_queue.count_q == '0 && dut.grant_q == '0);
+      end
+      if (sq_restart_q) begin
+        assert (!dut.req_valid_q && dut.track_count == '0 && dut.used_q == '0);
+      end
+      if (cpl_idle) begin
+        assert (!dut.cmd_valid_q && dut.u_write_data.count_q == '0);
+        assert (dut.u_queue.count_q == '0 && dut.grant_q == '0);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      cover (restart_q && written_q != '0 && cpl_valid_i != '0);
+      if (!restart_q) cover (entry_done && moved_q && landed_q == lap_t'(1));
+    end
+  end
+`endif
 
   // a read cut at a page end inside the ring
   logic [16:0] read_end;

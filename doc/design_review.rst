@@ -234,3 +234,37 @@ later in reviews of the RTL follow them.
      - ``top_desc_batch_page`` (mode command at the head of a batch while the
        next batch is read), ``fetch_dma*`` (idle held low only by payload
        reads), ``make formal`` (fetch DMA)
+   * - A HEAD or NEXT_LSN write is judged on the units' idle flags as they
+       stood about two cycles earlier, so a CKPT_BLOCK write that releases a
+       refused erase on a full, quiesced log can start an erase step in the
+       cycle the HEAD write lands, and an erase fail in that step enters the
+       spare for the new head block.
+     - high
+     - Every quiesced-only write or command needs all idle flags idle for 8
+       cycles, and a CKPT_BLOCK, SQ_TAIL or CTRL write restarts that count in
+       its own setup phase. Register writes also need the flags idle in the
+       setup phase itself.
+     - ``regs_map*`` (each distance after a CKPT_BLOCK, SQ_TAIL or CTRL
+       write, one busy cycle of each flag around the write), the top-level
+       assertion that such a write lands with every unit idle
+   * - A completion loaded before a move of the completion ring is written
+       to the old ring at its old slot and phase, which with an unchanged
+       base and a larger size lies in the new ring.
+     - medium
+     - SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are written only while
+       CTRL.ENABLE is 0 and the log is quiesced, and the rings report a
+       completion from its offer to its last beat and a descriptor from its
+       read request to its hand-over, also in media fault.
+     - ``regs_ring_move*``, ``rings_traffic*`` (idle flags against the
+       stand-ins), ``make formal`` (rings, rule tasks)
+   * - A firmware write to a bad-block table entry that an allocation or a
+       conversion changes in the same few cycles replaces the block's entry,
+       so the remap is lost.
+     - medium
+     - BBT_SPARE is written only while the log is quiesced, and the space
+       manager and the lane engines report busy from before an allocation
+       or conversion until it has landed.
+     - ``regs_map*`` (write refused with the space manager busy in any of
+       the 8 cycles before it, accepted once idle); in media fault the write
+       is accepted without that check (``space_mgr:bbt_write_in_fault``, a
+       listed known issue)

@@ -602,6 +602,13 @@ completion ring is never overrun: the block writes an entry only while
 ``CQ_TAIL + 1 != CQ_HEAD`` modulo the ring size, so a ring of 2^n entries holds
 2^n - 1 completions, and further completions wait.
 
+A write of a new base or size moves a ring and restarts it. SQ_HEAD or
+CQ_TAIL returns to 0, and the phase bit of the next completion to 1. A write
+of the value a register already holds changes nothing. SQ_TAIL and CQ_HEAD
+keep their values, so software sets them for the moved ring before it sets
+CTRL.ENABLE. The register rules accept such a write only while nothing of
+either ring is in flight.
+
 Commands
 --------
 

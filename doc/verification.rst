@@ -232,6 +232,21 @@ Features and cases
    * - read sampled and write landed in the setup phase, a hardware set
        meeting a clear there, ring restart flags only for a new base or size
      - ``regs_map*``
+   * - NEXT_LSN, HEAD, BBT_SPARE and CQ_BASE writes and STATUS reads at every
+       distance from 2 to 10 cycles after a CKPT_BLOCK, SQ_TAIL or CTRL
+       write, the same writes with one idle flag (each unit, the completion
+       side and the descriptor side of the rings) low in a single cycle from
+       2 cycles after to 10 cycles before the setup phase, the quiescence
+       that mode and scan commands see after each of those writes, ring
+       moves refused while enabled and, in media fault, while the rings hold
+       anything
+     - ``regs_map*``
+   * - a CQ_BASE write at every cycle from 4 before a completion is offered
+       to well after its second beat, with the write port taking the entry at
+       once or after a wait, the verdict against the completion's stay in the
+       block and the entry checked in the ring that was current when it was
+       taken
+     - ``regs_ring_move*``
    * - power cuts at every lane count under random traffic, lanes at
        different points of one stripe, just after a barrier's completion
      - ``top_power_cut_l1_*`` to ``top_power_cut_l4_*``,
@@ -409,8 +424,10 @@ Features and cases
    * - staging port arbitration and read latency
      - ``staging_random*``
    * - ring fetch in batches, completion writes with the phase bit,
-       round-robin service of the completion sources
-     - ``rings_traffic*``
+       round-robin service of the completion sources, the rings' idle flags
+       in every cycle against the completions and descriptors that the
+       stand-ins hold
+     - ``rings_traffic*``, ``rings_page_*``
    * - descriptor reads of rings of 4, 32, 256 and 32,768 entries placed
        across 4 KiB pages, each read checked to stay in its page
      - ``rings_page_*``
@@ -634,13 +651,24 @@ the old ring written after a move, and a command of the new ring issued while
 an entry of the old one is still pending, and a descriptor read cut at a page
 end inside the submission ring.
 
-An entry loaded before a move is still written to the old ring at its old slot
-and phase. The proof holds such entries to the acceptance order only, and the
-slot, phase and room checks apply to the entries of the current ring. With an
-unchanged base and a larger size the old slot lies in the new ring, which is
-listed as a known issue. In simulation the same properties are concurrent
-assertions of ``rfdr_rings_check``, which the rings testbench instantiates and
-which compares every written entry with the queue of accepted completions.
+In the prove and cover tasks a ring may move in any cycle, and an entry loaded
+before a move is still written to the old ring at its old slot and phase.
+Those tasks hold such entries to the acceptance order only, and the slot,
+phase and room checks apply to the entries of the current ring. The rule and
+rule_cover tasks add the register file's rule for a move, assumed in the
+cycle of the write alone: CQ_BASE and CQ_SIZE are written only while
+CTRL.ENABLE is 0 and the completion side of the rings is idle, and SQ_BASE
+and SQ_SIZE only while it is 0 and the descriptor side is idle. The rule task
+proves by k-induction at depth 8 that no entry is then held for an earlier
+ring, that the queue, the command register and the write data buffer are
+empty when the completion ring restarts, that no descriptor read is
+outstanding or held when the submission ring restarts, and that the
+completion side reads idle only with all of them empty. The rule_cover task
+reaches a move after entries were written while a source offers the next
+completion, and the first entry of the moved ring. In simulation the same
+properties are concurrent assertions of ``rfdr_rings_check``, which the rings
+testbench instantiates and which compares every written entry with the queue
+of accepted completions.
 
 The fetch and replay DMA harnesses drive each unit from an AXI slave model
 that stalls every channel freely. The fetch slave returns the bursts of

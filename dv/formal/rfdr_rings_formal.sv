@@ -508,8 +508,11 @@ module rfdr_rings_formal
       cover (entry_done && cut_q && track_here);
       cover (head_write_i && head_wdata_i[15] && consume != '0);
       cover (cmd_fire && size_q == 5'd1);
+`ifndef RING_MOVE_RULE
+      // entries held across a move, which the rule rules out
       cover (entry_done && stale_data != '0);
       cover (current_cmd && stale_q != '0);
+`endif
     end
   end
 

@@ -335,18 +335,16 @@ module rfdr_regs
     end
   end
 
-  // Every idle flag is a flop, and the register file sees it a cycle or two after the state it
-  // describes, so the log is taken as quiesced only after QuietCycles cycles with every flag
-  // idle. A write that can start work restarts that count in its own setup phase, so a
-  // quiesced-only write or command is never judged on state from before that work started.
-  // On a quiesced log work can start only from these writes or from a descriptor. CKPT_BLOCK
-  // can release a refused erase, whose space manager flag drops three cycles after the pulse.
-  // SQ_TAIL and CTRL start descriptor reads, which the ring unit flags four cycles after the
-  // write. A descriptor passed to the sequencer is taken on an idle log within a few cycles
-  // and its dispatch drops the sequencer flag, well inside the count after desc_idle_i rises.
-  // Other writes start nothing: HEAD ends the generation, and CQ_HEAD only releases
-  // completions, which hold cpl_idle_i low while they wait. Mode and scan commands are judged
-  // without the descriptor terms, as descriptors behind them may be read meanwhile.
+  // Idle flags are flops and lag the state they describe, so quiescence needs QuietCycles cycles
+  // with every flag idle, and a register write also needs them idle in its own setup phase. On a
+  // quiesced log only a register write or a descriptor can start work. A CKPT_BLOCK write can
+  // release an erase, whose space manager flag drops two cycles after the pulse, and SQ_TAIL and
+  // CTRL start descriptor reads, which the rings flag four cycles after the write, so these
+  // writes restart the count in their own setup phase. A descriptor handed to the sequencer on an
+  // idle log is dispatched, dropping its flag, well inside the count after desc_idle_i rises.
+  // HEAD ends the generation, and CQ_HEAD only releases completions, which already hold
+  // cpl_idle_i low. Mode and scan commands leave out the descriptor terms, because the
+  // descriptors behind them may still be read.
   assign units_idle = &unit_idle_i && cpl_idle_i;
   assign releasing  = write && (word_addr == RegCkptBlock);
   assign fetching   = write && ((word_addr == RegSqTail) || (word_addr == RegCtrl));

@@ -1013,8 +1013,9 @@ the traces they find and ended PASS.
 Row M96 was placed by hand in the space manager's hold of an allocation
 after a firmware table write, and ``space_mgr_bbt_race`` fails with it on the
 manager's own assertion that an allocation takes the lowest unused spare.
-Row M97 puts back the register file's old reset value of the quiesced flag,
-and ``top_first_access`` fails with it. Row M98 keeps the barrier tracker's
+Row M97 resets the register file's quiet count for register writes to zero
+instead of full, the place of the old quiesced flag's reset value, and
+``top_first_access`` fails with it. Row M98 keeps the barrier tracker's
 fault flags from being set, and ``sequencer_fault_mode_pending`` fails with it.
 
 Rows M99 and M100 were placed by hand in the scanner's wait for the replay
@@ -1033,6 +1034,11 @@ Rows M103 and M104 were placed by hand in the stripe writer's hold of the last
 programmed LSN after a media fault. M103 holds it after every fault, also one
 that dropped no record, and M104 holds it only while the fault lasts, so a
 NEXT_LSN write after the mode command replaces it.
+
+Rows M105 to M108 were placed by hand in the register rules. M105 stops a
+CKPT_BLOCK write from restarting the quiet count, M106 drops the ring move
+rule, M107 drops BBT_SPARE from the quiesced-only writes, and M108 lets the
+rings report the completion side idle while an entry waits for its beats.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

@@ -241,9 +241,9 @@ later in reviews of the RTL follow them.
        spare for the new head block.
      - high
      - Every quiesced-only write or command needs all idle flags idle for 8
-       cycles, and a CKPT_BLOCK, SQ_TAIL or CTRL write restarts that count in
-       its own setup phase. Register writes also need the flags idle in the
-       setup phase itself.
+       cycles, and a CKPT_BLOCK, SQ_TAIL or CTRL write holds the log busy from
+       its own setup phase until the flags show what it started. Register
+       writes also need the flags idle in the setup phase itself.
      - ``regs_map*`` (each distance after a CKPT_BLOCK, SQ_TAIL or CTRL
        write, one busy cycle of each flag around the write), the top-level
        assertion that such a write lands with every unit idle

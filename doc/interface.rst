@@ -389,7 +389,7 @@ The log is quiesced when no record, barrier, program, erase, scan or host
 write is in flight, no completion waits in the block to be written, every
 staged byte has been programmed, and all of this has held for the last 8
 cycles. A CKPT_BLOCK write can release a refused erase, so the log is not
-quiesced in the setup phase of such a write nor in the 8 cycles after it,
+quiesced in the setup phase of such a write nor in the 3 cycles after it,
 whether or not an erase was released. Apart from the descriptor reads below,
 a write to any other register starts no work on a quiesced log. In media
 fault the log counts as quiesced whatever else holds.
@@ -398,7 +398,7 @@ Descriptors do not count for mode and scan commands, so such a command is
 accepted while the descriptors posted behind it are read. For STATUS.QUIESCED
 and the register writes below they do count. The log is then not quiesced
 while a descriptor is being read or waits in the block, nor in the 8 cycles
-after that, nor in the setup phase of a write to SQ_TAIL or CTRL and the 8
+after that, nor in the setup phase of a write to SQ_TAIL or CTRL and the 3
 cycles after it.
 
 STATUS.QUIESCED reads the state on which a write in the same setup phase is
@@ -423,13 +423,15 @@ and nothing changes.
    * - SQ_BASE, SQ_SIZE, CQ_BASE, CQ_SIZE
      - CTRL.ENABLE is 0. In media fault as well, no descriptor or completion
        has been held in the block in the setup phase or the 8 cycles before
-       it, and SQ_TAIL and CTRL have not been written in that time.
+       it, and SQ_TAIL and CTRL have not been written in the 3 cycles before
+       it.
 
 A write is judged in its setup phase, and nothing that can start work lands
 between that cycle and the write. For example, a HEAD write whose setup phase
-comes 2 to 8 cycles after the setup phase of a CKPT_BLOCK write always
-completes with ``pslverr``, and so does a CQ_BASE write that meets a
-completion still waiting for room in the completion ring. Outside media
+comes 2 or 3 cycles after the setup phase of a CKPT_BLOCK write always
+completes with ``pslverr``. One that comes later does so when the checkpoint
+released an erase, and so does a CQ_BASE write that meets a completion still
+waiting for room in the completion ring. Outside media
 fault, a bad-block table write therefore never meets a change of the same
 entry by the block. A ring is never moved while a descriptor or completion of
 it is in flight.

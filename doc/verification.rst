@@ -234,7 +234,7 @@ Features and cases
      - ``regs_map*``
    * - NEXT_LSN, HEAD, BBT_SPARE and CQ_BASE writes and STATUS reads at every
        distance from 2 to 10 cycles after a CKPT_BLOCK, SQ_TAIL or CTRL
-       write, the same writes with one idle flag (each unit, the completion
+       write (refused up to 3), the same writes with one idle flag (each unit, the completion
        side and the descriptor side of the rings) low in a single cycle from
        2 cycles after to 10 cycles before the setup phase, the quiescence
        that mode and scan commands see after each of those writes, ring

@@ -52,6 +52,8 @@ module rfdr_regs
   localparam int unsigned QuietCycles = 8;
   localparam int unsigned QuietWidth = $clog2(QuietCycles + 1);
   localparam logic [QuietWidth-1:0] QuietFull = QuietWidth'(QuietCycles);
+  localparam int unsigned StartCycles = 3;
+  localparam logic [QuietWidth-1:0] StartLimit = QuietWidth'(QuietCycles - StartCycles);
 
   // word offsets
   localparam logic [WordAddrWidth-1:0] RegId = 10'h000;
@@ -338,13 +340,14 @@ module rfdr_regs
   // Idle flags are flops and lag the state they describe, so quiescence needs QuietCycles cycles
   // with every flag idle, and a register write also needs them idle in its own setup phase. On a
   // quiesced log only a register write or a descriptor can start work. A CKPT_BLOCK write can
-  // release an erase, whose space manager flag drops two cycles after the pulse, and SQ_TAIL and
-  // CTRL start descriptor reads, which the rings flag four cycles after the write, so these
-  // writes restart the count in their own setup phase. A descriptor handed to the sequencer on an
-  // idle log is dispatched, dropping its flag, well inside the count after desc_idle_i rises.
-  // HEAD ends the generation, and CQ_HEAD only releases completions, which already hold
-  // cpl_idle_i low. Mode and scan commands leave out the descriptor terms, because the
-  // descriptors behind them may still be read.
+  // release an erase, whose space manager flag drops in the third cycle after the setup phase,
+  // and SQ_TAIL and CTRL start descriptor reads, which the rings flag by the fourth. These writes
+  // therefore hold the log busy from their setup phase through StartCycles more cycles, by which
+  // time a register write sees the flag itself and the count has restarted for the next cycle.
+  // A descriptor handed to the sequencer on an idle log is dispatched, dropping its flag, well
+  // inside the count after desc_idle_i rises. HEAD ends the generation, and CQ_HEAD only
+  // releases completions, which already hold cpl_idle_i low. Mode and scan commands leave out
+  // the descriptor terms, because the descriptors behind them may still be read.
   assign units_idle = &unit_idle_i && cpl_idle_i;
   assign releasing  = write && (word_addr == RegCkptBlock);
   assign fetching   = write && ((word_addr == RegSqTail) || (word_addr == RegCtrl));
@@ -358,21 +361,27 @@ module rfdr_regs
     end else begin
       fault_q <= media_fault_i;
 
-      if (!units_idle || releasing) begin
+      if (!units_idle) begin
         unit_quiet_q <= '0;
+      end else if (releasing) begin
+        unit_quiet_q <= (unit_quiet_q > StartLimit) ? StartLimit : unit_quiet_q;
       end else if (unit_quiet_q != QuietFull) begin
         unit_quiet_q <= unit_quiet_q + 1'b1;
       end
 
-      if (!units_idle || releasing || fetching || !desc_idle_i) begin
+      if (!units_idle || !desc_idle_i) begin
         desc_quiet_q <= '0;
+      end else if (releasing || fetching) begin
+        desc_quiet_q <= (desc_quiet_q > StartLimit) ? StartLimit : desc_quiet_q;
       end else if (desc_quiet_q != QuietFull) begin
         desc_quiet_q <= desc_quiet_q + 1'b1;
       end
 
       // a ring moves only with nothing of it in flight, also in media fault
-      if (!cpl_idle_i || !desc_idle_i || fetching) begin
+      if (!cpl_idle_i || !desc_idle_i) begin
         ring_quiet_q <= '0;
+      end else if (fetching) begin
+        ring_quiet_q <= (ring_quiet_q > StartLimit) ? StartLimit : ring_quiet_q;
       end else if (ring_quiet_q != QuietFull) begin
         ring_quiet_q <= ring_quiet_q + 1'b1;
       end
@@ -502,18 +511,18 @@ module rfdr_regs
   assert property (irq_o == $past(|(irq_status_q & irq_enable_q)));
   assert property (err_code_q != '0 && !err_clear |=> $stable(err_code_q) && $stable(err_addr_q));
 
-  // no quiesced-only decision within QuietCycles of a write that can start work
+  // no quiesced-only decision within StartCycles of a write that can start work
 `ifndef SYNTHESIS
-  logic [QuietCycles-1:0] started_q;
-  logic [QuietCycles-1:0] released_q;
+  logic [StartCycles-1:0] started_q;
+  logic [StartCycles-1:0] released_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q  <= '0;
       released_q <= '0;
     end else begin
-      started_q  <= {started_q[QuietCycles-2:0], releasing || fetching};
-      released_q <= {released_q[QuietCycles-2:0], releasing};
+      started_q  <= {started_q[StartCycles-2:0], releasing || fetching};
+      released_q <= {released_q[StartCycles-2:0], releasing};
     end
   end
 

@@ -6,6 +6,7 @@ module tb_rfdr_regs;
   localparam logic [31:0] ConfigValue = 32'h0810_4004;
   localparam logic [31:0] ModeResetValue = 32'h0100_0001;
   localparam int unsigned QuietCycles = 8;
+  localparam int unsigned StartCycles = 3;
   localparam int unsigned IdleUnits = 9;
   localparam int unsigned SpaceUnit = 3;
   localparam int unsigned CplFlag = IdleUnits;
@@ -268,10 +269,10 @@ module tb_rfdr_regs;
     return lead >= 0 && lead <= int'(QuietCycles);
   endfunction
 
-  // refused when the setup phase is at most QuietCycles after that of a write that can start
+  // refused when the setup phase is at most StartCycles after that of a write that can start
   // work
   function automatic logic refused_after_start(input int unsigned distance);
-    return distance <= QuietCycles;
+    return distance <= StartCycles;
   endfunction
 
   localparam logic [11:0] Starts[3] = '{CkptBlock, SqTail, Ctrl};
@@ -670,7 +671,7 @@ module tb_rfdr_regs;
           apb_req_i = '0;
         end
         #1;
-        check(quiesced_o == (Starts[start_index] != CkptBlock || step > QuietCycles),
+        check(quiesced_o == (Starts[start_index] != CkptBlock || step > StartCycles),
               $sformatf("quiesced_o %0d cycles after the setup of a write to 0x%03x", step,
                         Starts[start_index]));
       end

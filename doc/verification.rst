@@ -1039,6 +1039,9 @@ Rows M105 to M108 were placed by hand in the register rules. M105 stops a
 CKPT_BLOCK write from restarting the quiet count, M106 drops the ring move
 rule, M107 drops BBT_SPARE from the quiesced-only writes, and M108 lets the
 rings report the completion side idle while an entry waits for its beats.
+``python3 dv/mutants.py run`` on these rows and the earlier rows of the two
+files (M01, M06, M13, M28, M80 to M83 and M101) caught every one: M105 and
+M107 fail ``regs_map``, M106 and M108 fail ``regs_ring_move``.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

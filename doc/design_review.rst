@@ -252,9 +252,9 @@ later in reviews of the RTL follow them.
        base and a larger size lies in the new ring.
      - medium
      - SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are written only while
-       CTRL.ENABLE is 0 and the log is quiesced, and the rings report a
-       completion from its offer to its last beat and a descriptor from its
-       read request to its hand-over, also in media fault.
+       CTRL.ENABLE is 0 and the rings have been idle for 8 cycles. The rings
+       report a completion from its offer to its last beat and a descriptor
+       from its read request to its hand-over.
      - ``regs_ring_move*``, ``rings_traffic*`` (idle flags against the
        stand-ins), ``make formal`` (rings, rule tasks)
    * - A firmware write to a bad-block table entry that an allocation or a

@@ -217,13 +217,13 @@ written).
      - RW
      - 0
      - Submission ring base address, bits [4:0] read as zero. Writable only
-       while CTRL.ENABLE is 0 and the log is quiesced.
+       while CTRL.ENABLE is 0 and the rings are idle.
    * - 0x014
      - SQ_SIZE
      - RW
      - 0
      - [4:0] log2 of the number of entries (0 to 15). Writable only while
-       CTRL.ENABLE is 0 and the log is quiesced.
+       CTRL.ENABLE is 0 and the rings are idle.
    * - 0x018
      - SQ_TAIL
      - RW
@@ -241,13 +241,13 @@ written).
      - RW
      - 0
      - Completion ring base address, bits [3:0] read as zero. Writable only
-       while CTRL.ENABLE is 0 and the log is quiesced.
+       while CTRL.ENABLE is 0 and the rings are idle.
    * - 0x024
      - CQ_SIZE
      - RW
      - 0
      - [4:0] log2 of the number of entries (0 to 15). Writable only while
-       CTRL.ENABLE is 0 and the log is quiesced.
+       CTRL.ENABLE is 0 and the rings are idle.
    * - 0x028
      - CQ_HEAD
      - RW
@@ -405,35 +405,25 @@ STATUS.QUIESCED reads the state on which a write in the same setup phase is
 judged. Software quiesces the log by waiting for the completion of a durable
 barrier and then for STATUS.QUIESCED.
 
-The following are accepted only while the log is quiesced. Otherwise a
-command completes with NOT_QUIESCED and a write completes with ``pslverr``,
-and nothing changes.
+Mode and scan commands and writes to NEXT_LSN, HEAD and BBT_SPARE are
+accepted only while the log is quiesced. Otherwise a command completes with
+NOT_QUIESCED and a write completes with ``pslverr``, and nothing changes.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Command or register
-     - Also required
-   * - mode and scan commands
-     -
-   * - NEXT_LSN, HEAD
-     -
-   * - BBT_SPARE
-     -
-   * - SQ_BASE, SQ_SIZE, CQ_BASE, CQ_SIZE
-     - CTRL.ENABLE is 0. In media fault as well, no descriptor or completion
-       has been held in the block in the setup phase or the 8 cycles before
-       it, and SQ_TAIL and CTRL have not been written in the 3 cycles before
-       it.
+A write to SQ_BASE, SQ_SIZE, CQ_BASE or CQ_SIZE is accepted only while
+CTRL.ENABLE is 0 and the rings are idle. The rings are idle when no
+descriptor or completion has been held in the block in the setup phase of the
+write or the 8 cycles before it, and SQ_TAIL and CTRL have not been written in
+the 3 cycles before it. The rest of the log need not be quiesced, and media
+fault makes no exception. Otherwise the write completes with ``pslverr`` and
+changes nothing.
 
 A write is judged in its setup phase, and nothing that can start work lands
 between that cycle and the write. For example, a HEAD write whose setup phase
 comes 2 or 3 cycles after the setup phase of a CKPT_BLOCK write always
 completes with ``pslverr``. One that comes later does so when the checkpoint
 released an erase, and so does a CQ_BASE write that meets a completion still
-waiting for room in the completion ring. Outside media
-fault, a bad-block table write therefore never meets a change of the same
-entry by the block. A ring is never moved while a descriptor or completion of
+waiting for room in the completion ring. Outside media fault, a bad-block
+table write therefore never meets a change of the same entry by the block. A ring is never moved while a descriptor or completion of
 it is in flight.
 
 A checkpoint submission is accepted at any time if it moves the checkpoint

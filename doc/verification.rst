@@ -238,8 +238,8 @@ Features and cases
        side and the descriptor side of the rings) low in a single cycle from
        2 cycles after to 10 cycles before the setup phase, the quiescence
        that mode and scan commands see after each of those writes, ring
-       moves refused while enabled and, in media fault, while the rings hold
-       anything
+       moves refused while enabled or while the rings hold anything, also in
+       media fault, and accepted while other units are busy
      - ``regs_map*``
    * - a CQ_BASE write at every cycle from 4 before a completion is offered
        to well after its second beat, with the write port taking the entry at

@@ -377,7 +377,8 @@ module rfdr_regs
         desc_quiet_q <= desc_quiet_q + 1'b1;
       end
 
-      // a ring moves only with nothing of it in flight, also in media fault
+      // A ring moves only with nothing of it in flight, whatever the rest of the log does, so
+      // firmware can set up the rings while the bus units drop stray responses after a reset.
       if (!cpl_idle_i || !desc_idle_i) begin
         ring_quiet_q <= '0;
       end else if (fetching) begin
@@ -388,10 +389,9 @@ module rfdr_regs
     end
   end
 
-  assign log_quiesced = fault_q || ((unit_quiet_q == QuietFull) && !releasing);
+  assign log_quiesced   = fault_q || ((unit_quiet_q == QuietFull) && !releasing);
   assign write_quiesced = fault_q || ((desc_quiet_q == QuietFull) && units_idle && desc_idle_i);
-  assign ring_writable = write_quiesced && (ring_quiet_q == QuietFull) && cpl_idle_i
-      && desc_idle_i && !enable_q;
+  assign ring_writable  = (ring_quiet_q == QuietFull) && cpl_idle_i && desc_idle_i && !enable_q;
 
   // side-effect pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -629,7 +629,9 @@ module tb_rfdr_regs;
           int unsigned distance;
           logic expect_refused;
           distance = 2 + gap;
-          expect_refused = refused_after_start(distance);
+          // a ring move waits for the rings alone, which a checkpoint write does not start
+          expect_refused = refused_after_start(distance)
+              && !(Targets[target_index] == CqBase && Starts[start_index] == CkptBlock);
           wait_quiet();
           earlier = target_pulses(Targets[target_index]);
           write_ok(Starts[start_index], 32'h0000_0000);
@@ -684,9 +686,10 @@ module tb_rfdr_regs;
           logic slverr;
           int unsigned earlier;
           int unsigned later;
+          logic expect_refused;
           if (!(Targets[target_index] == NextLsn
                 || (Targets[target_index] == BbtSpare && flag == SpaceUnit)
-                || (Targets[target_index] == CqBase && flag inside {CplFlag, DescFlag})))
+                || Targets[target_index] == CqBase))
             continue;
           wait_quiet();
           earlier = target_pulses(Targets[target_index]);
@@ -695,11 +698,12 @@ module tb_rfdr_regs;
                           slverr);
           wait_cycles(2);
           later = target_pulses(Targets[target_index]);
-          check(slverr == refused_near_busy(lead)
-                && (later == earlier + 1) == !refused_near_busy(lead),
+          expect_refused = refused_near_busy(lead)
+              && (Targets[target_index] != CqBase || flag inside {CplFlag, DescFlag});
+          check(slverr == expect_refused && (later == earlier + 1) == !expect_refused,
                 $sformatf("write to 0x%03x with the %s flag low %0d cycles before it %s",
                           Targets[target_index], flag_name(flag), lead,
-                          refused_near_busy(lead) ? "accepted" : "refused"));
+                          expect_refused ? "accepted" : "refused"));
         end
       end
     end

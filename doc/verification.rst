@@ -1014,8 +1014,10 @@ Row M96 was placed by hand in the space manager's hold of an allocation
 after a firmware table write, and ``space_mgr_bbt_race`` fails with it on the
 manager's own assertion that an allocation takes the lowest unused spare.
 Row M97 resets the register file's quiet count for register writes to zero
-instead of full, the place of the old quiesced flag's reset value, and
-``top_first_access`` fails with it. Row M98 keeps the barrier tracker's
+instead of full, the place of the old quiesced flag's reset value. Built by
+hand in a copy of the tree, it fails ``top_first_access``, whose STATUS reads
+0 in the first access after reset and whose NEXT_LSN and HEAD writes there end
+in PSLVERR. Row M98 keeps the barrier tracker's
 fault flags from being set, and ``sequencer_fault_mode_pending`` fails with it.
 
 Rows M99 and M100 were placed by hand in the scanner's wait for the replay

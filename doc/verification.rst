@@ -276,6 +276,21 @@ Features and cases
    * - read sampled and write landed in the setup phase, a hardware set
        meeting a clear there, ring restart flags only for a new base or size
      - ``regs_map*``
+   * - NEXT_LSN, HEAD, BBT_SPARE and CQ_BASE writes and STATUS reads at every
+       distance from 2 to 10 cycles after a CKPT_BLOCK, SQ_TAIL or CTRL
+       write (refused up to 3), the same writes with one idle flag (each unit, the completion
+       side and the descriptor side of the rings) low in a single cycle from
+       2 cycles after to 10 cycles before the setup phase, the quiescence
+       that mode and scan commands see after each of those writes, ring
+       moves refused while enabled or while the rings hold anything, also in
+       media fault, and accepted while other units are busy
+     - ``regs_map*``
+   * - a CQ_BASE write at every cycle from 4 before a completion is offered
+       to well after its second beat, with the write port taking the entry at
+       once or after a wait, the verdict against the completion's stay in the
+       block and the entry checked in the ring that was current when it was
+       taken
+     - ``regs_ring_move*``
    * - power cuts at every lane count under random traffic, lanes at
        different points of one stripe, just after a barrier's completion
      - ``top_power_cut_l1_*`` to ``top_power_cut_l4_*``,
@@ -470,8 +485,10 @@ Features and cases
    * - staging port arbitration and read latency
      - ``staging_random*``
    * - ring fetch in batches, completion writes with the phase bit,
-       round-robin service of the completion sources
-     - ``rings_traffic*``
+       round-robin service of the completion sources, the rings' idle flags
+       in every cycle against the completions and descriptors that the
+       stand-ins hold
+     - ``rings_traffic*``, ``rings_page_*``
    * - descriptor reads of rings of 4, 32, 256 and 32,768 entries placed
        across 4 KiB pages, each read checked to stay in its page
      - ``rings_page_*``
@@ -732,13 +749,24 @@ the old ring written after a move, and a command of the new ring issued while
 an entry of the old one is still pending, and a descriptor read cut at a page
 end inside the submission ring.
 
-An entry loaded before a move is still written to the old ring at its old slot
-and phase. The proof holds such entries to the acceptance order only, and the
-slot, phase and room checks apply to the entries of the current ring. With an
-unchanged base and a larger size the old slot lies in the new ring, which is
-listed as a known issue. In simulation the same properties are concurrent
-assertions of ``rfdr_rings_check``, which the rings testbench instantiates and
-which compares every written entry with the queue of accepted completions.
+In the prove and cover tasks a ring may move in any cycle, and an entry loaded
+before a move is still written to the old ring at its old slot and phase.
+Those tasks hold such entries to the acceptance order only, and the slot,
+phase and room checks apply to the entries of the current ring. The rule and
+rule_cover tasks add the register file's rule for a move, assumed in the
+cycle of the write alone: CQ_BASE and CQ_SIZE are written only while
+CTRL.ENABLE is 0 and the completion side of the rings is idle, and SQ_BASE
+and SQ_SIZE only while it is 0 and the descriptor side is idle. The rule task
+proves by k-induction at depth 8 that no entry is then held for an earlier
+ring, that the queue, the command register and the write data buffer are
+empty when the completion ring restarts, that no descriptor read is
+outstanding or held when the submission ring restarts, and that the
+completion side reads idle only with all of them empty. The rule_cover task
+reaches a move after entries were written while a source offers the next
+completion, and the first entry of the moved ring. In simulation the same
+properties are concurrent assertions of ``rfdr_rings_check``, which the rings
+testbench instantiates and which compares every written entry with the queue
+of accepted completions.
 
 The fetch and replay DMA harnesses drive each unit from an AXI slave model
 that stalls every channel freely. The fetch slave returns the bursts of
@@ -1083,8 +1111,11 @@ the traces they find and ended PASS.
 Row M96 was placed by hand in the space manager's hold of an allocation
 after a firmware table write, and ``space_mgr_bbt_race`` fails with it on the
 manager's own assertion that an allocation takes the lowest unused spare.
-Row M97 puts back the register file's old reset value of the quiesced flag,
-and ``top_first_access`` fails with it. Row M98 keeps the barrier tracker's
+Row M97 resets the register file's quiet count for register writes to zero
+instead of full, the place of the old quiesced flag's reset value. Built by
+hand in a copy of the tree, it fails ``top_first_access``, whose STATUS reads
+0 in the first access after reset and whose NEXT_LSN and HEAD writes there end
+in PSLVERR. Row M98 keeps the barrier tracker's
 fault flags from being set, and ``sequencer_fault_mode_pending`` fails with it.
 
 Rows M99 and M100 were placed by hand in the scanner's wait for the replay
@@ -1118,6 +1149,13 @@ issue. Row M44 was moved onto the line that replaced it, with the same fault
 on the size taken modulo the stripe. A run of rows M10, M22, M31 to M34, M41
 to M44, M71 to M74, M96, M98 and M105 to M110 at two jobs took 1,777 s, and
 every row but M110 was caught (M43 by its miter).
+Rows M105 to M108 were placed by hand in the register rules. M105 stops a
+CKPT_BLOCK write from restarting the quiet count, M106 drops the ring move
+rule, M107 drops BBT_SPARE from the quiesced-only writes, and M108 lets the
+rings report the completion side idle while an entry waits for its beats.
+``python3 dv/mutants.py run`` on these rows and the earlier rows of the two
+files (M01, M06, M13, M28, M80 to M83 and M101) caught every one: M105 and
+M107 fail ``regs_map``, M106 and M108 fail ``regs_ring_move``.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

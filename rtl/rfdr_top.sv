@@ -28,6 +28,7 @@ module rfdr_top
   mode_t mode;
   logic quiesced;
   logic quiesced_now;
+  logic command_quiesced;
   logic media_fault;
   logic log_full;
   logic erase_fault;
@@ -428,7 +429,7 @@ module rfdr_top
       .desc_ready_o    (desc_ready),
       .desc_i          (desc),
       .mode_i          (mode),
-      .quiesced_i      (quiesced_now),
+      .quiesced_i      (command_quiesced),
       .media_fault_i   (media_fault),
       .next_lsn_o      (next_lsn),
       .lsn_wr_i        (lsn_wr),
@@ -603,10 +604,11 @@ module rfdr_top
     );
   end
 
-  // mode and scan commands are judged on the idle flags of their own cycle, so nothing can start
-  // between the decision and the command
+  // Mode and scan commands need the register file's quiet window and also the idle flags of their
+  // own cycle, because the window is a cycle late and something may start between the two.
   assign quiesced_now = media_fault || (seq_idle && fetch_idle && framer_idle && writer_idle
       && barrier_idle && space_idle && scan_idle && replay_idle && (&lane_idle));
+  assign command_quiesced = quiesced && quiesced_now;
 
   rfdr_space_mgr #(
       .Cfg(Cfg)

@@ -74,10 +74,14 @@ window in submission order, and the MEDIA_ERROR barriers a suffix in issue
 order, with results of zero for appends and the cover LSN for barriers. Once
 every command of the window has completed, the faulted appends are taken out
 of the log, NEXT_LSN must equal the next LSN so found, and later commands
-must complete with MEDIA_ERROR until the next mode command. The generation
-after the fault is matched on the media with whatever previous last LSN its
-start names, which must not lie before the last acknowledged durable record,
-and the scan must list the LSNs in between as a closed dropped-at-media-fault
+must complete with MEDIA_ERROR until the next mode command. The start of the
+generation after the fault must name the later of the last record programmed
+in full and the last accepted NEXT_LSN write minus one. The model takes the
+record from the walk of the stored image, as the last record of the faulted
+generation found there, and the write from the test. Where the walk does not
+reach the faulted generation and records followed its start or the write, the
+name is only required not to lie before the last acknowledged durable record.
+The scan must list the LSNs in between as a closed dropped-at-media-fault
 entry. A durable barrier that completes after the fault and whose cover lies
 before it makes no record of the faulted generation durable, because the
 fault has already decided which of them reached the media.
@@ -451,6 +455,14 @@ Features and cases
        bytes before their stripe end, idle and under the throughput load,
        at one and four lanes
      - ``top_barrier_room_*``
+   * - a HEAD write 2 to 12 cycles after the checkpoint write that releases
+       a refused, failing erase on a full and quiesced log
+     - ``top_head_erase_release``
+   * - the previous-generation LSN after a media fault and a scan, with
+       NEXT_LSN written before the fault, after the scan, or after a scan
+       that stopped at a corrupted record
+     - ``top_gen_fault_lsn_before``, ``top_gen_fault_lsn_after``,
+       ``top_gen_fault_lsn_after_corrupt``
 
 LSNs are carried past 2^32 by writing NEXT_LSN while the log is quiesced.
 Stream byte positions cannot be set from the ports: HEAD and NEXT_LSN are the

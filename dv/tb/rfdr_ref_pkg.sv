@@ -1361,6 +1361,11 @@ package rfdr_ref_pkg;
     // programmed, which only the media tells
     bit faulted;
     bit prev_unknown;
+    // the last NEXT_LSN write while this generation was the newest, as the previous-generation LSN
+    // it leaves, and the number of its records sequenced before the write
+    bit lsn_written;
+    bit [31:0] written_last;
+    int unsigned written_index;
     bit in_scope = 1'b1;
     bit placed = 1'b1;
     int matched = -1;
@@ -1453,8 +1458,27 @@ package rfdr_ref_pkg;
       reset_state();
     endfunction
 
+    // A NEXT_LSN write sets the previous-generation LSN to the value minus one. A generation opened
+    // by a mode command and still without records starts from the write, and one that has taken
+    // records keeps it in case it ends in a media fault.
     function void resume(bit [31:0] lsn);
       next_lsn = lsn;
+      if (current == null) return;
+      if (current.placed && !current.faulted && current.hosts.size() == 0) begin
+        current.first_lsn = lsn;
+        current.prev_last = lsn - 1;
+        current.prev_unknown = 1'b0;
+      end else begin
+        current.lsn_written = 1'b1;
+        current.written_last = lsn - 1;
+        current.written_index = current.hosts.size();
+      end
+    endfunction
+
+    // after a media fault the start names the later of the last full program and the last
+    // NEXT_LSN write, which is known here only when no record followed the write
+    function bit start_known(rfdr_ref_generation faulted);
+      return faulted.lsn_written && faulted.written_index >= faulted.hosts.size();
     endfunction
 
     static function bit mode_ok(bit [2:0] lanes, bit [15:0] segment_kib, int unsigned max_lanes);
@@ -1556,7 +1580,8 @@ package rfdr_ref_pkg;
         epoch = w3[15:0];
         if (current != null) current.closed = 1'b1;
         current = open_generation(1'b1);
-        if (generations.size() > 1 && generations[generations.size()-2].faulted)
+        if (generations.size() > 1 && generations[generations.size()-2].faulted &&
+            !start_known(generations[generations.size()-2]))
           current.prev_unknown = 1'b1;
         current.from_head = head_known;
         current.head_block = head_block;
@@ -1609,6 +1634,10 @@ package rfdr_ref_pkg;
         current.first_lsn = next_lsn;
         current.prev_last = next_lsn - 1;
         current.prev_unknown = 1'b1;
+        if (window_generation != null && start_known(window_generation)) begin
+          current.prev_last = window_generation.written_last;
+          current.prev_unknown = 1'b0;
+        end
       end
       window.delete();
     endfunction
@@ -1708,6 +1737,36 @@ package rfdr_ref_pkg;
       if (start_block >= geometry.log_blocks()) start_block = 0;
     endfunction
 
+    // The start after a generation that ended in a media fault: its last record on the media, if
+    // that followed the last NEXT_LSN write, else the write's value minus one, else the LSN it
+    // started from. Records are on the media exactly when their last stripe was programmed on
+    // every lane, because the walk stops at the first stripe that was not. A generation that the
+    // walk did not reach is judged only when none of its records followed the write or its start.
+    function bit fault_start(rfdr_ref_scan_result walk, rfdr_ref_generation faulted,
+                             output bit [31:0] last);
+      int unsigned on_media;
+      if (!faulted.in_scope) return 1'b0;
+      on_media = 0;
+      if (faulted.matched >= 0) begin
+        foreach (walk.parsed[i]) begin
+          if (walk.parsed[i].generation == faulted.matched && walk.parsed[i].host()) begin
+            last = walk.parsed[i].lsn;
+            on_media++;
+          end
+        end
+      end else if (faulted.hosts.size() > (faulted.lsn_written ? faulted.written_index : 0)) begin
+        return 1'b0;
+      end
+      if (on_media > 0 && (!faulted.lsn_written || on_media > faulted.written_index)) return 1'b1;
+      if (faulted.lsn_written) begin
+        last = faulted.written_last;
+        return 1'b1;
+      end
+      if (faulted.prev_unknown) return 1'b0;
+      last = faulted.prev_last;
+      return 1'b1;
+    endfunction
+
     // records of walk generation index, in order
     function void generation_records(rfdr_ref_scan_result walk, int index,
                                      output rfdr_ref_record records[$]);
@@ -1772,7 +1831,13 @@ package rfdr_ref_pkg;
           if (!c.placed || !c.in_scope) continue;
           if (c.lanes != stripes[0].lanes || c.seg_log2 != head.seg_log2) continue;
           if (c.prev_unknown) begin
+            bit [31:0] rule_last;
             if (ref_lsn_before(c.first_lsn - 1, head.prev_last_lsn)) continue;
+            if (c.index > 0 && fault_start(walk, model.generations[c.index-1], rule_last) &&
+                head.prev_last_lsn != rule_last)
+              report.fail($sformatf(
+                          "media: %s names 0x%08x as the previous generation's last LSN, the last full program and NEXT_LSN write give 0x%08x",
+                          c.describe(), head.prev_last_lsn, rule_last));
             c.prev_last = head.prev_last_lsn;
             if (c.index > 0 && model.generations[c.index-1].durable_upto > 0 &&
                 ref_lsn_before(head.prev_last_lsn,

@@ -23,4 +23,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_pipeline.svh"
   `include "rfdr_tests_rules.svh"
   `include "rfdr_tests_series.svh"
+  `include "rfdr_tests_recovery.svh"
 endpackage

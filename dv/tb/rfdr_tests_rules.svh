@@ -490,6 +490,6 @@ function automatic rfdr_test rfdr_make_rule_test(string name, rfdr_env env);
       rfdr_test_pad_three_lanes test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_recovery_test(name, env);
   endcase
 endfunction

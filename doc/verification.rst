@@ -455,6 +455,11 @@ Features and cases
        bytes before their stripe end, idle and under the throughput load,
        at one and four lanes
      - ``top_barrier_room_*``
+   * - lane 0 of a stripe in its first spare through a remap that was never
+       saved, over an older lap of another lane count in its own block, cut
+       and scanned at one, two and four lanes
+     - ``top_spare_lane_count_l1``, ``top_spare_lane_count_l2``,
+       ``top_spare_lane_count_l4``
    * - a HEAD write 2 to 12 cycles after the checkpoint write that releases
        a refused, failing erase on a full and quiesced log
      - ``top_head_erase_release``

@@ -428,7 +428,7 @@ class rfdr_test_gen_fault_lsn extends rfdr_fault_test;
       rfdr_log::error($sformatf("the generation start names 0x%08x, the model gives 0x%08x",
                                 first.prev_last_lsn, started.prev_last));
     else if (started.prev_unknown)
-      rfdr_log::info($sformatf("the generation start names 0x%08x, the last full program",
+      rfdr_log::info($sformatf("the generation start names 0x%08x, judged by the media check",
                                first.prev_last_lsn));
     else
       rfdr_log::info($sformatf("the generation start names 0x%08x", first.prev_last_lsn));

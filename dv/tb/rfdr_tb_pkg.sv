@@ -24,4 +24,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_rules.svh"
   `include "rfdr_tests_series.svh"
   `include "rfdr_tests_checks.svh"
+  `include "rfdr_tests_recovery.svh"
 endpackage

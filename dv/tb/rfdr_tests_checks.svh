@@ -562,6 +562,6 @@ function automatic rfdr_test rfdr_make_check_test(string name, rfdr_env env);
       rfdr_test_bbt_write_sweep test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_recovery_test(name, env);
   endcase
 endfunction

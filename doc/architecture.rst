@@ -615,6 +615,12 @@ not buffered before clock tree synthesis. Either point with negative setup
 slack fails the target. The worst paths are listed per unit in
 ``paths_by_unit.txt`` of each point.
 
+ABC maps each unit with the delay target of the clock period and buffers the
+nets that its gates drive to at most 8 loads, the default fanout limit of the
+cell library. Its own default of 10 left ``sg13g2_buf_1`` cells with 10
+loads, which ``repair_design`` did not split after placement. Nets driven by
+flops and ports are buffered by ``repair_design``.
+
 Before the placement, every load of a constant is given its own tie cell and
 the ports are buffered, as the layout flow does in its floorplan and
 placement steps. Synthesis leaves one tie cell for all constants of the
@@ -624,7 +630,9 @@ has a slew of hundreds of nanoseconds, which the timer carries through every
 gate with a tied input. The slew, load and fanout violations left by
 ``repair_design`` are counted on the nets that carry timing. Violations on
 nets driven by a tie cell are counted apart, because those nets are
-constant. After the placed figures are taken, ``repair_timing`` sizes and
+constant. Every line of the timer's design rule report must be read, and
+every violation the timer counts must be listed with its net and driver
+(``rules_by_unit.txt``), or the run fails. After the placed figures are taken, ``repair_timing`` sizes and
 buffers for setup, as the layout flow does after clock tree synthesis, and
 its worst and total slack are reported for reference. What fails after it is
 logic depth or distance, and what it repairs is wire that ``repair_design``

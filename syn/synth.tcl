@@ -38,7 +38,23 @@ set constraints [open $build/abc.constr w]
 puts $constraints "set_driving_cell sg13g2_buf_4"
 puts $constraints "set_load 6.0"
 close $constraints
-abc -liberty $cells -D $period_ps -constr $build/abc.constr {*}$dont_use_args
+
+# The script is yosys' own for a timed liberty mapping, except that buffer is given the library's
+# fanout limit. Its default of 10 left buffers with 10 loads against the limit of 8, and
+# repair_design did not split them.
+set liberty [open $cells]
+set max_fanout ""
+regexp {default_max_fanout\s*:\s*(\d+)\s*;} [read $liberty] -> max_fanout
+close $liberty
+if {$max_fanout eq ""} {
+  error "no default_max_fanout in $cells"
+}
+set script [open $build/abc.script w]
+puts $script [join [list strash "&get -n" "&fraig -x" "&put" scorr dc2 dretime \
+  "retime -o -D $period_ps" strash "&get -n" "&dch -f" "&nf -D $period_ps" "&put" \
+  "buffer -N $max_fanout" "upsize -D $period_ps" "dnsize -D $period_ps" "stime -p"] "; "]
+close $script
+abc -liberty $cells -constr $build/abc.constr -script $build/abc.script {*}$dont_use_args
 opt_clean
 
 tee -o $build/area_by_unit.txt stat {*}$liberty_args

@@ -104,6 +104,19 @@ close $endpoints
 set setup_slack [worst_slack -max]
 set hold_slack [worst_slack -min]
 
+# get_nets takes no port, so the net of a port is found through its block terminal, whose name
+# is escaped as a pattern already
+proc port_net {port} {
+  set name [get_full_name $port]
+  foreach term_name [list $name [string map {[ \\[ ] \\]} $name]] {
+    set term [[ord::get_db_block] findBTerm $term_name]
+    if {$term ne "NULL" && [$term getNet] ne "NULL"} {
+      return [get_nets -quiet [[$term getNet] getName]]
+    }
+  }
+  return ""
+}
+
 # driver of a net, an input port or an output pin
 proc net_driver {net} {
   foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
@@ -138,29 +151,49 @@ proc unit_driver {driver} {
 # cell are counted apart, because those nets are constants and carry no transition that could
 # reach a timing check.
 set kinds {"max slew" slew "max capacitance" load "max fanout" fanout}
+set columns {slew Slew load Cap fanout Fanout}
 set rule_problems {}
 set violations 0
 set tie_violations 0
 array set parsed {slew 0 load 0 fanout 0}
+array set sections {slew 0 load 0 fanout 0}
 set kind ""
 set rules [open $build/design_rules.txt]
 set rows [open $build/design_rules.tsv w]
 puts $rows "kind\tpin\tlimit\tvalue\tslack\tnet\tdriver\tdriver_cell\tloads\tunit_driver\ttied"
+set line_number 0
 while {[gets $rules line] >= 0} {
-  if {[dict exists $kinds [string trim $line]]} {
-    set kind [dict get $kinds [string trim $line]]
+  incr line_number
+  set text [string trim $line]
+
+  # section titles and column heads
+  if {$text eq "" || [regexp {^-+$} $text]} {
     continue
   }
-  if {![string match "*VIOLATED*" $line]} {
+  if {[dict exists $kinds $text]} {
+    set kind [dict get $kinds $text]
+    incr sections($kind)
     continue
   }
-  if {$kind eq "" || ![regexp {^(\S+)\s+(\S+)\s+(\S+)(?:\s+(\S+))?\s+\(VIOLATED\)$} [string trim $line] \
-                          -> name limit value slack]} {
-    lappend rule_problems "cannot read the design rule line: $line"
+  if {$kind ne "" && [regexp "^Pin\\s+Limit\\s+[dict get $columns $kind]\\s+Slack\$" $text]} {
     continue
   }
-  # a fanout one over its limit has been printed with its slack field left empty
+
+  # violation row
+  if {$kind eq "" ||
+      ![regexp {^(\S+)\s+(\S+)\s+(\S+)(?:\s+(\S+))?\s+\(VIOLATED\)$} $text -> name limit value slack] ||
+      ![string is double -strict $limit] || ![string is double -strict $value] ||
+      ($slack ne "" && ![string is double -strict $slack])} {
+    lappend rule_problems "design_rules.txt line $line_number cannot be read: $text"
+    continue
+  }
+  # A fanout one over its limit is printed with its slack field left empty, so the slack is
+  # taken from the limit and the load count. Any other empty slack fails the line.
   if {$slack eq ""} {
+    if {$kind ne "fanout"} {
+      lappend rule_problems "design_rules.txt line $line_number has no slack: $text"
+      continue
+    }
     set slack [expr {$limit - $value}]
   }
   incr parsed($kind)
@@ -178,7 +211,15 @@ while {[gets $rules line] >= 0} {
     lappend rule_problems "design rule pin $name not found"
     continue
   }
-  set net [get_nets -of_objects $object]
+  if {[sta::object_type $object] eq "Port"} {
+    set net [port_net $object]
+  } else {
+    set net [get_nets -of_objects $object]
+  }
+  if {[llength $net] != 1} {
+    lappend rule_problems "design rule pin $name has no net"
+    continue
+  }
   set driver [net_driver $net]
   set driver_cell "(port)"
   set tied 0
@@ -205,6 +246,12 @@ close $rows
 foreach {kind count} [list slew [sta::max_slew_violation_count] \
                         load [sta::max_capacitance_violation_count] \
                         fanout [sta::max_fanout_violation_count]] {
+  set title [lindex $kinds [expr {[lsearch -exact $kinds $kind] - 1}]]
+  if {$count > 0 && $sections($kind) == 0} {
+    lappend rule_problems "design_rules.txt has no $title section, the timer counts $count"
+  } elseif {$sections($kind) > 1} {
+    lappend rule_problems "design_rules.txt has $sections($kind) $title sections"
+  }
   if {$parsed($kind) != $count} {
     lappend rule_problems "design rule list has $parsed($kind) $kind violations, the timer counts $count"
   }

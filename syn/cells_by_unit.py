@@ -23,9 +23,13 @@ def read_modules(path, top):
                 instance = name.split("$" + top + ".", 1)[1] if "$" + top + "." in name else ""
                 modules[name] = {"instance": instance, "type": name.split("$", 1)[0],
                                  "cells": 0, "flops": 0, "macros": 0, "area": None,
-                                 "listed_area": 0.0}
+                                 "listed_area": 0.0, "stated_cells": None}
                 continue
             if name is None:
+                continue
+            total = re.match(r"\s+(\d+)\s+\S+\s+cells\s*$", line)
+            if total:
+                modules[name]["stated_cells"] = int(total.group(1))
                 continue
             cell = re.match(r"\s+(\d+)\s+(\S+)\s+((sg13g2|RM_IHPSG13)_\w+)\s*$", line)
             if cell:
@@ -43,6 +47,10 @@ def read_modules(path, top):
     if not modules:
         sys.exit(f"{path}: no module statistics")
     for name, module in modules.items():
+        # a cell left unmapped or outside both libraries would be missed by the counts
+        if module["stated_cells"] != module["cells"]:
+            sys.exit(f"{path}: {name} states {module['stated_cells']} cells, "
+                     f"{module['cells']} are library cells")
         if module["area"] is None:
             # the top module reports its area with submodules, so its own cells are summed
             if name != top:

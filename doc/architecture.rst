@@ -621,6 +621,14 @@ cell library. Its own default of 10 left ``sg13g2_buf_1`` cells with 10
 loads, which ``repair_design`` did not split after placement. Nets driven by
 flops and ports are buffered by ``repair_design``.
 
+After the placement, ``repair_design`` runs a second time on parasitics
+estimated again if the first pass leaves any slew, load or fanout violation.
+The first pass sizes its new buffers against wires estimated before those
+buffers existed. In the whole block it left 188 slew violations, on long
+fanout chains and on the staging and fetch DMA macro inputs, and the second
+pass repaired every one of them with 76 buffers and no change in setup slack.
+The summary gives the count after the first pass.
+
 Before the placement, every load of a constant is given its own tie cell and
 the ports are buffered, as the layout flow does in its floorplan and
 placement steps. Synthesis leaves one tie cell for all constants of the

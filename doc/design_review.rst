@@ -234,3 +234,11 @@ later in reviews of the RTL follow them.
      - ``top_desc_batch_page`` (mode command at the head of a batch while the
        next batch is read), ``fetch_dma*`` (idle held low only by payload
        reads), ``make formal`` (fetch DMA)
+   * - After a global placement of the whole block, ``sg13g2_buf_1`` cells
+       that ABC put behind registers drive 10 loads against the cell
+       library's fanout limit of 8, and ``repair_design`` leaves them.
+     - low
+     - ABC buffers to the library's limit (``buffer -N 8``) in
+       ``make synth``.
+     - ``make synth`` (no fanout violation in ``rules_by_unit.txt`` before
+       or after placement)

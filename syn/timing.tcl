@@ -52,9 +52,19 @@ if {$placed} {
 
 set unrepaired_slack [worst_slack -max]
 
+# The first pass sizes its new buffers against wires estimated before they existed, and in the
+# whole block it left slew violations on long fanout chains and macro inputs. A second pass on
+# the estimate taken after the first repairs them, as the layout flow repairs again later.
+set first_pass_violations 0
 if {$placed} {
   repair_design
   estimate_parasitics -placement
+  set first_pass_violations [expr {[sta::max_slew_violation_count] +
+    [sta::max_capacitance_violation_count] + [sta::max_fanout_violation_count]}]
+  if {$first_pass_violations > 0} {
+    repair_design
+    estimate_parasitics -placement
+  }
 } else {
   # buffer trees are built from fanout and pin load alone, because nothing is placed yet, and
   # wires are not modelled, so this slack is an upper bound on what layout will reach
@@ -285,6 +295,9 @@ puts $summary [format "failing endpoints   %d" $failing]
 puts $summary [format "worst hold slack    %.3f ns (ideal clock, before hold fixing)" $hold_slack]
 puts $summary [format "worst setup slack before repair_design %.3f ns" $unrepaired_slack]
 puts $summary [format "slew, load and fanout violations left by repair_design %d" $violations]
+if {$placed} {
+  puts $summary [format "the same after its first pass, tie cells included %d" $first_pass_violations]
+}
 puts $summary [format "the same on constant nets from tie cells, not counted above %d" $tie_violations]
 if {$placed} {
   puts $summary [format "for reference, after repair_timing: worst %.3f ns, total %.3f ns, %d failing" \

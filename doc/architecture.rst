@@ -624,10 +624,11 @@ flops and ports are buffered by ``repair_design``.
 After the placement, ``repair_design`` runs a second time on parasitics
 estimated again if the first pass leaves any slew, load or fanout violation.
 The first pass sizes its new buffers against wires estimated before those
-buffers existed. In the whole block it left 188 slew violations, on long
-fanout chains and on the staging and fetch DMA macro inputs, and the second
-pass repaired every one of them with 76 buffers and no change in setup slack.
-The summary gives the count after the first pass.
+buffers existed. With one pass, ``make synth`` left 188 slew violations in
+the whole block, on long fanout chains and on the staging and fetch DMA macro
+inputs. A trial of the second pass on the same placement repaired all of
+them without changing the setup slack, but ``make synth`` has not yet been
+run to its end with it. The summary gives the count after the first pass.
 
 Before the placement, every load of a constant is given its own tie cell and
 the ports are buffered, as the layout flow does in its floorplan and

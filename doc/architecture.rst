@@ -641,11 +641,11 @@ gate with a tied input. The slew, load and fanout violations left by
 nets driven by a tie cell are counted apart, because those nets are
 constant. Every line of the timer's design rule report must be read, and
 every violation the timer counts must be listed with its net and driver
-(``rules_by_unit.txt``), or the run fails. After the placed figures are taken, ``repair_timing`` sizes and
-buffers for setup, as the layout flow does after clock tree synthesis, and
-its worst and total slack are reported for reference. What fails after it is
-logic depth or distance, and what it repairs is wire that ``repair_design``
-alone leaves to weak drivers. The target is checked on the slack after
+(``rules_by_unit.txt``), or the run fails. After the placed figures are
+taken, ``repair_timing`` sizes and buffers for setup, as the layout flow does
+after clock tree synthesis, and its worst and total slack are reported for
+reference. What fails after it is logic depth or distance, and what it
+repairs is wire that ``repair_design`` alone leaves to weak drivers. The target is checked on the slack after
 ``repair_design``.
 
 The clock is 10.417 ns (96 MHz). Every input and output carries a maximum

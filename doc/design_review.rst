@@ -317,3 +317,11 @@ later in reviews of the RTL follow them.
        the 8 cycles before it, accepted once idle); in media fault the write
        is accepted without that check (``space_mgr:bbt_write_in_fault``, a
        listed known issue)
+   * - After a global placement of the whole block, ``sg13g2_buf_1`` cells
+       that ABC put behind registers drive 10 loads against the cell
+       library's fanout limit of 8, and ``repair_design`` leaves them.
+     - low
+     - ABC buffers to the library's limit (``buffer -N 8``) in
+       ``make synth``.
+     - ``make synth`` (no fanout violation in ``rules_by_unit.txt`` before
+       or after placement)

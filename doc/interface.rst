@@ -597,14 +597,21 @@ a scan can find it without knowing either. Its first segment is erased
 first. The jump can pass over up to 15 blocks, so while the checkpoint lies
 between the head and the new generation's first segment, and does not equal
 the head, the mode command waits with STATUS.LOG_FULL set until a checkpoint
-write moves the checkpoint on. The trailers
-of the generation's first stripe carry the generation-start flag and the last
-LSN of the previous generation, which is NEXT_LSN minus one unless a media
-fault dropped staged records, and then the last LSN that was programmed.
-A fault has dropped records when a record that took its LSN before the fault
-was not programmed in full. A NEXT_LSN write between such a fault and the
-first stripe of the next generation, before or after the mode command, sets
-only the LSN of the next record.
+write moves the checkpoint on.
+
+The trailers of the generation's first stripe carry the generation-start flag
+and the last LSN of the previous generation. Two events set that LSN, and the
+later one counts. A record programmed in full sets it to the record's LSN
+field, and an accepted NEXT_LSN write sets it to the written value minus one.
+A record counts as programmed in full once the stripe that holds its last
+byte has been programmed on every active lane. A record dropped at a media
+fault changes nothing. Without a fault the LSN is NEXT_LSN minus one at the
+mode command. After a fault it is the last LSN programmed, or the value of a
+NEXT_LSN write accepted after that program, before or after the fault, minus
+one. Firmware writes NEXT_LSN as the last recovered LSN plus one after a scan
+(see Resuming the log), and a later scan then follows into the new generation
+even when the first scan recovered less than was programmed.
+
 A mode command accepted in media fault drops every record sequenced before
 it, also those whose payload is still being fetched or framed, and the new
 generation starts with the first record sequenced after the mode command.

@@ -603,14 +603,15 @@ The trailers of the generation's first stripe carry the generation-start flag
 and the last LSN of the previous generation. Two events set that LSN, and the
 later one counts. A record programmed in full sets it to the record's LSN
 field, and an accepted NEXT_LSN write sets it to the written value minus one.
-A record counts as programmed in full once the stripe that holds its last
-byte has been programmed on every active lane. A record dropped at a media
-fault changes nothing. Without a fault the LSN is NEXT_LSN minus one at the
-mode command. After a fault it is the last LSN programmed, or the value of a
-NEXT_LSN write accepted after that program, before or after the fault, minus
-one. Firmware writes NEXT_LSN as the last recovered LSN plus one after a scan
-(see Resuming the log), and a later scan then follows into the new generation
-even when the first scan recovered less than was programmed.
+A record counts as programmed in full once the stripe that holds its last byte
+has been programmed on every active lane. A record dropped at a media fault
+changes nothing. Without a fault the LSN is NEXT_LSN minus one as it reads
+before the generation's first append. After a fault it is the last LSN
+programmed, or the value of a NEXT_LSN write accepted after that program,
+before or after the fault, minus one. Firmware writes NEXT_LSN as the last
+recovered LSN plus one after a scan (see Resuming the log), and a later scan
+then follows into the new generation even when the first scan recovered less
+than was programmed.
 
 A mode command accepted in media fault drops every record sequenced before
 it, also those whose payload is still being fetched or framed, and the new

@@ -234,3 +234,27 @@ later in reviews of the RTL follow them.
      - ``top_desc_batch_page`` (mode command at the head of a batch while the
        next batch is read), ``fetch_dma*`` (idle held low only by payload
        reads), ``make formal`` (fetch DMA)
+   * - After a media fault that dropped records, NEXT_LSN writes up to the
+       new generation's first stripe were kept out of its generation start,
+       which named the last LSN programmed. Firmware that resumes after a
+       scan that recovered less than was programmed writes NEXT_LSN as the
+       last recovered LSN plus one, and a later scan, which recovers the
+       same records, finds no generation start naming its last recovered
+       LSN and never reads the new generation.
+     - high
+     - The previous last LSN is the later of the last record programmed in
+       full and the last accepted NEXT_LSN write, in or out of a fault. A
+       record dropped at the fault changes nothing.
+     - ``stripe_writer_lsn_after_scan``, ``stripe_writer_lsn_in_fault``,
+       ``stripe_writer_lsn_around_fault``
+   * - A NEXT_LSN write accepted on a quiesced log two or three cycles before
+       a media fault, with an append sequenced and dropped in between, left
+       the generation start naming the written value minus one, where the
+       Mode rule of the time asked for the last LSN programmed before the
+       write.
+     - medium
+     - Under the rule above the write is the later event and is named. The
+       stripe writer loads every accepted write.
+     - ``stripe_writer_lsn_append_fault_2``,
+       ``stripe_writer_lsn_append_fault_3``,
+       ``stripe_writer_lsn_before_fault``

@@ -265,8 +265,24 @@ Features and cases
        (the first, at the top level)
    * - NEXT_LSN written after a media fault that dropped records, before and
        after the mode command, and after an erase fault on an idle log that
-       dropped none
-     - ``stripe_writer_lsn_*`` (unit level only)
+       dropped none: the written value minus one is named
+     - ``stripe_writer_lsn_in_fault``, ``stripe_writer_lsn_after_mode``,
+       ``stripe_writer_lsn_idle_fault*`` (unit level only)
+   * - NEXT_LSN written on a quiesced log before a media fault whose first
+       failing stripe leaves no full program after the write, alone and with
+       a second write in the fault: the later write is named
+     - ``stripe_writer_lsn_before_fault``, ``stripe_writer_lsn_around_fault``
+       (unit level only)
+   * - NEXT_LSN written after the mode command that follows a media fault,
+       1 to 200 below the last LSN programmed plus one, as after a scan that
+       recovered less than was programmed: the written value minus one is
+       named
+     - ``stripe_writer_lsn_after_scan`` (unit level only)
+   * - NEXT_LSN written on an idle log two or three cycles before an erase
+       fault, with an append sequenced in the cycle after the write and
+       dropped at the fault: the written value minus one is named
+     - ``stripe_writer_lsn_append_fault_2``,
+       ``stripe_writer_lsn_append_fault_3`` (unit level only)
    * - bad-block table exhausted by repeated program fails in one lane,
        the table saved over APB and loaded before the scan (with eight
        entries and 16 spares per lane the table runs out before the spare
@@ -313,8 +329,10 @@ Features and cases
    * - stripe writer with stripes dealt ahead of the running one: the stripe
        ahead withdrawn for every replay and dealt again from its first beat,
        and dropped with ``prog_drop`` when a fail with no spare left ends the
-       running stripe
-     - ``stripe_writer_ahead*``
+       running stripe. With the spare pool emptied by earlier retries, the
+       failing unit's status is held until the stripe behind it has been
+       dealt and held, so the drop does not depend on the run's timing.
+     - ``stripe_writer_ahead*`` (the held status in ``stripe_writer_ahead_s2``)
    * - an erase fault while a stripe is held ahead of a running one: the
        running stripe is programmed, the stripe ahead is dropped without
        taking its location, and no stripe is taken until the mode command
@@ -1001,10 +1019,11 @@ by hand in a copy of the tree, it fails ``top_desc_batch_page``, whose mode
 command completes NOT_QUIESCED against OK, and ``fetch_dma``, which finds
 idle_o low with no payload work in flight.
 
-Rows M103 and M104 were placed by hand in the stripe writer's hold of the last
-programmed LSN after a media fault. M103 holds it after every fault, also one
-that dropped no record, and M104 holds it only while the fault lasts, so a
-NEXT_LSN write after the mode command replaces it.
+Rows M105 and M106 were placed by hand in the stripe writer's previous
+last LSN. M105 ignores a NEXT_LSN write in media fault, and M106 names NEXT_LSN
+minus one in the generation start instead of the later of the last full
+program and the last write. Rows M103 and M104, which were placed in the
+hold of the last programmed LSN after a fault, left the table with that hold.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

@@ -64,9 +64,7 @@ module rfdr_stripe_writer
   logic                      lsn_load_q;
   lsn_t                      next_lsn_q;
   lsn_t                      lsn_loaded;
-  lsn_t                      last_prog_lsn_q;
-  logic                      lsn_take;
-  logic                      keep_prog_lsn_q;
+  lsn_t                      prev_last_lsn_q;
   logic                      gen_pending_q;
   logic                      fault_q;
   logic                      stale_q;
@@ -203,7 +201,6 @@ module rfdr_stripe_writer
   // The next-lsn register shows a written value the cycle after the write strobe. It is taken
   // through a register here, so the load follows the strobe by two cycles.
   assign lsn_loaded = next_lsn_q - 1'b1;
-  assign lsn_take   = lsn_load_q && !keep_prog_lsn_q;
 
   rfdr_stripe_book #(
       .Cfg(Cfg)
@@ -213,9 +210,9 @@ module rfdr_stripe_writer
       .capacity_i        (capacity_q),
       .restart_i         (mode_set_i),
       .restart_pos_i     (seq_pos_i),
-      .restart_lsn_i     (last_prog_lsn_q),
+      .restart_lsn_i     (prev_last_lsn_q),
       .drop_i            (fault_q),
-      .lsn_load_i        (lsn_take),
+      .lsn_load_i        (lsn_load_q),
       .lsn_load_value_i  (lsn_loaded),
       .rpt_valid_i       (rpt_valid_i),
       .rpt_ready_o       (rpt_ready_o),
@@ -491,7 +488,7 @@ module rfdr_stripe_writer
       prog_q.trailer.valid_bytes     <= cur_valid_bytes_q;
       prog_q.trailer.flags.eob       <= cur_eob_q;
       prog_q.trailer.flags.gen_start <= gen_pending_q || loc_i.gen_start;
-      prog_q.trailer.prev_last_lsn   <= (gen_pending_q || loc_i.gen_start) ? last_prog_lsn_q : '0;
+      prog_q.trailer.prev_last_lsn   <= (gen_pending_q || loc_i.gen_start) ? prev_last_lsn_q : '0;
       prog_q.trailer.seg_log2        <= loc_i.seg_log2;
     end
   end
@@ -532,8 +529,7 @@ module rfdr_stripe_writer
     if (!rst_ni) begin
       fault_pos_q     <= '0;
       prog_pos_q      <= '0;
-      last_prog_lsn_q <= '1;
-      keep_prog_lsn_q <= 1'b0;
+      prev_last_lsn_q <= '1;
       gen_pending_q   <= 1'b0;
       fault_q         <= 1'b0;
       stale_q         <= 1'b0;
@@ -553,19 +549,12 @@ module rfdr_stripe_writer
         prog_pos_q <= run_next_q;
       end
 
-      if (lsn_take) begin
-        last_prog_lsn_q <= lsn_loaded;
+      // A stripe dropped at a fault leaves this alone, so after a fault it names the last full
+      // program or a later NEXT_LSN write, whichever came last.
+      if (lsn_load_q) begin
+        prev_last_lsn_q <= lsn_loaded;
       end else if (release_now && !fail_q) begin
-        last_prog_lsn_q <= run_end_lsn_q;
-      end
-
-      // After a fault that dropped records with an LSN, the next generation start names the last
-      // LSN programmed, so NEXT_LSN writes up to its first stripe are kept out of that LSN. No LSN
-      // is sequenced in the fault, and next_lsn_q holds the last one from the cycle after it.
-      if (fault_q && !lsn_load_q && (lsn_loaded != last_prog_lsn_q)) begin
-        keep_prog_lsn_q <= 1'b1;
-      end else if (loc_take_q) begin
-        keep_prog_lsn_q <= 1'b0;
+        prev_last_lsn_q <= run_end_lsn_q;
       end
 
       if (mode_set_i) begin
@@ -626,6 +615,8 @@ module rfdr_stripe_writer
   assert property (go |-> loc_valid_i && !drop && !launch);
   assert property (offer_kept ##1 offer_kept |-> loc_valid_i && $stable(loc_i));
   assert property (withdraw |-> !deal_withdraw_q);
+  // NEXT_LSN is written only on a quiesced log, so a write never meets a program
+  assert property (lsn_load_q |-> !run_q);
   assert property (deal_withdraw_q |-> !deal_start_q);
   assert property (replay_go |-> !launch && !redeal);
   assert property (run_q |-> active_q == lane_mask_q);

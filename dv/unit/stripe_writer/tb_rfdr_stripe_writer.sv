@@ -95,6 +95,11 @@ module tb_rfdr_stripe_writer;
   bit                                    do_erase;
   bit                                    do_idle_fault;
   bit                                    lsn_after_mode;
+  bit                                    lsn_before_fault;
+  bit                                    lsn_behind;
+  bit                                    fail_first;
+  int unsigned                           append_gap;
+  int unsigned                           held_fails;
   int unsigned                           erase_drops;
   int unsigned                           resets_in_retry;
   int unsigned                           early_modes;
@@ -118,8 +123,7 @@ module tb_rfdr_stripe_writer;
   int unsigned                           gen_open;
   bit                                    gen_next;
   int unsigned                           gen_prev_lsn;
-  int unsigned                           last_prog_lsn;
-  bit                                    lsn_kept;
+  int unsigned                           prev_last_lsn;
   byte unsigned                          crc_buffer    [65536];
 
   // framer model
@@ -161,6 +165,10 @@ module tb_rfdr_stripe_writer;
   map_req_t                              spare_pending [Lanes];
   int unsigned                           fail_extra    [int unsigned];
   int unsigned                           fail_plan     [int unsigned];
+  int unsigned                           hold_plan     [int unsigned];
+  int unsigned                           hold_key;
+  bit                                    hold_armed;
+  longint                                hold_since;
   int unsigned                           replays_seen;
   int unsigned                           withdraws_seen;
   int unsigned                           drops_seen;
@@ -489,6 +497,13 @@ module tb_rfdr_stripe_writer;
           fail_set[page_key(lane, remap_block(lane, head.block, head.page), head.page)] = 1'b1;
           fail_extra[page_key(lane, head.block, head.page)] = count - 1;
         end
+        if (hold_plan.exists(index)) begin
+          hold_key = page_key(hold_plan[index], remap_block(hold_plan[index], head.block, head.page),
+                              head.page);
+          status_hold[hold_key] = 1'b1;
+          hold_armed = 1'b1;
+          hold_since = cycle;
+        end
         head.gen_start = 1'b0;
         head.page++;
         if (head.page == PagesPerBlock) begin
@@ -623,6 +638,24 @@ module tb_rfdr_stripe_writer;
           replays_seen++;
           replays_this_stripe++;
         end
+      end
+    end
+  end
+
+  // The unit held at its status fails once the stripe behind it is dealt and held, with no spare
+  // left for it, so the fault meets a stripe held ahead whatever the timing of the run.
+  always @(posedge clk) begin
+    if (rst_n && hold_armed) begin
+      if (u_writer.held && u_writer.dealt_q && u_writer.run_q) begin
+        fail_late[hold_key] = 1'b1;
+        status_hold.delete(hold_key);
+        hold_armed = 1'b0;
+        held_fails++;
+        $display("program fail released at cycle %0d with a stripe held ahead", cycle);
+      end else if (cycle - hold_since > 200000) begin
+        fail("no stripe was dealt ahead of the unit held for its fail");
+        status_hold.delete(hold_key);
+        hold_armed = 1'b0;
       end
     end
   end
@@ -869,7 +902,7 @@ module tb_rfdr_stripe_writer;
     expected.delete();
     first        = 0;
     stripe_start = start;
-    end_lsn      = last_prog_lsn;
+    end_lsn      = prev_last_lsn;
     while (first < records.size()) begin
       stripe_t     s;
       int unsigned limit;
@@ -1043,19 +1076,49 @@ module tb_rfdr_stripe_writer;
     end
   endtask
 
-  // After a media fault that dropped records the generation start still names the last LSN
-  // programmed, whatever NEXT_LSN is written before the generation's first stripe.
-  task automatic write_next_lsn();
+  // The previous-generation LSN follows the later of a full program and a NEXT_LSN write, in
+  // or out of a media fault.
+  task automatic write_next_lsn(int unsigned value);
     @(posedge clk);
     lsn_wr <= 1'b1;
-    next_lsn_value = $urandom();
+    next_lsn_value = value;
     @(posedge clk);
     lsn_wr   <= 1'b0;
     next_lsn <= next_lsn_value;
-    if (!lsn_kept) begin
-      last_prog_lsn = next_lsn_value - 1;
-      if (gen_next) gen_prev_lsn = last_prog_lsn;
+    prev_last_lsn = next_lsn_value - 1;
+    if (gen_next) gen_prev_lsn = prev_last_lsn;
+  endtask
+
+  // A NEXT_LSN write on an idle log, an append sequenced in the next cycle and an erase fault gap
+  // cycles after the write. The append is dropped, so the write still counts.
+  task automatic append_at_fault(int unsigned gap);
+    if (prog_pos != seq_pos || !writer_idle) fail("NEXT_LSN written on a log still programming");
+    records.delete();
+    phase_bytes.delete();
+    phase_base = seq_pos;
+    @(posedge clk);
+    lsn_wr <= 1'b1;
+    next_lsn_value = $urandom();
+    prev_last_lsn  = next_lsn_value - 1;
+    for (int unsigned c = 1; c <= gap; c++) begin
+      @(posedge clk);
+      if (c == 1) begin
+        lsn_wr   <= 1'b0;
+        next_lsn <= next_lsn_value;
+        add_host($urandom_range(300, 1));
+        frame_index  = 0;
+        frame_offset = 0;
+        framer_on    = 1'b1;
+      end
+      if (c == 2) next_lsn <= next_lsn_value;
     end
+    erase_fault <= 1'b1;
+    @(posedge clk);
+    while (!media_fault) @(posedge clk);
+    wait_settled(seq_pos, 1'b1);
+    framer_on = 1'b0;
+    $display("NEXT_LSN 0x%08x written %0d cycles before an erase fault, append 0x%08x dropped",
+             prev_last_lsn + 1, gap, records[0].lsn);
   endtask
 
   // an erase fault on a log with every record programmed drops nothing
@@ -1069,7 +1132,7 @@ module tb_rfdr_stripe_writer;
   endtask
 
   task automatic mode_command(int unsigned lanes, bit write_lsn);
-    if (write_lsn) write_next_lsn();
+    if (write_lsn) write_next_lsn($urandom());
     // jumps of under 2^31 keep the order of positions, the last one lands just below 2^32
     if (do_wrap) begin
       int unsigned target;
@@ -1091,7 +1154,7 @@ module tb_rfdr_stripe_writer;
     seq_pos      = align32(seq_pos);
     gen_open     = seq_pos;
     gen_next     = 1'b1;
-    gen_prev_lsn = last_prog_lsn;
+    gen_prev_lsn = prev_last_lsn;
     wait_cycles(4);
     if (prog_pos != seq_pos) fail($sformatf("prog_pos %0d after mode, expected %0d", prog_pos,
                                             seq_pos));
@@ -1102,7 +1165,9 @@ module tb_rfdr_stripe_writer;
   task automatic resume_after_fault(bit write_lsn);
     mode_command(lanes_now, write_lsn);
     if (lsn_after_mode) begin
-      write_next_lsn();
+      // a scan that recovered less than was programmed, resumed behind its last LSN
+      if (lsn_behind) write_next_lsn(prev_last_lsn + 1 - $urandom_range(200, 1));
+      else write_next_lsn($urandom());
       wait_cycles(3);
     end
     run_phase(0, 1'b0);
@@ -1125,7 +1190,6 @@ module tb_rfdr_stripe_writer;
     compute_stripes(phase_base);
     // the sequencer has given out every LSN of the phase, and the phase takes the first stripe
     next_lsn <= next_lsn_value;
-    lsn_kept = 1'b0;
     if (lanes_now == 3 && expected[0].valid != 178) fail("178-byte burst not first");
 
     first_take    = loc_log.size();
@@ -1151,6 +1215,8 @@ module tb_rfdr_stripe_writer;
           break;
         end
       end
+      // the first stripe of the phase leaves no full program after an earlier NEXT_LSN write
+      if (fail_first && fault_kind == 2) failed_stripe = 0;
       failed_lane   = $urandom_range(lanes_now - 1);
       if ($urandom_range(1) == 0) begin
         fail_plan[first_take+failed_stripe] = (3 << 2) | failed_lane;
@@ -1168,7 +1234,8 @@ module tb_rfdr_stripe_writer;
       second_retry = failed_stripe / 2 + $urandom_range(failed_stripe / 2 - 1);
       fail_plan[first_take+first_retry]   = (1 << 2) | failed_lane;
       fail_plan[first_take+second_retry]  = (2 << 2) | failed_lane;
-      fail_plan[first_take+failed_stripe] = (1 << 2) | failed_lane;
+      if (do_ahead) hold_plan[first_take+failed_stripe] = failed_lane;
+      else fail_plan[first_take+failed_stripe] = (1 << 2) | failed_lane;
       spare_budget[failed_lane] = spares_used[failed_lane] + 3;
     end
 
@@ -1211,8 +1278,7 @@ module tb_rfdr_stripe_writer;
       phase_gen      = gen_next;
       phase_prev_lsn = gen_prev_lsn;
       while (!media_fault) @(posedge clk);
-      if (failed_stripe != 0) last_prog_lsn = expected[failed_stripe-1].end_lsn;
-      lsn_kept = 1'b1;
+      if (failed_stripe != 0) prev_last_lsn = expected[failed_stripe-1].end_lsn;
       wait_cycles($urandom_range(400));
       left = records.size() - frame_index;
       $display("mode command in media fault at cycle %0d, %0d records of the phase not yet framed",
@@ -1229,7 +1295,7 @@ module tb_rfdr_stripe_writer;
       gen_prev_lsn = phase_prev_lsn;
       check_phase(first_take, failed_stripe + 1, failed_stripe, failed_lane);
       gen_next     = 1'b1;
-      gen_prev_lsn = last_prog_lsn;
+      gen_prev_lsn = prev_last_lsn;
       spare_budget[failed_lane] = 1000;
       framer_on = 1'b0;
       wait_cycles(2);
@@ -1272,8 +1338,7 @@ module tb_rfdr_stripe_writer;
       end
       $display("erase fault at cycle %0d, %0d of %0d stripes taken", cycle, held_index - first_take,
                expected.size());
-      last_prog_lsn = expected[held_index-first_take-1].end_lsn;
-      lsn_kept = 1'b1;
+      prev_last_lsn = expected[held_index-first_take-1].end_lsn;
       mode_command(lanes_now, 1'b0);
       wait_settled(seq_pos, 1'b0);
       if (loc_log.size() != held_index) fail("a stripe was taken after the erase fault");
@@ -1281,7 +1346,7 @@ module tb_rfdr_stripe_writer;
       gen_prev_lsn = phase_prev_lsn;
       check_phase(first_take, held_index - first_take, '1, 0);
       gen_next     = 1'b1;
-      gen_prev_lsn = last_prog_lsn;
+      gen_prev_lsn = prev_last_lsn;
       framer_on = 1'b0;
       wait_cycles(2);
       return;
@@ -1295,8 +1360,7 @@ module tb_rfdr_stripe_writer;
                        loc_log.size() - first_take, failed_stripe + 1));
       end
       check_phase(first_take, failed_stripe + 1, failed_stripe, failed_lane);
-      if (failed_stripe != 0) last_prog_lsn = expected[failed_stripe-1].end_lsn;
-      lsn_kept = 1'b1;
+      if (failed_stripe != 0) prev_last_lsn = expected[failed_stripe-1].end_lsn;
       spare_budget[failed_lane] = 1000;
     end else begin
       wait_settled(seq_pos, 1'b0);
@@ -1305,7 +1369,7 @@ module tb_rfdr_stripe_writer;
                        expected.size()));
       end
       check_phase(first_take, expected.size(), '1, 0);
-      last_prog_lsn = next_lsn_value - 1;
+      prev_last_lsn = next_lsn_value - 1;
     end
     framer_on = 1'b0;
     gen_next  = 1'b0;
@@ -1322,8 +1386,7 @@ module tb_rfdr_stripe_writer;
     seq_pos       = 0;
     gen_open      = 0;
     next_lsn_value = 0;
-    last_prog_lsn = '1;
-    lsn_kept      = 1'b0;
+    prev_last_lsn = '1;
     lanes_now     = 1;
     phantom_lines = 0;
     line_bytes    = 0;
@@ -1398,6 +1461,10 @@ module tb_rfdr_stripe_writer;
     do_erase = $test$plusargs("erase_fault");
     do_idle_fault = $test$plusargs("idle_fault");
     lsn_after_mode = $test$plusargs("lsn_after_mode");
+    lsn_before_fault = $test$plusargs("lsn_before_fault");
+    lsn_behind = $test$plusargs("lsn_behind");
+    fail_first = $test$plusargs("fail_first");
+    if (!$value$plusargs("append_gap=%d", append_gap)) append_gap = 0;
     do_reset  = $test$plusargs("reset");
     do_wrap   = $test$plusargs("wrap");
     do_reads  = !$test$plusargs("no_reads");
@@ -1415,6 +1482,8 @@ module tb_rfdr_stripe_writer;
     withdraws_seen = 0;
     drops_seen     = 0;
     erase_drops    = 0;
+    held_fails     = 0;
+    hold_armed     = 1'b0;
     erase_fault    = 1'b0;
     early_modes    = 0;
     resets_in_retry = 0;
@@ -1471,8 +1540,17 @@ module tb_rfdr_stripe_writer;
       end
       run_phase(do_faults ? 1 : 0, 1'b0);
       if (do_faults && p == lane_plan.len() / 2) begin
+        // NEXT_LSN must show the written value for a cycle before the phase moves it on
+        if (lsn_before_fault) begin
+          write_next_lsn($urandom());
+          wait_cycles(3);
+        end
         run_phase(do_pool ? 4 : 2, 1'b0);
         resume_after_fault($test$plusargs("lsn_in_fault"));
+      end
+      if (append_gap != 0 && p == lane_plan.len() / 2) begin
+        append_at_fault(append_gap);
+        resume_after_fault(1'b0);
       end
       if (do_idle_fault && p == lane_plan.len() / 2) begin
         idle_erase_fault();
@@ -1542,6 +1620,7 @@ module tb_rfdr_stripe_writer;
     $display("%0d passes withdrawn, %0d stripes dropped", withdraws_seen, drops_seen);
     if (do_ahead && withdraws_seen == 0) fail("no program fail met a stripe dealt ahead");
     if (do_ahead && do_faults && drops_seen == 0) fail("no stripe held ahead was dropped");
+    if (do_ahead && do_pool && held_fails == 0) fail("no fail with the spare pool empty met a stripe held ahead");
     if (do_fault_mode && early_modes == 0) fail("no mode command met a phase still being framed");
     if (do_erase && erase_drops == 0) fail("no erase fault met a stripe held ahead");
     if (do_reset_retry && resets_in_retry == 0) fail("the reset did not land in a retry");

@@ -134,11 +134,16 @@ module tb_stripe_flash
         model_errors++;
       end
 
-      if (prog_busy && !prog_collect && cycle == prog_done_cycle) begin
+      // a held status comes once released, with any fail set after the last beat
+      if (prog_busy && !prog_collect && cycle >= prog_done_cycle && !status_hold.exists(prog_key))
+      begin
+        bit failed;
+        failed = prog_fail || fail_late.exists(prog_key);
         prog_busy <= 1'b0;
-        status_queue.push_back('{op: FlProgram, fail: prog_fail});
-        if (prog_fail) begin
+        status_queue.push_back('{op: FlProgram, fail: failed});
+        if (failed) begin
           fail_set.delete(prog_key);
+          fail_late.delete(prog_key);
         end else begin
           flash_pages[prog_key] = prog_words;
           units_programmed[Lane]++;

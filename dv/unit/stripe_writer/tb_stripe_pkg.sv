@@ -46,6 +46,8 @@ package tb_stripe_pkg;
   // shared between the flash models and the testbench
   unit_t       flash_pages      [int unsigned];
   bit          fail_set         [int unsigned];
+  bit          status_hold      [int unsigned];
+  bit          fail_late        [int unsigned];
   int unsigned gap_cycles       [Lanes];
   int unsigned units_programmed [Lanes];
   int unsigned max_start_delay  [Lanes];

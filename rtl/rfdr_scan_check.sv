@@ -31,6 +31,7 @@ module rfdr_scan_check
     input  logic                              trl_rvalid_i,
     input  logic          [       255:0]      trl_rdata_i,
     output logic                              probe_wait_o,
+    output logic                              probe_busy_o,
     output logic          [MaxLanes-1:0]      probe_valid_o,
     input  logic          [MaxLanes-1:0]      probe_ready_i,
     output scan_rd_t      [MaxLanes-1:0]      probe_o,
@@ -100,6 +101,16 @@ module rfdr_scan_check
   epoch_t                     target_epoch;
   logic        [        15:0] capacity;
   logic        [MaxLanes-1:0] active;
+
+  // lanes 1 to 3 against the unit lane 0 settles on
+  logic                       others_first;
+  logic        [         1:0] others_n_m1;
+  epoch_t                     others_epoch;
+  logic        [        15:0] others_capacity;
+  logic                       ref_moved;
+  logic                       ref_moved_q;
+  logic                       rejudge;
+  logic                       lane0_more;
   logic        [MaxLanes-1:0] cur_ok;
   logic        [MaxLanes-1:0] cur_good;
   logic        [MaxLanes-1:0] cur_stale;
@@ -118,6 +129,9 @@ module rfdr_scan_check
   logic        [MaxLanes-1:0] fin_stale_q;
   logic        [MaxLanes-1:0] fin_erased_q;
   logic        [MaxLanes-1:0] push_q;
+  logic                       pushing_q;
+  logic                       again_q;
+  logic        [MaxLanes-1:0] own_q;
   logic                       probed_q;
   scan_rd_t    [MaxLanes-1:0] push_cmd_q;
 
@@ -164,14 +178,33 @@ module rfdr_scan_check
     adopt = use_first ? first_adopt_q : slot_adopt;
     target_epoch = use_first ? first_target_q : (slot_adopt ? tf_q[0].epoch : epoch_i);
     capacity = 16'(UnitBodyBytes) * ({14'd0, n_m1} + 16'd1);
+
+    // While lane 0 is still being probed, the other lanes are judged against its first read. If a
+    // spare then gives lane 0 another reference, they are judged again from their own units.
+    others_first = use_first || (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore});
+    others_n_m1 = others_first ? first_n_m1_q : slot_n_m1;
+    others_epoch = others_first ? first_target_q : (slot_adopt ? tf_q[0].epoch : epoch_i);
+    others_capacity = 16'(UnitBodyBytes) * ({14'd0, others_n_m1} + 16'd1);
+    ref_moved = (slot_n_m1 != first_n_m1_q) || (slot_gen != first_gen_q) ||
+        (slot_adopt != first_adopt_q) ||
+        ((slot_adopt ? tf_q[0].epoch : epoch_i) != first_target_q);
+
     for (int l = 0; l < MaxLanes; l++) begin
       active[l] = (l < Lanes) && (2'(l) <= n_m1);
       cur_ok[l] = active[l] && t_dec_q[l] && t_pos_q[l] && (tf_q[l].lane_count_m1 == n_m1) &&
           (tf_q[l].valid_bytes != '0) && (tf_q[l].valid_bytes <= capacity) &&
           (tf_q[l].epoch == target_epoch);
-      cur_good[l] = cur_ok[l] && t_crc_q[l];
       cur_stale[l] = active[l] && t_dec_q[l] && t_pos_q[l] && (tf_q[l].lane_count_m1 == n_m1) &&
           ($signed(tf_q[l].epoch - target_epoch) < 0);
+      if (l != 0) begin
+        active[l] = (l < Lanes) && (2'(l) <= others_n_m1);
+        cur_ok[l] = active[l] && t_dec_q[l] && t_pos_q[l] &&
+            (tf_q[l].lane_count_m1 == others_n_m1) && (tf_q[l].valid_bytes != '0) &&
+            (tf_q[l].valid_bytes <= others_capacity) && (tf_q[l].epoch == others_epoch);
+        cur_stale[l] = active[l] && t_dec_q[l] && t_pos_q[l] &&
+            (tf_q[l].lane_count_m1 == others_n_m1) && ($signed(tf_q[l].epoch - others_epoch) < 0);
+      end
+      cur_good[l] = cur_ok[l] && t_crc_q[l];
     end
   end
 
@@ -181,7 +214,13 @@ module rfdr_scan_check
     cur_ok_q    <= cur_ok;
     cur_good_q  <= cur_good;
     cur_stale_q <= cur_stale;
+    ref_moved_q <= ref_moved;
   end
+
+  // lane 0 takes a spare that moves its reference, or is left with another probe to read
+  assign rejudge = (probe_q[0] inside {PrSpare0, PrSpare1}) && cur_good_q[0] && ref_moved_q;
+  assign lane0_more = (probe_q[0] inside {PrSpare0, PrSpare1}) && !cur_good_q[0] &&
+      (((probe_q[0] == PrSpare0) && spare_next_valid_i[0][1]) || orig_ok_q[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,10 +259,13 @@ module rfdr_scan_check
 
   assign verdict_valid_o = (state_q == ChDone);
   assign need_parser_o   = (state_q == ChClass) && gen && !parser_ok_i;
-  assign probe_valid_o   = (state_q == ChProbe) ? push_q : '0;
+  // The probe valids come straight from flops, because the lane queues' write side cannot take
+  // the check state's decode in the same cycle.
+  assign probe_valid_o   = push_q;
+  assign probe_busy_o    = pushing_q;
 
   // reads ahead wait from a stripe's first probe until its verdict is taken
-  assign probe_wait_o    = probed_q || (probe_valid_o != '0);
+  assign probe_wait_o    = probed_q || pushing_q;
   assign probe_o = push_cmd_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -245,6 +287,9 @@ module rfdr_scan_check
       fin_stale_q   <= '0;
       fin_erased_q  <= '0;
       push_q        <= '0;
+      pushing_q     <= 1'b0;
+      again_q       <= 1'b0;
+      own_q         <= '0;
       push_cmd_q    <= '0;
       probed_q      <= 1'b0;
       adopt_valid_o <= '0;
@@ -268,7 +313,10 @@ module rfdr_scan_check
 
       case (state_q)
         ChIdle: begin
-          if (check_i) state_q <= ChWait;
+          if (check_i) begin
+            state_q <= ChWait;
+            own_q   <= '1;
+          end
         end
 
         ChWait: begin
@@ -292,14 +340,39 @@ module rfdr_scan_check
         // each lane ends final, or with a probe or a re-read of its own page queued
         ChClass: begin
           if (!(gen && !parser_ok_q)) begin
-            push_q <= '0;
+            push_q    <= '0;
+            pushing_q <= 1'b0;
+            again_q   <= rejudge;
             for (int l = 0; l < MaxLanes; l++) begin
               push_cmd_q[l].slot         <= slot_i;
               push_cmd_q[l].cmd.page     <= slot_page_i;
               push_cmd_q[l].cmd.physical <= 1'b1;
               // a lane outside the lane count keeps its verdict, because the count changes while
               // lane 0 itself is being probed
-              if (active[l] && (probe_q[l] == PrNone)) begin
+              if ((l != 0) && rejudge) begin
+                // Judged against a reference that lane 0 has now left. The own unit is read again
+                // where a spare has overwritten it, and the next pass judges it from scratch.
+                if ((l < Lanes) && (2'(l) <= slot_n_m1) && (probe_q[l] != PrNone)) begin
+                  probe_q[l] <= PrNone;
+                  if (!own_q[l]) begin
+                    own_q[l]                   <= 1'b1;
+                    push_q[l]                  <= 1'b1;
+                    pushing_q                  <= 1'b1;
+                    push_cmd_q[l].cmd.physical <= (slot_phys_i[l] != 2'd0);
+                    case (slot_phys_i[l])
+                      2'd1: push_cmd_q[l].cmd.block <= spare_next_i[l][0];
+                      2'd2: push_cmd_q[l].cmd.block <= spare_next_i[l][1];
+                      default: push_cmd_q[l].cmd.block <= slot_block_i;
+                    endcase
+                  end
+                end
+              end else if ((l != 0) && (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore}) &&
+                           (probe_q[l] == PrNone)) begin
+                // left for the pass in which lane 0 is final
+              end else if ((l != 0) && lane0_more && (probe_q[l] inside {PrSpare0, PrSpare1}) &&
+                           cur_good_q[l]) begin
+                // a spare is adopted only once lane 0 holds its final reference
+              end else if (active[l] && (probe_q[l] == PrNone)) begin
                 orig_ok_q[l]     <= cur_ok_q[l];
                 orig_stale_q[l]  <= cur_stale_q[l];
                 orig_erased_q[l] <= t_erased_q[l];
@@ -311,10 +384,14 @@ module rfdr_scan_check
                   if ((slot_phys_i[l] == 2'd0) && spare_next_valid_i[l][0]) begin
                     probe_q[l]              <= PrSpare0;
                     push_q[l]               <= 1'b1;
+                    pushing_q               <= 1'b1;
+                    own_q[l]                <= 1'b0;
                     push_cmd_q[l].cmd.block <= spare_next_i[l][0];
                   end else if ((slot_phys_i[l] != 2'd2) && spare_next_valid_i[l][1]) begin
                     probe_q[l]              <= PrSpare1;
                     push_q[l]               <= 1'b1;
+                    pushing_q               <= 1'b1;
+                    own_q[l]                <= 1'b0;
                     push_cmd_q[l].cmd.block <= spare_next_i[l][1];
                   end
                 end
@@ -332,10 +409,13 @@ module rfdr_scan_check
                 end else if ((probe_q[l] == PrSpare0) && spare_next_valid_i[l][1]) begin
                   probe_q[l]              <= PrSpare1;
                   push_q[l]               <= 1'b1;
+                  pushing_q               <= 1'b1;
                   push_cmd_q[l].cmd.block <= spare_next_i[l][1];
                 end else if (orig_ok_q[l]) begin
                   probe_q[l]                 <= PrRestore;
                   push_q[l]                  <= 1'b1;
+                  pushing_q                  <= 1'b1;
+                  own_q[l]                   <= 1'b1;
                   push_cmd_q[l].cmd.physical <= (slot_phys_i[l] != 2'd0);
                   case (slot_phys_i[l])
                     2'd1: push_cmd_q[l].cmd.block <= spare_next_i[l][0];
@@ -359,8 +439,10 @@ module rfdr_scan_check
           for (int l = 0; l < MaxLanes; l++) begin
             if (push_q[l] && probe_ready_i[l]) push_q[l] <= 1'b0;
           end
+          pushing_q <= ((push_q & ~probe_ready_i) != '0);
           if ((push_q & ~probe_ready_i) == '0) begin
-            state_q <= (push_q == '0) ? ChDone : ChWait;
+            state_q <= ((push_q == '0) && !again_q) ? ChDone : ChWait;
+            again_q <= 1'b0;
           end
         end
 
@@ -376,9 +458,12 @@ module rfdr_scan_check
       endcase
 
       if (clear_i && (state_q != ChDone)) begin
-        state_q  <= ChIdle;
-        probe_q  <= '{default: PrNone};
-        probed_q <= 1'b0;
+        state_q   <= ChIdle;
+        probe_q   <= '{default: PrNone};
+        probed_q  <= 1'b0;
+        push_q    <= '0;
+        pushing_q <= 1'b0;
+        again_q   <= 1'b0;
       end
     end
   end
@@ -410,6 +495,8 @@ module rfdr_scan_check
   assert property (1'b1 ##1 (check_i) |-> (state_q == ChIdle));
   assert property (1'b1 ##1 ((state_q == ChClass) && !(gen && !parser_ok_q)) |->
                    cur_ok_q == cur_ok && cur_good_q == cur_good && cur_stale_q == cur_stale);
+  assert property (pushing_q == (push_q != '0));
+  assert property (1'b1 ##1 (push_q != '0) |-> (state_q == ChProbe));
   for (genvar l = 0; l < MaxLanes; l++) begin : g_probe_checks
     assert property (probe_valid_o[l] && !probe_ready_i[l] |=> probe_valid_o[l] && $stable(
         probe_o[l]

@@ -4,42 +4,45 @@ module rfdr_scan_issue
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           start_i,
-    input  block_t                         start_block_i,
-    input  page_t                          start_page_i,
-    input  logic                           stop_i,
-    input  logic                           limit_i,
-    input  logic       [         2:0]      limit_seq_i,
-    input  logic                           unlimit_i,
-    input  logic                           jump_i,
-    input  block_t                         jump_block_i,
-    input  logic                           lap_room_i,
-    output logic                           alloc_o,
-    output logic       [         2:0]      alloc_seq_o,
-    output logic       [         2:0]      free_seq_o,
-    input  logic                           free_i,
-    input  block_t     [MaxLanes-1:0][1:0] spare_next_i,
-    output logic       [MaxLanes-1:0]      lane_cmd_valid_o,
-    input  logic       [MaxLanes-1:0]      lane_cmd_ready_i,
-    output scan_rd_t   [MaxLanes-1:0]      lane_cmd_o,
-    input  logic       [MaxLanes-1:0]      lane_done_valid_i,
-    input  scan_unit_t [MaxLanes-1:0]      lane_done_i,
-    input  logic                           probe_wait_i,
-    input  logic       [MaxLanes-1:0]      probe_valid_i,
-    output logic       [MaxLanes-1:0]      probe_ready_o,
-    input  scan_rd_t   [MaxLanes-1:0]      probe_i,
-    input  logic       [MaxLanes-1:0]      adopt_valid_i,
-    input  logic       [MaxLanes-1:0]      adopt_index_i,
-    input  block_t                         adopt_block_i,
-    input  slot_t                          slot_i,
-    output block_t                         slot_block_o,
-    output page_t                          slot_page_o,
-    output logic       [MaxLanes-1:0]      slot_done_o,
-    output logic       [MaxLanes-1:0]      slot_fail_o,
-    output logic       [MaxLanes-1:0]      slot_crc_ok_o,
-    output logic       [MaxLanes-1:0][1:0] slot_phys_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            start_i,
+    input  block_t                          start_block_i,
+    input  page_t                           start_page_i,
+    input  logic                            stop_i,
+    input  logic                            limit_i,
+    input  logic       [          2:0]      limit_seq_i,
+    input  logic                            unlimit_i,
+    input  logic                            jump_i,
+    input  block_t                          jump_block_i,
+    input  logic                            lap_room_i,
+    output logic                            alloc_o,
+    output logic       [          2:0]      alloc_seq_o,
+    output logic       [          2:0]      free_seq_o,
+    input  logic                            free_i,
+    input  logic       [          2:0]      eval_seq_i,
+    output logic       [ScanSlots-1:0]      slot_wait_o,
+    input  block_t     [ MaxLanes-1:0][1:0] spare_next_i,
+    output logic       [ MaxLanes-1:0]      lane_cmd_valid_o,
+    input  logic       [ MaxLanes-1:0]      lane_cmd_ready_i,
+    output scan_rd_t   [ MaxLanes-1:0]      lane_cmd_o,
+    input  logic       [ MaxLanes-1:0]      lane_done_valid_i,
+    input  scan_unit_t [ MaxLanes-1:0]      lane_done_i,
+    input  logic                            probe_wait_i,
+    input  logic                            probe_busy_i,
+    input  logic       [ MaxLanes-1:0]      probe_valid_i,
+    output logic       [ MaxLanes-1:0]      probe_ready_o,
+    input  scan_rd_t   [ MaxLanes-1:0]      probe_i,
+    input  logic       [ MaxLanes-1:0]      adopt_valid_i,
+    input  logic       [ MaxLanes-1:0]      adopt_index_i,
+    input  block_t                          adopt_block_i,
+    input  slot_t                           slot_i,
+    output block_t                          slot_block_o,
+    output page_t                           slot_page_o,
+    output logic       [ MaxLanes-1:0]      slot_done_o,
+    output logic       [ MaxLanes-1:0]      slot_fail_o,
+    output logic       [ MaxLanes-1:0]      slot_crc_ok_o,
+    output logic       [ MaxLanes-1:0][1:0] slot_phys_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -50,28 +53,29 @@ module rfdr_scan_issue
 
   typedef logic [2:0] seq_t;
 
-  logic                       issuing_q;
-  logic                       limited_q;
-  seq_t                       stop_seq_q;
-  block_t                     block_q;
-  page_t                      page_q;
-  seq_t                       alloc_q;
-  seq_t                       free_q;
-  logic                       probing;
-  logic                       can_alloc;
-  logic                       past_stop;
-  logic                       lanes_ready_q;
-  logic   [MaxLanes-1:0][1:0] alloc_phys;
-  block_t [MaxLanes-1:0]      alloc_block;
-  logic   [MaxLanes-1:0][1:0] remap_valid_q;
-  block_t [MaxLanes-1:0][1:0] remap_block_q;
+  logic                        issuing_q;
+  logic                        limited_q;
+  seq_t                        stop_seq_q;
+  block_t                      block_q;
+  page_t                       page_q;
+  seq_t                        alloc_q;
+  seq_t                        free_q;
+  logic                        probing;
+  logic                        can_alloc;
+  logic                        past_stop;
+  logic                        lanes_ready_q;
+  logic   [ MaxLanes-1:0][1:0] alloc_phys;
+  block_t [ MaxLanes-1:0]      alloc_block;
+  logic   [ MaxLanes-1:0][1:0] remap_valid_q;
+  logic   [ScanSlots-1:0]      wait_q;
+  block_t [ MaxLanes-1:0][1:0] remap_block_q;
 
-  block_t                     slot_block_q  [ScanSlots];
-  page_t                      slot_page_q   [ScanSlots];
-  logic   [MaxLanes-1:0][1:0] slot_phys_q   [ScanSlots];
-  logic   [MaxLanes-1:0]      unit_done_q   [ScanSlots];
-  logic   [MaxLanes-1:0]      unit_fail_q   [ScanSlots];
-  logic   [MaxLanes-1:0]      unit_crc_ok_q [ScanSlots];
+  block_t                      slot_block_q  [ScanSlots];
+  page_t                       slot_page_q   [ScanSlots];
+  logic   [ MaxLanes-1:0][1:0] slot_phys_q   [ScanSlots];
+  logic   [ MaxLanes-1:0]      unit_done_q   [ScanSlots];
+  logic   [ MaxLanes-1:0]      unit_fail_q   [ScanSlots];
+  logic   [ MaxLanes-1:0]      unit_crc_ok_q [ScanSlots];
 
   // lanes remapped by a probe read that block from the spare
   always_comb begin
@@ -89,12 +93,16 @@ module rfdr_scan_issue
   end
 
   // probes go first, a stripe position goes to every lane at once
-  assign probing = (probe_valid_i[Lanes-1:0] != '0);
+  assign probing = probe_busy_i;
   // no stripe read goes out while a probe is under way, so the probes do not queue behind reads
   // ahead, and a limit holds from its stop position on, wherever the reads ahead already are
   assign past_stop = limited_q && ((alloc_q - stop_seq_q) < seq_t'(ScanSlots));
+  // A read can go out one stripe ahead of the free slots once the stripe in its slot has its
+  // verdict. Its lanes then hold the page in the flash until the slot is freed, so its array time
+  // runs while the de-striper empties the slot.
   assign can_alloc = issuing_q && !probing && !probe_wait_i &&
-      ((alloc_q - free_q) < seq_t'(ScanSlots)) && lap_room_i && lanes_ready_q && !past_stop;
+      ((alloc_q - free_q) <= seq_t'(ScanSlots)) && ((alloc_q - eval_seq_i) < seq_t'(ScanSlots)) &&
+      lap_room_i && lanes_ready_q && !past_stop;
 
   // The lane queues' readiness is registered, so no lane ready reaches a lane valid. A queue that
   // had room and took nothing still has room, and any command offered clears the flag for a
@@ -139,6 +147,7 @@ module rfdr_scan_issue
       free_q        <= '0;
       remap_valid_q <= '0;
       remap_block_q <= '0;
+      wait_q        <= '0;
       for (int s = 0; s < ScanSlots; s++) begin
         unit_done_q[s] <= '0;
         unit_fail_q[s] <= '0;
@@ -159,9 +168,11 @@ module rfdr_scan_issue
       end
       if (free_i) begin
         free_q <= free_q + 1'b1;
+        wait_q[free_q[SlotBits-1:0]] <= 1'b0;
       end
       if (can_alloc) begin
         unit_done_q[alloc_q[SlotBits-1:0]] <= '0;
+        wait_q[alloc_q[SlotBits-1:0]] <= ((alloc_q - free_q) == seq_t'(ScanSlots)) && !free_i;
         alloc_q <= alloc_q + 1'b1;
         if (page_q == LastPage) begin
           page_q  <= '0;
@@ -187,6 +198,7 @@ module rfdr_scan_issue
         alloc_q       <= '0;
         free_q        <= '0;
         remap_valid_q <= '0;
+        wait_q        <= '0;
       end else if (jump_i) begin
         issuing_q  <= 1'b1;
         limited_q  <= 1'b1;
@@ -195,6 +207,7 @@ module rfdr_scan_issue
         page_q     <= '0;
         alloc_q    <= '0;
         free_q     <= '0;
+        wait_q     <= '0;
       end
     end
   end
@@ -212,6 +225,7 @@ module rfdr_scan_issue
     end
   end
 
+  assign slot_wait_o   = wait_q;
   assign alloc_o       = can_alloc;
   assign alloc_seq_o   = alloc_q;
   assign free_seq_o    = free_q;
@@ -227,9 +241,12 @@ module rfdr_scan_issue
   endclocking
   default disable iff (!rst_ni);
 
-  assert property (1'b1 ##1 ((alloc_q - free_q) <= seq_t'(ScanSlots)));
+  assert property (1'b1 ##1 ((alloc_q - free_q) <= seq_t'(ScanSlots + 1)));
+  assert property (1'b1 ##1 ((alloc_q - eval_seq_i) <= seq_t'(ScanSlots)));
+  assert property (1'b1 ##1 (jump_i) |-> (wait_q == '0));
   assert property (1'b1 ##1 (free_i) |-> alloc_q != free_q);
   assert property (1'b1 ##1 (!(start_i && jump_i)));
+  assert property (probe_busy_i == (probe_valid_i[Lanes-1:0] != '0));
   assert property (1'b1 ##1 (can_alloc) |-> (&lane_cmd_ready_i[Lanes-1:0]));
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
     assert property (lane_cmd_valid_o[l] && !lane_cmd_ready_i[l] |=> lane_cmd_valid_o[l] && $stable(

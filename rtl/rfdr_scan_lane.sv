@@ -5,26 +5,27 @@ module rfdr_scan_lane
     parameter rfdr_cfg_t   Cfg  = RfdrDefaultCfg,
     parameter int unsigned Lane = 0
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               cmd_valid_i,
-    output logic               cmd_ready_o,
-    input  scan_rd_t           cmd_i,
-    output logic               rd_cmd_valid_o,
-    input  logic               rd_cmd_ready_i,
-    output read_cmd_t          rd_cmd_o,
-    input  logic               rd_valid_i,
-    output logic               rd_ready_o,
-    input  fl_beat_t           rd_i,
-    input  logic               rd_sts_valid_i,
-    input  read_sts_t          rd_sts_i,
-    output logic               stg_valid_o,
-    input  logic               stg_ready_i,
-    output scan_line_t         stg_line_o,
-    output logic       [255:0] stg_data_o,
-    output logic               done_valid_o,
-    output scan_unit_t         done_o,
-    output logic               idle_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic       [ScanSlots-1:0] slot_wait_i,
+    input  logic                       cmd_valid_i,
+    output logic                       cmd_ready_o,
+    input  scan_rd_t                   cmd_i,
+    output logic                       rd_cmd_valid_o,
+    input  logic                       rd_cmd_ready_i,
+    output read_cmd_t                  rd_cmd_o,
+    input  logic                       rd_valid_i,
+    output logic                       rd_ready_o,
+    input  fl_beat_t                   rd_i,
+    input  logic                       rd_sts_valid_i,
+    input  read_sts_t                  rd_sts_i,
+    output logic                       stg_valid_o,
+    input  logic                       stg_ready_i,
+    output scan_line_t                 stg_line_o,
+    output logic       [        255:0] stg_data_o,
+    output logic                       done_valid_o,
+    output scan_unit_t                 done_o,
+    output logic                       idle_o
 );
 
   localparam int unsigned TagDepth = 8;
@@ -129,7 +130,7 @@ module rfdr_scan_lane
 
   // beats into lines, the read pauses while a full line waits for staging
   assign line_full  = (beat_q[2:0] == 3'd7);
-  assign rd_ready_o = !pend_valid_q && (tag_beat_q != tag_wr_q);
+  assign rd_ready_o = !pend_valid_q && (tag_beat_q != tag_wr_q) && !slot_wait_i[tag_q[tag_beat_q]];
   assign beat_fire  = rd_valid_i && rd_ready_o;
   assign pend_fire  = pend_valid_q && stg_ready_i;
 
@@ -231,6 +232,7 @@ module rfdr_scan_lane
   assert property (1'b1 ##1 (rd_sts_valid_i) |-> sts_count_q != 2'd2);
   assert property (1'b1 ##1 (rd_sts_valid_i) |-> outstanding_q != '0);
   assert property (1'b1 ##1 (rd_valid_i && rd_ready_o && rd_i.last) |-> beat_q == 10'd1023);
+  assert property (1'b1 ##1 (beat_q != '0) |-> !slot_wait_i[tag_q[tag_beat_q]]);
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_line_o));
   assert property (stg_valid_o && !stg_ready_i |=> $stable(stg_data_o));
   assert property (rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(rd_cmd_o));

@@ -61,96 +61,97 @@ module rfdr_scanner
     logic     destripe;
   } stg_tagged_t;
 
-  state_e                             state_q;
-  logic                               scan_ready_q;
-  logic                               accept;
-  logic                               start_q;
-  logic         [        15:0]        tag_q;
-  addr_t                              result_q;
-  logic         [        15:0]        outstanding_q;
-  logic                               write_error_q;
-  logic                               report_write;
+  state_e                              state_q;
+  logic                                scan_ready_q;
+  logic                                accept;
+  logic                                start_q;
+  logic         [         15:0]        tag_q;
+  addr_t                               result_q;
+  logic         [         15:0]        outstanding_q;
+  logic                                write_error_q;
+  logic                                report_write;
 
   // internal channels
-  logic         [MaxLanes-1:0]        lane_cmd_valid;
-  logic         [MaxLanes-1:0]        lane_cmd_ready;
-  scan_rd_t     [MaxLanes-1:0]        lane_cmd;
-  logic         [MaxLanes-1:0]        lane_done_valid;
-  scan_unit_t   [MaxLanes-1:0]        lane_done;
-  logic         [MaxLanes-1:0]        lane_idle;
-  logic         [MaxLanes-1:0]        lane_stg_valid;
-  logic         [MaxLanes-1:0]        lane_stg_ready;
-  scan_line_t   [MaxLanes-1:0]        lane_stg_line;
-  logic         [MaxLanes-1:0][255:0] lane_stg_data;
-  logic                               trl_valid;
-  logic                               trl_ready;
-  scan_line_t                         trl_line;
-  logic                               trl_rvalid;
-  logic                               stripe_valid;
-  logic                               stripe_ready;
-  scan_stripe_t                       stripe;
-  logic                               destripe_rd_valid;
-  logic                               destripe_rd_ready;
-  scan_line_t                         destripe_rd_line;
-  logic                               destripe_rvalid;
-  logic                               free;
-  logic                               destripe_idle;
-  logic                               word_valid;
-  logic                               word_ready;
-  scan_word_t                         word;
-  logic                               abandon;
-  logic                               close;
-  logic                               listed_since_q;
-  logic                               recovered;
-  logic                               parse_blocked;
-  logic                               parse_faulted;
-  logic                               parse_idle;
-  scan_stats_t                        stats;
-  logic                               parse_gap_valid;
-  logic                               parse_gap_ready;
-  scan_gap_t                          parse_gap;
-  logic                               ctrl_gap_valid;
-  logic                               ctrl_gap_ready;
-  scan_gap_t                          ctrl_gap;
-  logic         [        15:0]        gap_count;
-  block_t                             end_block;
-  page_t                              end_page;
-  epoch_t                             end_epoch;
-  logic                               ctrl_done;
-  logic                               report_busy;
-  logic                               parse_cmd_valid;
-  logic                               parse_cmd_ready;
-  wr_cmd_t                            parse_cmd;
-  logic                               parse_beat_valid;
-  logic                               parse_beat_ready;
-  wr_beat_t                           parse_beat;
-  logic                               report_cmd_valid;
-  logic                               report_cmd_ready;
-  wr_cmd_t                            report_cmd;
-  logic                               report_beat_valid;
-  logic                               report_beat_ready;
-  wr_beat_t                           report_beat;
-  block_t                             start_block_q;
-  page_t                              start_page_q;
-  epoch_t                             start_epoch_q;
-  addr_t                              dest_q;
+  logic         [ScanSlots-1:0]        slot_wait;
+  logic         [ MaxLanes-1:0]        lane_cmd_valid;
+  logic         [ MaxLanes-1:0]        lane_cmd_ready;
+  scan_rd_t     [ MaxLanes-1:0]        lane_cmd;
+  logic         [ MaxLanes-1:0]        lane_done_valid;
+  scan_unit_t   [ MaxLanes-1:0]        lane_done;
+  logic         [ MaxLanes-1:0]        lane_idle;
+  logic         [ MaxLanes-1:0]        lane_stg_valid;
+  logic         [ MaxLanes-1:0]        lane_stg_ready;
+  scan_line_t   [ MaxLanes-1:0]        lane_stg_line;
+  logic         [ MaxLanes-1:0][255:0] lane_stg_data;
+  logic                                trl_valid;
+  logic                                trl_ready;
+  scan_line_t                          trl_line;
+  logic                                trl_rvalid;
+  logic                                stripe_valid;
+  logic                                stripe_ready;
+  scan_stripe_t                        stripe;
+  logic                                destripe_rd_valid;
+  logic                                destripe_rd_ready;
+  scan_line_t                          destripe_rd_line;
+  logic                                destripe_rvalid;
+  logic                                free;
+  logic                                destripe_idle;
+  logic                                word_valid;
+  logic                                word_ready;
+  scan_word_t                          word;
+  logic                                abandon;
+  logic                                close;
+  logic                                listed_since_q;
+  logic                                recovered;
+  logic                                parse_blocked;
+  logic                                parse_faulted;
+  logic                                parse_idle;
+  scan_stats_t                         stats;
+  logic                                parse_gap_valid;
+  logic                                parse_gap_ready;
+  scan_gap_t                           parse_gap;
+  logic                                ctrl_gap_valid;
+  logic                                ctrl_gap_ready;
+  scan_gap_t                           ctrl_gap;
+  logic         [         15:0]        gap_count;
+  block_t                              end_block;
+  page_t                               end_page;
+  epoch_t                              end_epoch;
+  logic                                ctrl_done;
+  logic                                report_busy;
+  logic                                parse_cmd_valid;
+  logic                                parse_cmd_ready;
+  wr_cmd_t                             parse_cmd;
+  logic                                parse_beat_valid;
+  logic                                parse_beat_ready;
+  wr_beat_t                            parse_beat;
+  logic                                report_cmd_valid;
+  logic                                report_cmd_ready;
+  wr_cmd_t                             report_cmd;
+  logic                                report_beat_valid;
+  logic                                report_beat_ready;
+  wr_beat_t                            report_beat;
+  block_t                              start_block_q;
+  page_t                               start_page_q;
+  epoch_t                              start_epoch_q;
+  addr_t                               dest_q;
 
   // staging arbiter
-  logic         [ Clients-1:0]        client_valid;
-  logic         [ Clients-1:0]        client_grant;
-  stg_tagged_t  [ Clients-1:0]        client_req;
-  logic         [ Clients-1:0]        after_q;
-  logic         [ Clients-1:0]        after_valid;
-  logic         [ Clients-1:0]        pick;
-  logic                               pick_valid;
-  stg_tagged_t                        pick_req;
-  logic                               stg_accept;
-  logic                               stg_valid_q;
-  stg_tagged_t                        stg_q;
-  logic                               ret_valid;
-  logic                               ret_ready;
-  logic                               ret_destripe;
-  logic         [         3:0]        ret_count;
+  logic         [  Clients-1:0]        client_valid;
+  logic         [  Clients-1:0]        client_grant;
+  stg_tagged_t  [  Clients-1:0]        client_req;
+  logic         [  Clients-1:0]        after_q;
+  logic         [  Clients-1:0]        after_valid;
+  logic         [  Clients-1:0]        pick;
+  logic                                pick_valid;
+  stg_tagged_t                         pick_req;
+  logic                                stg_accept;
+  logic                                stg_valid_q;
+  stg_tagged_t                         stg_q;
+  logic                                ret_valid;
+  logic                                ret_ready;
+  logic                                ret_destripe;
+  logic         [          3:0]        ret_count;
 
   // command and completion
   assign accept       = scan_valid_i && scan_ready_o;
@@ -255,6 +256,7 @@ module rfdr_scanner
       .done_o            (ctrl_done),
       .spare_next_i      (spare_next_i),
       .spare_next_valid_i(spare_next_valid_i),
+      .slot_wait_o       (slot_wait),
       .lane_cmd_valid_o  (lane_cmd_valid),
       .lane_cmd_ready_i  (lane_cmd_ready),
       .lane_cmd_o        (lane_cmd),
@@ -294,6 +296,7 @@ module rfdr_scanner
       ) u_lane (
           .clk_i         (clk_i),
           .rst_ni        (rst_ni),
+          .slot_wait_i   (slot_wait),
           .cmd_valid_i   (lane_cmd_valid[lane]),
           .cmd_ready_o   (lane_cmd_ready[lane]),
           .cmd_i         (lane_cmd[lane]),

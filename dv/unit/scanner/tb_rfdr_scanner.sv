@@ -229,6 +229,15 @@ module tb_rfdr_scanner;
     end
   end
 
+  // cycles in which lane 0 has a page ready and a line free but its slot is still in use
+  longint unsigned held_cycles;
+
+  always @(posedge clk) begin
+    if (rd_valid[0] && !rd_ready[0] && !u_dut.g_lane[0].g_used.u_lane.pend_valid_q &&
+        (u_dut.g_lane[0].g_used.u_lane.tag_beat_q != u_dut.g_lane[0].g_used.u_lane.tag_wr_q))
+      held_cycles++;
+  end
+
   // write sink and host memory
   byte unsigned host_mem[longint unsigned];
   longint unsigned wq_addr[$];
@@ -1099,6 +1108,76 @@ module tb_rfdr_scanner;
         errors++;
       end
       scan_and_check("spare_lane_count", 60, 0, 11);
+    end
+
+    // More stripes whose lane 0 is taken from a spare with another reference than its first read:
+    // an older lap of one lane, the unit in the second spare behind a garbled first, a lane of the
+    // same stripe dropped and probed against the spare's lane count, and a generation start of a
+    // newer epoch over an older lap of four lanes, which moves only the epoch.
+    if (want_named("spare_reference")) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        string name;
+        rfdr_ref_scanner probe;
+        rfdr_ref_scan_result expected;
+        int spare;
+        int first_page;
+        name  = $sformatf("spare_reference_%0d", variant);
+        spare = (variant == 1) ? 1 : 0;
+        reset_env();
+        old = new_log(60, 0, 10, (variant == 0) ? 1 : ((variant == 3) ? 4 : 2), 1, 32'h0A00_0000);
+        fill_log(old, 6, 3000, 6);
+        old.write(image);
+        if (variant == 3) begin
+          b2 = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
+          fill_log(b2, 2, 3000, 50);
+          b2.write(image);
+          b = new_log(60, b2.stripes.size(), 12, 4, 1, b2.next_lsn);
+          b.prev_last = b2.last_host;
+          fill_log(b, 4, 3000, 50);
+        end else begin
+          b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
+          fill_log(b, 6, 3000, 50);
+        end
+        b.write(image);
+        first_page = (variant == 3) ? b.stripes[0].page : 2;
+        for (int s = 0; s < b.stripes.size(); s++) begin
+          if ((b.stripes[s].block != 60) || (b.stripes[s].page < first_page)) continue;
+          image.write_page(0, SpareBase + spare, b.stripes[s].page, b.stripes[s].unit(0));
+          if (spare == 1) garble(0, SpareBase, b.stripes[s].page);
+          if (b.stripes[s].page < old.stripes.size())
+            image.write_page(0, 60, b.stripes[s].page, old.stripes[b.stripes[s].page].unit(0));
+          else image.erase_page(0, 60, b.stripes[s].page);
+        end
+        if (variant == 2) garble(2, 60, 2);
+        probe = new(geometry, image);
+        expected = probe.run(60, 0, 11);
+        if ((variant != 2) && (expected.entries.size() != 0)) begin
+          $display("%s: the model lists %0d gaps, the spare was not taken", name,
+                   expected.entries.size());
+          errors++;
+        end
+        scan_and_check(name, 60, 0, 11);
+      end
+    end
+
+    // Slow host writes keep every slot full, so each read goes out a stripe ahead and its lanes hold
+    // the page until the de-striper frees the slot. A unit dropped near the end makes the probes
+    // queue behind such a read.
+    if (want_named("held_reads")) begin
+      reset_env();
+      wr_ready_pct = 25;
+      held_cycles = 0;
+      b = new_log(20, Pages - 9, 6, 4, 4, 32'h000D_0000);
+      fill_log(b, 24, 3000, 6);
+      b.write(image);
+      garble(3, b.stripes[b.stripes.size() - 4].block, b.stripes[b.stripes.size() - 4].page);
+      scan_and_check("held_reads", 20, Pages - 9, 6);
+      if (held_cycles == 0) begin
+        $display("held_reads: no page was held for a slot, the case is not reached");
+        errors++;
+      end else begin
+        $display("held_reads: lane 0 held a page for its slot in %0d cycles", held_cycles);
+      end
     end
 
     // scan rate: a clean four-lane 2 MiB log, no host backpressure, 200 cycles of host latency

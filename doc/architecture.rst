@@ -530,7 +530,12 @@ that the registered verdict sees the drained parser state.
 The scanner's parts start one cycle after the scan command is taken, from
 registers. The issue unit registers the lane queues' ready flags, and any read
 offered clears them for a cycle, so stripe reads go out at most every other
-cycle. The controller's jump to the next segment and the end of the scan wait
+cycle. A read can go out one stripe beyond the free slots once the stripe in
+its slot has its verdict. Its lanes hold the page in the flash until the slot
+is freed, so its array time runs while the de-striper empties the slot, and
+a probe never waits behind a page held for a slot whose stripe still needs
+the probe. The trailer check drives the probe valids, and a flag that any
+probe waits, straight from flops. The controller's jump to the next segment and the end of the scan wait
 on a registered flag that the lanes are idle and the stripe pipeline is
 drained, so each of them takes one cycle more than the lanes need.
 
@@ -557,7 +562,10 @@ The de-striper's words pass through a skid buffer, so the parser's ready
 never reaches the group buffers or their counters.
 
 A unit that does not continue the log, or whose body CRC fails, is probed
-in the lane's next two unused spares, one after the other. No read ahead is
+in the lane's next two unused spares, one after the other. The other lanes
+are judged against lane 0's first read while lane 0 is probed, and judged
+again from their own units if a spare moves its lane count, epoch or
+generation start. No read ahead is
 issued from a stripe's first probe until its verdict is taken, so that a
 probe never waits behind reads that a log end would discard. A clean log
 still costs up to six probe reads per lane at its end (the erased stripe,

@@ -212,9 +212,8 @@ later in reviews of the RTL follow them.
      - medium
      - The trailer check keeps the lane count and epoch of lane 0's first
        read unless a spare is taken for lane 0.
-     - ``scanner_stale_fewer_lanes``; a spare taken for lane 0 with another
-       lane count is still open (``scanner_spare_lane_count``, a listed
-       known issue)
+     - ``scanner_stale_fewer_lanes``, and for a spare taken for lane 0 with
+       another lane count ``scanner_spare_lane_count``
    * - A descriptor batch that starts fewer than eight entries before a 4 KiB
        boundary is read in one burst across it (SQ_BASE 0x1000_0F80, SQ_SIZE
        5), which the AXI protocol forbids.
@@ -234,3 +233,37 @@ later in reviews of the RTL follow them.
      - ``top_desc_batch_page`` (mode command at the head of a batch while the
        next batch is read), ``fetch_dma*`` (idle held low only by payload
        reads), ``make formal`` (fetch DMA)
+   * - Lane 0 of a stripe is found in its first spare (an unsaved remap)
+       while its own block holds an older lap of two lanes. Lanes 1 to 3
+       stay judged against the older lap, so lane 1 fails and the log ends
+       at 60/2 with a gap, where the reference model recovers it to 60/7
+       (seed 8). A spare with another epoch or generation start than lane
+       0's first read fails in the same way.
+     - high
+     - While lane 0 is being probed, the trailer check judges the other
+       lanes against its first read and holds their spare adoptions. When a
+       spare moves lane 0's lane count, epoch or generation start, every
+       lane already judged is read again from its own page where a probe
+       overwrote it, and the next pass judges it against the spare.
+     - ``scanner_spare_lane_count``, ``scanner_spare_reference``
+   * - A clean four-lane 2 MiB log scans at 701.2 MB/s against 720, because
+       each stripe read waits for a free staging slot before its array time
+       starts, and the probes at the end of the log are read one after the
+       other.
+     - medium
+     - A read can go out one stripe ahead of the free slots once the stripe
+       in its slot has its verdict, and its lanes hold the page in the flash
+       until the slot is freed. The scan now takes 284,866 cycles (706.7
+       MB/s) on seed 1 and 284,353 (708.0 MB/s) on seed 2. The probes at the
+       end are still read one after the other, so the target is not met.
+     - ``scanner_held_reads``; ``scanner_scan_rate`` and
+       ``scanner_scan_rate_s2`` remain listed known issues
+   * - The trailer check's state reached the write side of the lane read
+       queues in one cycle, through the decode of the probe step into the
+       probe valids and the issue unit's choice between probes and stripe
+       reads (-0.12 ns after global placement).
+     - medium
+     - The probe valids are the push flops themselves, and a flop that is
+       set while any probe waits makes the issue unit's choice.
+     - ``scanner*`` for the behaviour, with an assertion that the flag
+       matches the push flops; ``make synth`` was not run on this change

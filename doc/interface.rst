@@ -990,7 +990,14 @@ reads the same page of the lane's next unused spare blocks in the order the
 block would take them, up to two, and uses the first whose unit continues the
 log and passes its body CRC. This finds remaps made just before a power cut
 that firmware had not saved. A spare used for lane 0 gives the stripe's lane
-count, and a spare that is not used does not.
+count, and a spare that is not used does not. The other units of the stripe
+are judged against the unit that is used for lane 0, with its lane count,
+epoch and generation start, also where that differs from lane 0's first read.
+
+A stripe read can be issued before the scanner has room for its pages, up to
+one stripe ahead. The scanner then keeps ``rd_ready`` low before the first
+beat of such a page until room is free, which is when the oldest stripe that
+the scanner holds has been replayed.
 
 .. list-table::
    :header-rows: 1

@@ -427,9 +427,18 @@ Features and cases
    * - a replay write answered with an error after the parser's last write,
        a stale stripe whose lane 0 holds an older lap with fewer lanes, and
        lane 0 taken from a spare with another lane count than its first read
-       (a listed known issue)
      - ``scanner_write_error_late``, ``scanner_stale_fewer_lanes``,
        ``scanner_spare_lane_count``
+   * - lane 0 taken from a spare whose reference differs from its first
+       read: an older lap of one lane, the unit in the second spare, a lane
+       of the same stripe dropped and probed against the spare's lane count,
+       and a generation start of a newer epoch over a four-lane older lap
+     - ``scanner_spare_reference``
+   * - scan reads issued a stripe ahead of the free staging slots while slow
+       host writes keep every slot full, so that lane 0 holds a page for its
+       slot, with a dropped unit whose probes queue behind such reads (the
+       test fails if no page is held)
+     - ``scanner_held_reads``
    * - FIFO, skid buffer and RAM wrappers, also against the PDK's macro
        models
      - ``common_*``
@@ -995,6 +1004,14 @@ responses before the result block and in the trailer check's choice of lane
 in ``make mutants``: ``scanner_write_error_late`` reads
 result word 0 as OK against WRITE_ERROR, and ``scanner_stale_fewer_lanes``
 lists a dropped unit at 60/2 and ends the log at 60/7.
+
+Rows M105 to M107 were placed by hand in the scanner. M105 never judges lanes 1
+to 3 of a stripe again after a spare moves lane 0's reference, and is meant
+for ``scanner_spare_reference``. M106 never
+holds a page read ahead of its slot, so a lane writes into a slot that the
+de-striper is still reading, and is meant for ``scanner_held_reads``. M107
+clears the trailer check's registered probe flag after the first cycle of a
+push, and is meant for ``scanner_spare_alone``.
 
 Row M102 puts the descriptor path back into the fetch DMA's idle flag. Built
 by hand in a copy of the tree, it fails ``top_desc_batch_page``, whose mode

@@ -196,7 +196,7 @@ module rfdr_scan_check
           (tf_q[l].epoch == target_epoch);
       cur_stale[l] = active[l] && t_dec_q[l] && t_pos_q[l] && (tf_q[l].lane_count_m1 == n_m1) &&
           ($signed(tf_q[l].epoch - target_epoch) < 0);
-      if (l != 0) begin
+      if ((l != 0) && (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore})) begin
         active[l] = (l < Lanes) && (2'(l) <= others_n_m1);
         cur_ok[l] = active[l] && t_dec_q[l] && t_pos_q[l] &&
             (tf_q[l].lane_count_m1 == others_n_m1) && (tf_q[l].valid_bytes != '0) &&

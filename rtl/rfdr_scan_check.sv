@@ -314,8 +314,11 @@ module rfdr_scan_check
       case (state_q)
         ChIdle: begin
           if (check_i) begin
-            state_q <= ChWait;
-            own_q   <= '1;
+            state_q      <= ChWait;
+            own_q        <= '1;
+            fin_ok_q     <= '0;
+            fin_stale_q  <= '0;
+            fin_erased_q <= '0;
           end
         end
 

@@ -1169,15 +1169,15 @@ in ``make mutants``: ``scanner_write_error_late`` reads
 result word 0 as OK against WRITE_ERROR, and ``scanner_stale_fewer_lanes``
 lists a dropped unit at 60/2 and ends the log at 60/7.
 
-Rows M105 to M107 were placed by hand in the scanner. M105 never judges lanes 1
+Rows M117 to M119 were placed by hand in the scanner. M117 never judges lanes 1
 to 3 of a stripe again after a spare moves lane 0's reference. Built by hand in
 a copy of the tree, it fails ``scanner_spare_reference``, which ends the log
-at the stripe with the spare in three of its four cases. M106 never holds a
+at the stripe with the spare in three of its four cases. M118 never holds a
 page read ahead of its slot, so a lane writes into a slot that the de-striper
 is still reading, and ``scanner_held_reads`` then replays bytes that differ
-from the model. M107 clears the trailer check's registered probe flag after
+from the model. M119 clears the trailer check's registered probe flag after
 the first cycle of a push, and ``scanner_spare_alone`` fails on the check's
-assertion that the flag matches the push flops. M106 and M107 were run in
+assertion that the flag matches the push flops. M118 and M119 were run in
 ``dv/mutants.py``.
 
 Row M102 puts the descriptor path back into the fetch DMA's idle flag. Built

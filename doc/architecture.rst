@@ -196,7 +196,13 @@ latency at 8 bytes a cycle. The read address is registered at the port, and a
 burst's admission is compared a cycle late, which is safe because
 ``admit_pos`` only moves forward. The free beats of the ring are counted in a
 register, so the address grant waits on no subtraction, and a drained beat's
-flag is cleared a cycle after the drain. The idle flag that feeds
+flag is cleared a cycle after the drain. The lowest free ID and whether any is
+left are registered from the next cycle's busy flags, with both outcomes of a
+grant encoded ahead of it, and the valid flag of the beat at the drain pointer
+is registered in the same way from the flags of the two possible next heads
+and the beat written in the cycle. Neither register adds a cycle, so the grant
+and the drain decide in the same cycles as before while the busy flags and the
+256-way flag select stay off their paths. The idle flag that feeds
 STATUS.QUIESCED covers payload reads alone, from the command to the last beat
 in the output buffer. A payload address or beat in a skid buffer keeps its ID
 busy, so the flag needs neither buffer's valid.
@@ -384,6 +390,14 @@ every lane of the pass has room. Whether a group needs the second line and
 whether it ends the first one depend on its starting word and the lane count.
 Both are registered with the group's position, from masks that are set when
 the pass starts, and the last group is flagged a cycle ahead in the same way.
+The group's pad bytes are also registered with its position, compared with the
+count of bytes left when the previous group is taken, so the group's bytes
+reach the lane FIFOs through the word select, the pad select and the lane
+select alone. The lane FIFOs write their free slot in every cycle with room,
+and the window lines are loaded whether or not a withdraw arrives in the cycle,
+because a withdraw clears both window flags. The group taken thus drives only
+the FIFO pointers and the pass counters, and the withdraw reaches no wide
+enable. None of this adds a cycle to a pass.
 
 Barriers
 --------

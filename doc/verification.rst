@@ -655,7 +655,10 @@ address, that its reorder ring entry is neither written nor cleared before
 it is drained, that the write burst of a tracked issue number has exactly
 AWLEN + 1 beats with WLAST on the last, and that a client's response for a
 tracked command follows the write responses of every burst of that command
-and the ones before it. The harnesses reset the slave with the unit and cut
+and the ones before it. The fetch harness also asserts that the registered
+lowest free ID, the flag that one is left and the valid flag of the drain
+head equal what the busy and beat flags give in every cycle, as the unit's own
+concurrent assertions do in simulation. The harnesses reset the slave with the unit and cut
 the 1,024-cycle quiet counter to a free value that stays high from reset
 until it first falls, because no search reaches past the quiet time. The
 fetch harness is built with two IDs, with the full 256-beat ring, and reads

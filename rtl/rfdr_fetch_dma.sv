@@ -105,9 +105,16 @@ module rfdr_fetch_dma
 
   // ids in flight
   logic         [             Ids-1:0] id_busy_q;
+  logic         [             Ids-1:0] id_released;
+  logic         [             Ids-1:0] id_kept;
+  logic         [             Ids-1:0] id_taken;
   logic         [         IdWidth-1:0] free_id;
+  logic         [         IdWidth-1:0] free_id_q;
+  logic         [         IdWidth-1:0] free_kept;
+  logic         [         IdWidth-1:0] free_taken;
   logic                                id_available;
-  logic         [    RobAddrWidth-1:0] id_base_q          [Ids];
+  logic                                id_available_q;
+  logic         [    RobAddrWidth-1:0] id_write_addr_q    [Ids];
   logic         [       BeatWidth-1:0] id_recv_q          [Ids];
   logic         [       BeatWidth-1:0] id_beats_m1_q      [Ids];
   logic         [             Ids-1:0] id_rec_last_q;
@@ -117,9 +124,10 @@ module rfdr_fetch_dma
   logic         [      RobAddrWidth:0] drain_ptr_q;
   logic         [      RobAddrWidth:0] rob_used;
   logic         [      RobAddrWidth:0] rob_free_q;
-  logic         [      RobAddrWidth:0] rob_spend;
-  logic         [      RobAddrWidth:0] rob_free_kept;
+  logic         [      RobAddrWidth:0] cand_size;
+  logic         [      RobAddrWidth:0] rob_free_spent;
   logic         [      RobAddrWidth:0] rob_free_drained;
+  logic         [      RobAddrWidth:0] rob_free_both;
   logic         [        RobBeats-1:0] beat_valid_q;
   logic         [        RobBeats-1:0] beat_err_q;
   logic         [        RobBeats-1:0] beat_last_q;
@@ -141,6 +149,9 @@ module rfdr_fetch_dma
 
   // drain
   logic                                drain_read;
+  logic                                head_valid_q;
+  logic                                head_valid_d;
+  logic         [    RobAddrWidth-1:0] drain_next_addr;
   logic                                drain_clear_q;
   logic         [    RobAddrWidth-1:0] drain_clear_addr_q;
   logic         [    RobAddrWidth-1:0] drain_addr;
@@ -308,30 +319,55 @@ module rfdr_fetch_dma
     end
   end
 
-  // free beats of the reorder ring, kept as a register so the grant waits on no subtraction
-  assign rob_spend = grant_pay ? (RobAddrWidth + 1)'(cand_q.beats_m1) + 1'b1 : '0;
-  assign rob_free_kept = rob_free_q - rob_spend;
-  assign rob_free_drained = rob_free_q + 1'b1 - rob_spend;
+  // Free beats of the reorder ring, kept as a register. The four outcomes are summed from flops
+  // ahead of the grant and the drain, which only pick one.
+  assign cand_size = (RobAddrWidth + 1)'(cand_q.beats_m1) + 1'b1;
+  assign rob_free_spent = rob_free_q - cand_size;
+  assign rob_free_drained = rob_free_q + 1'b1;
+  assign rob_free_both = rob_free_drained - cand_size;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rob_free_q <= (RobAddrWidth + 1)'(RobBeats);
-    end else begin
-      rob_free_q <= drain_read ? rob_free_drained : rob_free_kept;
+    end else if (grant_pay) begin
+      rob_free_q <= drain_read ? rob_free_both : rob_free_spent;
+    end else if (drain_read) begin
+      rob_free_q <= rob_free_drained;
     end
   end
 
-  // lowest free id
-  always_comb begin
-    free_id = '0;
+  function automatic logic [IdWidth-1:0] lowest_free(input logic [Ids-1:0] busy);
+    lowest_free = '0;
     for (int id = Ids - 1; id >= 0; id--) begin
-      if (!id_busy_q[id]) begin
-        free_id = IdWidth'(id);
+      if (!busy[id]) begin
+        lowest_free = IdWidth'(id);
       end
     end
+  endfunction
+
+  // The lowest free id and whether one is left are registered for the next cycle, so the grant
+  // does not wait on the busy flags. Both outcomes of a grant are encoded ahead of it.
+  assign id_released = (rob_write && resp.last) ? Ids'(1) << rob_id : '0;
+  assign id_kept = id_busy_q & ~id_released;
+  assign id_taken = id_kept | (Ids'(1) << free_id_q);
+  assign free_kept = lowest_free(id_kept);
+  assign free_taken = lowest_free(id_taken);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_id_q      <= '0;
+      id_available_q <= 1'b1;
+    end else if (grant_pay) begin
+      free_id_q      <= free_taken;
+      id_available_q <= !(&id_taken);
+    end else begin
+      free_id_q      <= free_kept;
+      id_available_q <= !(&id_kept);
+    end
   end
 
-  assign id_available = !(&id_busy_q);
+  assign free_id = free_id_q;
+  assign id_available = id_available_q;
 
   // descriptor read request
   assign desc_rd_ready_o = running_q && !desc_req_valid_q && (desc_pending_q != DescPendingMax);
@@ -436,9 +472,10 @@ module rfdr_fetch_dma
   assign stray_o    = stray_q;
   assign stray_id_o = stray_id_q;
 
-  // reorder ring write at the id's base plus the beats it has received
+  // reorder ring write at the id's base plus the beats it has received, kept as a sum per id so
+  // the returned id selects the address with no adder behind it
   assign rob_write = resp_valid && resp_pay;
-  assign rob_write_addr = id_base_q[rob_id] + RobAddrWidth'(id_recv_q[rob_id]);
+  assign rob_write_addr = id_write_addr_q[rob_id];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -446,25 +483,26 @@ module rfdr_fetch_dma
       id_rec_last_q <= '0;
       alloc_ptr_q   <= '0;
       for (int unsigned id = 0; id < Ids; id++) begin
-        id_base_q[id]     <= '0;
-        id_recv_q[id]     <= '0;
-        id_beats_m1_q[id] <= '0;
+        id_write_addr_q[id] <= '0;
+        id_recv_q[id]       <= '0;
+        id_beats_m1_q[id]   <= '0;
       end
     end else begin
       if (rob_write) begin
-        id_recv_q[rob_id] <= id_recv_q[rob_id] + 1'b1;
+        id_recv_q[rob_id]       <= id_recv_q[rob_id] + 1'b1;
+        id_write_addr_q[rob_id] <= id_write_addr_q[rob_id] + 1'b1;
         if (resp.last) begin
           id_busy_q[rob_id] <= 1'b0;
         end
       end
 
       if (grant_pay) begin
-        alloc_ptr_q            <= alloc_ptr_q + (RobAddrWidth + 1)'(cand_q.beats_m1) + 1'b1;
-        id_busy_q[free_id]     <= 1'b1;
-        id_base_q[free_id]     <= alloc_ptr_q[RobAddrWidth-1:0];
-        id_recv_q[free_id]     <= '0;
-        id_beats_m1_q[free_id] <= cand_q.beats_m1;
-        id_rec_last_q[free_id] <= cand_q.rec_last;
+        alloc_ptr_q              <= alloc_ptr_q + (RobAddrWidth + 1)'(cand_q.beats_m1) + 1'b1;
+        id_busy_q[free_id]       <= 1'b1;
+        id_write_addr_q[free_id] <= alloc_ptr_q[RobAddrWidth-1:0];
+        id_recv_q[free_id]       <= '0;
+        id_beats_m1_q[free_id]   <= cand_q.beats_m1;
+        id_rec_last_q[free_id]   <= cand_q.rec_last;
       end
     end
   end
@@ -504,7 +542,29 @@ module rfdr_fetch_dma
   assign drain_addr = drain_ptr_q[RobAddrWidth-1:0];
   assign pay_committed = pay_count + PayCountWidth'(pipe_valid_q[0]) +
       PayCountWidth'(pipe_valid_q[1]);
-  assign drain_read = beat_valid_q[drain_addr] && (pay_committed < PayCountWidth'(PayDepth));
+  assign drain_read = head_valid_q && (pay_committed < PayCountWidth'(PayDepth));
+
+  // The flag of the beat at the drain pointer is registered, so the read does not wait on the
+  // 256-way select. Both candidate heads are looked up ahead of the drain, with this cycle's write.
+  // The delayed clear never hits either head, as it is the beat drained before the current one.
+  assign drain_next_addr = drain_addr + 1'b1;
+
+  always_comb begin
+    if (drain_read) begin
+      head_valid_d = beat_valid_q[drain_next_addr] ||
+          (rob_write && rob_write_addr == drain_next_addr);
+    end else begin
+      head_valid_d = head_valid_q || (rob_write && rob_write_addr == drain_addr);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else begin
+      head_valid_q <= head_valid_d;
+    end
+  end
 
   for (genvar half = 0; half < 2; half++) begin : g_rob_ram
     rfdr_ram_2p u_ram (
@@ -626,6 +686,8 @@ module rfdr_fetch_dma
 
   // id ownership
   assert property (grant_pay |-> !id_busy_q[free_id]);
+  assert property (free_id_q == lowest_free(id_busy_q));
+  assert property (id_available_q == !(&id_busy_q));
   assert property (rob_write |-> id_recv_q[rob_id] <= id_beats_m1_q[rob_id]);
   assert property (rob_write |-> resp.last == (id_recv_q[rob_id] == id_beats_m1_q[rob_id]));
 
@@ -637,6 +699,7 @@ module rfdr_fetch_dma
   assert property (rob_write |-> (rob_write_addr - drain_addr) < rob_used[RobAddrWidth-1:0] ||
                    rob_used == (RobAddrWidth + 1)'(RobBeats));
   assert property (drain_read |-> rob_used != '0);
+  assert property (head_valid_q == beat_valid_q[drain_addr]);
   assert property (cand_valid_q |-> cand_fits_q == ((RobAddrWidth + 1)'(cand_q.beats_m1) < rob_free_q));
   assert property (pipe_valid_q[1] |-> pay_push_ready);
   assert property (!resp_valid || !resp_stray || resp_ready);

@@ -95,6 +95,7 @@ module rfdr_stripe_deal
   logic                                           need_b_q;
   logic                                           shift_q;
   logic                                           last_group_q;
+  logic                                           group_ready;
   logic                                           extract;
   logic  [      MaxLanes-1:0]                     lane_ready;
   logic  [      MaxLanes-1:0][LaneCountWidth-1:0] lane_count;
@@ -111,6 +112,9 @@ module rfdr_stripe_deal
   logic  [   2*LineWords-1:0][              31:0] window_words;
   logic  [      MaxLanes-1:0][              31:0] group_words;
   logic  [    GroupBytes-1:0][               7:0] group_bytes;
+  logic  [    GroupBytes-1:0]                     pad_mask_q;
+  logic  [    GroupBytes-1:0]                     pad_mask_start;
+  logic  [    GroupBytes-1:0]                     pad_mask_next;
   logic  [      MaxLanes-1:0][              31:0] lane_beat;
   logic  [               4:0]                     group_size;
 
@@ -177,10 +181,12 @@ module rfdr_stripe_deal
 
   assign stg_valid_o = stg_valid_q;
 
-  // read data comes back without backpressure, the owed count keeps room for it
+  // Read data comes back without backpressure, the owed count keeps room for it. The queue writes
+  // ahead, so the read valid and the withdraw drive only its pointers and count.
   rfdr_fifo #(
-      .data_t(line_t),
-      .Depth (LineDepth)
+      .data_t    (line_t),
+      .Depth     (LineDepth),
+      .WriteAhead(1'b1)
   ) u_line_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -208,8 +214,18 @@ module rfdr_stripe_deal
   assign need_mask_start = reach_mask(lanes_i, 4'(LineWords + 1));
   assign shift_mask_start = reach_mask(lanes_i, 4'(LineWords));
 
-  assign extract = active_q && !withdraw_i && a_valid_q && (!need_b_q || b_valid_q) &&
+  assign group_ready = active_q && a_valid_q && (!need_b_q || b_valid_q) &&
       ((lane_ready | ~mask_q) == '1);
+  assign extract = group_ready && !withdraw_i;
+
+  // Pad bytes of each group are found a group ahead, from the pass size or from the count left
+  // before this extract, so the extract reads them from a register.
+  always_comb begin
+    for (int unsigned b = 0; b < GroupBytes; b++) begin
+      pad_mask_start[b] = valid_bytes_i <= 16'(b);
+      pad_mask_next[b]  = 17'(remain_q) <= 17'(group_size) + 17'(b);
+    end
+  end
 
   // gather one group of 4N stream bytes, pad bytes past the valid count
   assign window_words = {win_b_q, win_a_q};
@@ -221,7 +237,7 @@ module rfdr_stripe_deal
         group_words[k] |= {32{word_hot_q[w]}} & window_words[w+k];
       end
       for (int unsigned b = 0; b < 4; b++) begin
-        group_bytes[4*k+b] = (remain_q > 16'(4 * k + b)) ? group_words[k][8*b+:8] : PadByte;
+        group_bytes[4*k+b] = pad_mask_q[4*k+b] ? PadByte : group_words[k][8*b+:8];
       end
     end
   end
@@ -261,6 +277,7 @@ module rfdr_stripe_deal
       lanes_q       <= 3'd1;
       groups_left_q <= '0;
       remain_q      <= '0;
+      pad_mask_q    <= '0;
       a_valid_q     <= 1'b0;
       b_valid_q     <= 1'b0;
       word_hot_q    <= LineWords'(1);
@@ -283,6 +300,7 @@ module rfdr_stripe_deal
         active_q      <= groups_i != '0;
         groups_left_q <= groups_i;
         remain_q      <= valid_bytes_i;
+        pad_mask_q    <= pad_mask_start;
         word_hot_q    <= LineWords'(1);
         need_b_q      <= need_mask_start[0];
         shift_q       <= shift_mask_start[0];
@@ -290,6 +308,7 @@ module rfdr_stripe_deal
       end else if (extract) begin
         groups_left_q <= groups_left_q - 1'b1;
         remain_q      <= (remain_q > 16'(group_size)) ? remain_q - 16'(group_size) : '0;
+        pad_mask_q    <= pad_mask_next;
         word_hot_q    <= word_hot_next;
         need_b_q      <= (word_hot_next & need_mask_q) != '0;
         shift_q       <= (word_hot_next & shift_mask_q) != '0;
@@ -333,13 +352,15 @@ module rfdr_stripe_deal
     end
   end
 
+  // The window words are loaded without regard to the withdraw, which clears both window flags in
+  // the same cycle, so the wide enables do not wait on that port.
   always_ff @(posedge clk_i) begin
-    if (extract && shift_q) begin
+    if (group_ready && shift_q) begin
       win_a_q <= b_valid_q ? win_b_q : fill_data;
       if (b_valid_q) begin
         win_b_q <= fill_data;
       end
-    end else if (fill_take) begin
+    end else if (fill_valid && !b_valid_q) begin
       if (a_valid_q) begin
         win_b_q <= fill_data;
       end else begin
@@ -352,10 +373,12 @@ module rfdr_stripe_deal
   // lanes take a line every two cycles, as fast as staging is read, so a group missed for want of
   // a line is never made up and the prefill is the only margin. Three lanes ran a queue dry with
   // a prefill of two when staging was withheld, so they wait for the four-lane prefill as well.
+  // The queues write ahead, to keep the extract off the enables of their storage.
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane
     rfdr_fifo #(
-        .data_t(beat_t),
-        .Depth (LaneDepth)
+        .data_t    (beat_t),
+        .Depth     (LaneDepth),
+        .WriteAhead(1'b1)
     ) u_lane_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -460,6 +483,9 @@ module rfdr_stripe_deal
   assert property (start_i |-> (mask_i & ~((MaxLanes)'((1 << lanes_i) - 1))) == '0);
   assert property (extract |-> (lane_ready | ~mask_q) == '1);
   assert property ($onehot(word_hot_q));
+  for (genvar b = 0; b < GroupBytes; b++) begin : g_pad_checks
+    assert property (active_q |-> pad_mask_q[b] == (remain_q <= 16'(b)));
+  end
   assert property (active_q |-> groups_left_q != '0 && last_group_q == (groups_left_q == 10'd1));
   assert property (active_q |-> need_mask_q == reach_mask(lanes_q, 4'(LineWords + 1)));
   assert property (active_q |-> shift_mask_q == reach_mask(lanes_q, 4'(LineWords)));

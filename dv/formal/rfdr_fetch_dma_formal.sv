@@ -272,6 +272,15 @@ module rfdr_fetch_dma_formal
   end
 
   // properties
+  logic [2:0] lowest_free;
+
+  always_comb begin
+    lowest_free = '0;
+    for (int id = Ids - 1; id >= 0; id--) begin
+      if (!dut.id_busy_q[id]) lowest_free = 3'(id);
+    end
+  end
+
   rfdr_axi_burst_check u_ar_check (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -304,6 +313,11 @@ module rfdr_fetch_dma_formal
       // the watched beat reaches the framer once, as the beat of its place in the stream
       if (pay_take && watch_q && delivered_q == watch_index_q) assert (pay == watch_beat);
       if (pay_valid) assert (delivered_q != commanded_q);
+
+      // the registered id choice and drain head follow the flags they stand for
+      assert (dut.free_id_q == lowest_free);
+      assert (dut.id_available_q == !(&dut.id_busy_q));
+      assert (dut.head_valid_q == dut.beat_valid_q[dut.drain_addr]);
 
       // the watched beat's ring entry is neither written nor cleared again before its drain
       if (watch_q && watch_written_q && !watch_drained_q) begin

@@ -486,6 +486,9 @@ module rfdr_stripe_deal_formal
         end else begin
           assert (dut.remain_q == '0);
         end
+        for (int unsigned b = 0; b < MaxLanes * 4; b++) begin
+          assert (dut.pad_mask_q[b] == (dut.remain_q <= 16'(b)));
+        end
       end else begin
         // the reads a withdraw leaves owed are counted off as they return
         if (dut.drain_q) begin

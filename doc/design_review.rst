@@ -269,8 +269,8 @@ later in reviews of the RTL follow them.
        flag, which is a cycle late, so an erase step released in the
        cycle before the decision can start in the cycle of the command.
      - low
-     - The sequencer takes a quiesced flag formed from the idle flags of the
-       decision's own cycle.
+     - The sequencer takes the register file's quiet window together with a
+       quiesced flag formed from the idle flags of the decision's own cycle.
      - no test builds the race. The top-level tests listed in the
        verification plan for mode commands run with the change
    * - The barrier tracker proof leaves the media fault free and counts a

@@ -67,6 +67,11 @@ class rfdr_ref_checker extends rfdr_checker;
   // the image is walked again from the generation's own start.
   int resumed_generation = -1;
 
+  // Set by a test that resumes behind such a fault inside a generation that a mode command opened
+  // without a HEAD write, whose first stripe the checker cannot place. The stored image is then
+  // not walked at all, and the scans are checked as read.
+  bit media_unchecked;
+
   // bad-block table as firmware loaded it after the last reset
   int unsigned bbt_lane[$];
   int unsigned bbt_logical[$];
@@ -439,7 +444,7 @@ class rfdr_ref_checker extends rfdr_checker;
     end
 
     // the log as stored must be what the descriptors made
-    check_media(block, page, epoch, report);
+    if (!media_unchecked) check_media(block, page, epoch, report);
 
     // the scan as the block reads the lanes
     scanner = make_scanner(seen);
@@ -658,7 +663,7 @@ class rfdr_ref_checker extends rfdr_checker;
       waited++;
     end
     if ($test$plusargs("ref_dump")) dump_media();
-    if (walk_known) check_media(walk_block, walk_page, walk_epoch, report);
+    if (walk_known && !media_unchecked) check_media(walk_block, walk_page, walk_epoch, report);
     if (rfdr_ref_crc::mismatches != 0) report.fail({"crc: ", rfdr_ref_crc::first_mismatch});
     flush(report);
     rfdr_log::info($sformatf(

@@ -294,7 +294,9 @@ later in reviews of the RTL follow them.
        writes also need the flags idle in the setup phase itself.
      - ``regs_map*`` (each distance after a CKPT_BLOCK, SQ_TAIL or CTRL
        write, one busy cycle of each flag around the write), the top-level
-       assertion that such a write lands with every unit idle
+       assertion that such a write lands with every unit idle,
+       ``top_head_erase_release`` (HEAD writes 2 to 12 cycles after a
+       CKPT_BLOCK write that releases an erase that fails)
    * - A completion loaded before a move of the completion ring is written
        to the old ring at its old slot and phase, which with an unchanged
        base and a larger size lies in the new ring.
@@ -304,7 +306,8 @@ later in reviews of the RTL follow them.
        report a completion from its offer to its last beat and a descriptor
        from its read request to its hand-over.
      - ``regs_ring_move*``, ``rings_traffic*`` (idle flags against the
-       stand-ins), ``make formal`` (rings, rule tasks)
+       stand-ins), ``make formal`` (rings, rule tasks),
+       ``top_cq_move_sweep``
    * - A firmware write to a bad-block table entry that an allocation or a
        conversion changes in the same few cycles replaces the block's entry,
        so the remap is lost.
@@ -315,7 +318,7 @@ later in reviews of the RTL follow them.
      - ``regs_map*`` (write refused with the space manager busy in any of
        the 8 cycles before it, accepted once idle); in media fault the write
        is accepted without that check (``space_mgr:bbt_write_in_fault``, a
-       listed known issue)
+       listed known issue), ``top_bbt_write_sweep``
    * - After a global placement of the whole block, ``sg13g2_buf_1`` cells
        that ABC put behind registers drive 10 loads against the cell
        library's fanout limit of 8, and ``repair_design`` leaves them.
@@ -336,7 +339,8 @@ later in reviews of the RTL follow them.
        full and the last accepted NEXT_LSN write, in or out of a fault. A
        record dropped at the fault changes nothing.
      - ``stripe_writer_lsn_after_scan``, ``stripe_writer_lsn_in_fault``,
-       ``stripe_writer_lsn_around_fault``
+       ``stripe_writer_lsn_around_fault``, ``top_gen_fault_lsn_before``,
+       ``top_gen_fault_lsn_after``, ``top_gen_fault_lsn_after_corrupt``
    * - A NEXT_LSN write accepted on a quiesced log two or three cycles before
        a media fault, with an append sequenced and dropped in between, left
        the generation start naming the written value minus one, where the
@@ -360,7 +364,8 @@ later in reviews of the RTL follow them.
        spare moves lane 0's lane count, epoch or generation start, every
        lane already judged is read again from its own page where a probe
        overwrote it, and the next pass judges it against the spare.
-     - ``scanner_spare_lane_count``, ``scanner_spare_reference``
+     - ``scanner_spare_lane_count``, ``scanner_spare_reference``,
+       ``top_spare_lane_count_l1``, ``_l2`` and ``_l4``
    * - A clean four-lane 2 MiB log scans at 701.2 MB/s against 720, because
        each stripe read waits for a free staging slot before its array time
        starts, and the probes at the end of the log are read one after the

@@ -62,6 +62,7 @@ module rfdr_scan_check
   state_e                     state_q;
 
   // trailer reads and decode
+  block_t      [MaxLanes-1:0] own_block;
   logic                       line_valid_q;
   logic        [       255:0] line_q;
   logic        [         1:0] rd_lane_q;
@@ -217,6 +218,17 @@ module rfdr_scan_check
     ref_moved_q <= ref_moved;
   end
 
+  // own unit of each lane, in the spare that a saved remap names
+  always_comb begin
+    for (int l = 0; l < MaxLanes; l++) begin
+      case (slot_phys_i[l])
+        2'd1: own_block[l] = spare_next_i[l][0];
+        2'd2: own_block[l] = spare_next_i[l][1];
+        default: own_block[l] = slot_block_i;
+      endcase
+    end
+  end
+
   // lane 0 takes a spare that moves its reference, or is left with another probe to read
   assign rejudge = (probe_q[0] inside {PrSpare0, PrSpare1}) && cur_good_q[0] && ref_moved_q;
   assign lane0_more = (probe_q[0] inside {PrSpare0, PrSpare1}) && !cur_good_q[0] &&
@@ -362,11 +374,7 @@ module rfdr_scan_check
                     push_q[l]                  <= 1'b1;
                     pushing_q                  <= 1'b1;
                     push_cmd_q[l].cmd.physical <= (slot_phys_i[l] != 2'd0);
-                    case (slot_phys_i[l])
-                      2'd1: push_cmd_q[l].cmd.block <= spare_next_i[l][0];
-                      2'd2: push_cmd_q[l].cmd.block <= spare_next_i[l][1];
-                      default: push_cmd_q[l].cmd.block <= slot_block_i;
-                    endcase
+                    push_cmd_q[l].cmd.block    <= own_block[l];
                   end
                 end
               end else if ((l != 0) && (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore}) &&
@@ -420,11 +428,7 @@ module rfdr_scan_check
                   pushing_q                  <= 1'b1;
                   own_q[l]                   <= 1'b1;
                   push_cmd_q[l].cmd.physical <= (slot_phys_i[l] != 2'd0);
-                  case (slot_phys_i[l])
-                    2'd1: push_cmd_q[l].cmd.block <= spare_next_i[l][0];
-                    2'd2: push_cmd_q[l].cmd.block <= spare_next_i[l][1];
-                    default: push_cmd_q[l].cmd.block <= slot_block_i;
-                  endcase
+                  push_cmd_q[l].cmd.block    <= own_block[l];
                 end
               end else if (active[l] && (probe_q[l] == PrRestore)) begin
                 fin_ok_q[l]     <= 1'b1;

@@ -92,6 +92,8 @@ class rfdr_test_power_cut_lanes extends rfdr_ref_test;
     // LSNs that cross 2^32 during the traffic
     first_lsn = 32'h0;
     if ($value$plusargs("start_lsn=%h", first_lsn)) begin
+      // the CTRL write of the set-up holds the log busy for a few cycles
+      fw.wait_quiesced();
       apb.write(RegNextLsn, first_lsn);
       apb.check(RegNextLsn, first_lsn, 32'hFFFF_FFFF, "NEXT_LSN");
       sb.resume(first_lsn);

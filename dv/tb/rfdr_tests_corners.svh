@@ -46,6 +46,8 @@ class rfdr_test_log_full extends rfdr_fault_test;
     // the checkpoint is moved two blocks ahead of the log while the head register points there,
     // and the head is then set back to block 0, so that the log fills up after two blocks
     // instead of a whole lap of the ring.
+    // the CTRL write of the set-up holds the log busy for a few cycles
+    fw.wait_quiesced();
     apb.write(RegNextLsn, StartLsn);
     sb.resume(StartLsn);
     apb.write(RegHead, {16'd0, CkptBlock});

@@ -68,6 +68,8 @@ class rfdr_test_spare_lane_count extends rfdr_fault_test;
     fw.init();
 
     // older lap
+    // the CTRL write of the set-up holds the log busy for a few cycles
+    fw.wait_quiesced();
     apb.write(RegHead, {16'd0, Block});
     model.set_head(Block, 0);
     start_log(old_lanes, 256, 0, old_epoch);
@@ -147,10 +149,14 @@ class rfdr_test_head_erase_release extends rfdr_fault_test;
   task fill(output lsn_t first_lsn);
     logic [31:0] status;
     rfdr_cmd cmd;
+    // the CTRL write of the set-up holds the log busy for a few cycles
+    fw.wait_quiesced();
     apb.write(RegHead, {16'd0, CkptBlock});
     apb.write(RegCkptLsn, 32'd0);
     apb.write(RegCkptEpoch, {16'd0, Epoch});
     apb.write(RegCkptBlock, {16'd0, CkptBlock});
+    // a CKPT_BLOCK write holds the log busy for a few cycles
+    fw.wait_quiesced();
     apb.write(RegHead, 32'h0);
     model.set_head(0, 0);
     model.set_checkpoint(CkptBlock, Epoch);

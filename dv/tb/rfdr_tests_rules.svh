@@ -364,6 +364,8 @@ class rfdr_test_mode_ckpt_jump extends rfdr_fault_test;
     fw.init();
 
     // checkpoint at block 8 through a head moved there, then the head set back to 2/5
+    // the CTRL write of the set-up holds the log busy for a few cycles
+    fw.wait_quiesced();
     apb.write(RegHead, {16'd0, CkptBlock});
     checkpoint(CkptBlock, 1'b0, "at the head");
     apb.write(RegHead, {8'd0, HeadPage, HeadBlock});

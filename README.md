@@ -288,14 +288,22 @@ failing.
   stripe (up to 3,967 cycles), a record larger than the room left behind a
   partly filled stripe (up to 3,631), and a record larger than a stripe (up
   to 3,939).
-- The scanner unit test's scan-rate check fails at 701.2 MB/s of log. Its
-  lane model has the read timing of the specification, a page every 1,966
-  cycles per lane, and each lane reads nine pages past the log's 128 stripes
-  at its erased end, so the reads alone allow at most 747 MB/s of log. The
-  check counts only the log's bytes and times from the scan command. The
-  check runs as its own tests (`scanner_scan_rate*`), and the other scanner
-  unit tests skip it. `top_perf_scan`, which counts every page read and times
-  from the first read, reads at 743.8 MB/s or more.
+- The scan rate as firmware sees it misses the target: 698.1 MB/s of log
+  from the scan descriptor to its completion (`top_perf_scan_user*`) and
+  706.7 MB/s in the scanner unit test (`scanner_scan_rate*`), against 720.
+  Stripe reads now go out one stripe ahead of the free staging slots, but the
+  nine reads at the log's erased end (the erased stripe, the next stripe,
+  page 0 of the next segment and their spare probes) are still read one
+  after another, each waiting for the check of the page before it.
+- The four-lane throughput of seed 104 fell from 627.5 MB/s to 619.0 MB/s
+  with the merged register, mode and scanner changes. It is above the 600
+  MB/s target but below the 625.0 MB/s that the tree gave before them, and
+  the cause has not been traced.
+- `top_cq_move_sweep` fails. A CQ_SIZE write set up one cycle before a
+  completion's write response is accepted, because the rings count a
+  completion as written at its last data beat, while the test holds it owed
+  until the write response. The specification does not say which ends the
+  completion's flight.
 - The fetch and replay DMA proofs are bounded (9 and 11 cycles after reset).
   k-induction with the relations it needs (stream counters against the ring
   pointers, every ring flag against the beat its slot holds, the bursts
@@ -303,13 +311,6 @@ failing.
   unbounded result is claimed. The fetch proof runs with two IDs, and its
   reorder-ring rule is far from a ring wrap at that depth. The unit
   testbenches check the same rules on every beat, burst and response.
-- The scanner takes the lane count of a stripe from lane 0's first read, and
-  checks lanes 1 to 3 against it in the same pass. When lane 0's first read
-  is an older lap with fewer lanes and its unit is found in a spare (an
-  unsaved remap), the other lanes are never checked again against the
-  spare's lane count, so the log ends there with a gap
-  (`scanner_spare_lane_count`). A fix makes the other lanes wait for lane 0's
-  probes, which adds probe rounds at every log end, and has not been made.
 - The architecture's erase-time limit t_e <= F (2k - 1) / k^2 holds only for
   the first segment after an idle log. Under a sustained load each lane
   erases the k blocks of the next segment one after another while k blocks

@@ -27,6 +27,7 @@ module rfdr_top
   ring_sts_t ring_sts;
   mode_t mode;
   logic quiesced;
+  logic units_idle;
   logic quiesced_now;
   logic command_quiesced;
   logic media_fault;
@@ -606,8 +607,9 @@ module rfdr_top
 
   // Mode and scan commands need the register file's quiet window and also the idle flags of their
   // own cycle, because the window is a cycle late and something may start between the two.
-  assign quiesced_now = media_fault || (seq_idle && fetch_idle && framer_idle && writer_idle
-      && barrier_idle && space_idle && scan_idle && replay_idle && (&lane_idle));
+  assign units_idle = seq_idle && fetch_idle && framer_idle && writer_idle && barrier_idle
+      && space_idle && scan_idle && replay_idle && (&lane_idle);
+  assign quiesced_now = media_fault || units_idle;
   assign command_quiesced = quiesced && quiesced_now;
 
   rfdr_space_mgr #(
@@ -786,14 +788,9 @@ module rfdr_top
   assert property (quiesced && !$past(media_fault) |-> !payload_open);
 
   // a quiesced-only write lands on a log where nothing has started since it was judged
-  logic units_idle;
-
-  assign units_idle = seq_idle && fetch_idle && framer_idle && writer_idle && barrier_idle
-      && space_idle && scan_idle && replay_idle && (&lane_idle) && cpl_idle;
-
   assert property ((lsn_wr || head_wr || bbt_wr) && !media_fault && !$past(
       media_fault
-  ) |-> units_idle && desc_idle);
+  ) |-> units_idle && cpl_idle && desc_idle);
   assert property (mode_set && !media_fault && !$past(
       media_fault, 2
   ) |-> fetch_idle && framer_idle && writer_idle && barrier_idle && space_idle && scan_idle &&

@@ -417,6 +417,14 @@ the 3 cycles before it. The rest of the log need not be quiesced, and media
 fault makes no exception. Otherwise the write completes with ``pslverr`` and
 changes nothing.
 
+A completion is held in the block until the write response of its entry has
+been taken, because the entry is not in host memory before then and a write
+error in the response is reported against the entry's address in the ring it
+was written to. The block takes a response 2 cycles after its handshake on the
+B channel, so a write to any of the four ring registers is refused when its
+setup phase comes 10 cycles or fewer after the response handshake of a
+completion entry.
+
 A write is judged in its setup phase, and nothing that can start work lands
 between that cycle and the write. For example, a HEAD write whose setup phase
 comes 2 or 3 cycles after the setup phase of a CKPT_BLOCK write always

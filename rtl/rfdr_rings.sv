@@ -63,6 +63,8 @@ module rfdr_rings
   localparam int unsigned CplCountWidth = $clog2(CplDepth + 1);
   localparam int unsigned WriteDepth = 2;
   localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);
+  localparam int unsigned AnswerDepth = 16;
+  localparam int unsigned AnswerWidth = $clog2(AnswerDepth + 1);
   localparam int unsigned CplWidth = $bits(cpl_t);
 
   typedef logic [IndexWidth-1:0] index_t;
@@ -178,6 +180,9 @@ module rfdr_rings
   logic         [WriteCountWidth-1:0] write_count;
   logic                               beat_sel_q;
   logic                               beat_out_fire;
+  logic                               entry_sent;
+  logic                               answer_room;
+  logic         [    AnswerWidth-1:0] unanswered_q;
   logic                               cpl_written_q;
 
   // A new base or size restarts the ring pointers. The masks and doorbells are registered, and
@@ -458,7 +463,7 @@ module rfdr_rings
   // completion ring slot, one per entry, phase flips on each lap
   assign room = cq_tail_next_q != cq_head_q;
   assign cmd_fire = cmd_valid_q && cq_cmd_ready_i;
-  assign load = queue_valid && room && !cq_reconfig && (!cmd_valid_q || cmd_fire)
+  assign load = queue_valid && room && answer_room && !cq_reconfig && (!cmd_valid_q || cmd_fire)
       && (32'(write_count) + 32'(cmd_valid_q) < WriteDepth);
   assign queue_pop = load;
 
@@ -524,14 +529,26 @@ module rfdr_rings
   );
 
   assign beat_out_fire = write_valid && cq_beat_ready_i;
+  assign entry_sent = beat_out_fire && beat_sel_q;
+
+  // An entry stays in flight after its last beat until the write port answers it, because the
+  // entry is not in host memory before then. A load needs room for two more answers, as the
+  // command and data registers can hold one entry between them when it is taken.
+  assign answer_room = unanswered_q < AnswerWidth'(AnswerDepth - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_sel_q    <= 1'b0;
+      unanswered_q  <= '0;
       cpl_written_q <= 1'b0;
     end else begin
       if (beat_out_fire) begin
         beat_sel_q <= !beat_sel_q;
+      end
+      if (entry_sent && !cq_rsp_valid_i) begin
+        unanswered_q <= unanswered_q + 1'b1;
+      end else if (cq_rsp_valid_i && !entry_sent) begin
+        unanswered_q <= unanswered_q - 1'b1;
       end
       cpl_written_q <= cq_rsp_valid_i;
     end
@@ -563,10 +580,11 @@ module rfdr_rings
       };
   assign cpl_written_o = cpl_written_q;
 
-  // nothing read or held for the submission ring, and no completion offered, queued or on its
-  // way to the write port
+  // nothing read or held for the submission ring, and no completion offered, queued, on its
+  // way to the write port or waiting for its write response
   assign desc_idle_o = !req_valid_q && (track_count == '0) && (used_q == '0);
   assign cpl_idle_o = (source_valid == '0) && (grant_q == '0) && !queue_valid && !cmd_valid_q
+      && (unanswered_q == '0)
       && !write_valid;
 
   assign ring_sts_o = '{sq_head: sq_head_q, cq_tail: cq_tail_q, sq_stopped: sq_stopped_q};
@@ -598,6 +616,8 @@ module rfdr_rings
   assert property (push |-> queue_ready);
   assert property (cmd_fire |-> write_ready);
   assert property (load |-> room);
+  assert property (cq_rsp_valid_i |-> unanswered_q != '0);
+  assert property (32'(unanswered_q) + 32'(write_count) + 32'(cmd_valid_q) <= AnswerDepth);
   assert property (cq_beat_valid_o && cq_beat_ready_i && cq_beat_o.last |=> !beat_sel_q);
   assert property (!cq_reconfig |-> cq_tail_next_q == ((cq_tail_q + index_t'(1)) & cq_mask_q));
   assert property (!sq_reconfig |-> sq_mask_q == sq_mask);

@@ -12,7 +12,9 @@ module rfdr_rings_check
     input wr_cmd_t         cq_cmd_i,
     input logic            cq_beat_valid_i,
     input logic            cq_beat_ready_i,
-    input wr_beat_t        cq_beat_i
+    input wr_beat_t        cq_beat_i,
+    input logic            cq_rsp_valid_i,
+    input logic            cpl_idle_i
 );
 
   localparam int unsigned Sources = 4;
@@ -28,6 +30,7 @@ module rfdr_rings_check
   logic     [63:0] first_beat_q;
   int              fired;
   int              written;
+  int              owed;
   int              stale;
   logic            stale_cmd_q;
   logic            current_cmd;
@@ -56,11 +59,13 @@ module rfdr_rings_check
     if (!rst_ni) begin
       fired       <= 0;
       written     <= 0;
+      owed        <= 0;
       stale       <= 0;
       stale_cmd_q <= 1'b0;
     end else begin
       fired   <= fired + int'(cmd_fire);
       written <= written + int'(entry_done);
+      owed    <= owed + int'(entry_done) - int'(cq_rsp_valid_i);
       if (ring_cfg_i.cq_restart) begin
         stale       <= fired - written + int'(cq_cmd_valid_i) - int'(entry_done);
         stale_cmd_q <= cq_cmd_valid_i && !cq_cmd_ready_i;
@@ -133,6 +138,14 @@ module rfdr_rings_check
   // software and register rules the checks rely on
   assert property (consumed <= landed);
   assert property ($countones(cpl_valid_i & cpl_ready_i) <= 1);
+  assert property (cq_rsp_valid_i |-> owed > 0);
+
+  // a completion is in flight from its acceptance until its entry is answered, and a ring moves
+  // only with none in flight
+  assert property (cpl_idle_i |-> none_waiting && owed == 0)
+  else
+    $error("completion side idle with %0d taken and %0d written unanswered", accepted.size(), owed);
+  assert property (ring_cfg_i.cq_restart |-> none_waiting && owed == 0);
 
   // no entry overwritten before software consumes it, and at most 2^n - 1 entries held
   assert property (current_cmd && !ring_cfg_i.cq_restart |-> issued - consumed < int'(mask))

@@ -29,6 +29,7 @@ module rfdr_rings_formal
   localparam int unsigned Sources = 4;
   localparam int unsigned CplDepth = 4;
   localparam int unsigned WriteDepth = 2;
+  localparam int unsigned AnswerDepth = 16;
   localparam int unsigned LapWidth = MaxSizeLog2 + 2;
 
   typedef logic [LapWidth-1:0] lap_t;
@@ -214,6 +215,20 @@ module rfdr_rings_formal
   logic     track_here;
 
   assign track_here = track_valid_q && track_index_q == written_q;
+
+  // entries fully written and not yet answered by the write port
+  logic [4:0] owed_q;
+  logic       answer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q   <= '0;
+      answer_q <= 1'b0;
+    end else begin
+      owed_q   <= owed_q + 5'(entry_done) - 5'(cq_rsp_valid_i);
+      answer_q <= cq_rsp_valid_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -520,9 +535,12 @@ module rfdr_rings_formal
   // no entry is loaded for the old ring after a move. Here the rule is assumed for the cycle of
   // the write alone, which the register file's quiet time only narrows.
 `ifdef RING_MOVE_RULE
+  // A completion is in flight until the write port answers its entry, which it does only for an
+  // entry fully written.
   always_comb begin
     if (base_write_i || size_write_i) assume (cpl_idle && !enable_i);
     if (sq_base_write_i || sq_size_write_i) assume (desc_idle && !enable_i);
+    if (rst_ni && cq_rsp_valid_i) assume (owed_q != '0);
   end
 
   always_comb begin
@@ -531,6 +549,7 @@ module rfdr_rings_formal
       if (restart_q) begin
         assert (!dut.cmd_valid_q && dut.u_write_data.count_q == '0);
         assert (dut.u_queue.count_q == '0 && dut.grant_q == '0);
+        assert (owed_q == '0);
       end
       if (sq_restart_q) begin
         assert (!dut.req_valid_q && dut.track_count == '0 && dut.used_q == '0);
@@ -538,7 +557,16 @@ module rfdr_rings_formal
       if (cpl_idle) begin
         assert (!dut.cmd_valid_q && dut.u_write_data.count_q == '0);
         assert (dut.u_queue.count_q == '0 && dut.grant_q == '0);
+        assert (owed_q == '0);
       end
+    end
+  end
+
+  // induction strengthening: the answer count against the entries written
+  always_comb begin
+    if (rst_ni) begin
+      assert (5'(dut.unanswered_q) == owed_q);
+      assert (32'(owed_q) + 32'(dut.u_write_data.count_q) + 32'(dut.cmd_valid_q) <= AnswerDepth);
     end
   end
 
@@ -546,6 +574,8 @@ module rfdr_rings_formal
     if (rst_ni) begin
       cover (restart_q && written_q != '0 && cpl_valid_i != '0);
       if (!restart_q) cover (entry_done && moved_q && landed_q == lap_t'(1));
+      cover ((base_write_i || size_write_i) && answer_q && written_q != '0);
+      cover (cq_rsp_valid_i && owed_q == 5'd2);
     end
   end
 `endif

@@ -10,6 +10,7 @@ module tb_rfdr_regs_rings;
   localparam logic [11:0] CqHeadOffset = 12'h028;
   localparam logic [11:0] CqTailOffset = 12'h02C;
   localparam addr_t FirstBase = 32'h6000_0000;
+  localparam int unsigned AnswerGap = 16;
 
   logic                      clk_i;
   logic                      rst_ni;
@@ -38,7 +39,9 @@ module tb_rfdr_regs_rings;
   int unsigned               cycle;
   int unsigned               accept_cycle;
   int unsigned               last_beat_cycle;
+  int unsigned               answer_cycle;
   logic                      written;
+  logic                      answered;
   addr_t                     written_addr;
   logic               [63:0] written_result;
   int unsigned               ready_delay;
@@ -46,6 +49,8 @@ module tb_rfdr_regs_rings;
   int unsigned               cmd_wait;
   int unsigned               beat_wait;
   int unsigned               response_due;
+  int unsigned               refusals;
+  int unsigned               acceptances;
 
   // unused ports of both units
   /* verilator lint_off UNUSEDSIGNAL */
@@ -168,7 +173,8 @@ module tb_rfdr_regs_rings;
     end
   endtask
 
-  // source, replay dma stand-in and the cycles that bound a completion's stay in the block
+  // source, replay dma stand-in and the cycles that bound a completion's stay in the block. The
+  // rings take a response at the edge after the one that raises it.
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
@@ -187,6 +193,10 @@ module tb_rfdr_regs_rings;
         cpl_valid <= 1'b0;
       end
       if (cq_cmd_valid && cq_cmd_ready) written_addr = cq_cmd.addr;
+      if (cq_rsp_valid) begin
+        answer_cycle = cycle + 1;
+        answered = 1'b1;
+      end
       if (cq_beat_valid && cq_beat_ready) begin
         if (!cq_beat_second) begin
           written_result = cq_beat.data;
@@ -243,12 +253,35 @@ module tb_rfdr_regs_rings;
     repeat (response_delay + 2) @(negedge clk_i);
   endtask
 
+  // an empty ring of 2^CqSizeLog2 entries at a fresh base with up to 4 entries written, and a
+  // long quiet time
+  task automatic fresh_ring(output int unsigned tail);
+    logic [31:0] rdata;
+    logic        slverr;
+
+    repeat (QuietCycles + 2) @(negedge clk_i);
+    write_ok(CqSizeOffset, CqSizeLog2);
+    write_ok(CqBaseOffset, ring_cfg.cq_base + 32'h0010_0000);
+    write_ok(CqHeadOffset, 32'd0);
+    if ($urandom_range(1, 0) == 1) begin
+      tail = $urandom_range(4, 1);
+      for (int entry = 0; entry < int'(tail); entry++) post_and_consume();
+    end else begin
+      tail = 0;
+    end
+    apb(1'b0, CqTailOffset, '0, rdata, slverr);
+    check(rdata == tail, "CQ_TAIL after the set-up");
+    repeat (QuietCycles + 4) @(negedge clk_i);
+    written  = 1'b0;
+    answered = 1'b0;
+  endtask
+
   // A completion is offered at posedge C and a CQ_BASE write has its setup phase at posedge
   // C + offset. The write must be refused exactly when the completion was in the block at one
   // of the posedges from QuietCycles before the setup phase to the setup phase itself, and the
-  // completion must land in the ring that was current when it was taken.
+  // completion must land in the ring that was current when it was taken. The completion is in
+  // the block up to the posedge that takes its write response.
   task automatic move_near_completion(input int offset);
-    logic [31:0] rdata;
     logic        slverr;
     addr_t       old_base;
     addr_t       new_base;
@@ -261,27 +294,14 @@ module tb_rfdr_regs_rings;
     logic        moved;
     addr_t       expect_addr;
 
-    // an empty ring at a fresh base, and a long quiet time
-    repeat (QuietCycles + 2) @(negedge clk_i);
-    write_ok(CqBaseOffset, ring_cfg.cq_base + 32'h0010_0000);
-    write_ok(CqHeadOffset, 32'd0);
-    if ($urandom_range(1, 0) == 1) begin
-      tail = $urandom_range(4, 1);
-      for (int entry = 0; entry < int'(tail); entry++) post_and_consume();
-    end else begin
-      tail = 0;
-    end
-    apb(1'b0, CqTailOffset, '0, rdata, slverr);
-    check(rdata == tail, "CQ_TAIL after the set-up");
-    repeat (QuietCycles + 4) @(negedge clk_i);
+    fresh_ring(tail);
     old_base = ring_cfg.cq_base;
     new_base = old_base + 32'h0001_0000;
-    written = 1'b0;
 
     lead = (offset < 0) ? -offset : 0;
     slverr = 1'b0;
     step = -lead;
-    while (!written || step < offset + 3) begin
+    while (!answered || step < offset + 3) begin
       @(negedge clk_i);
       if (step == 0) begin
         cpl_valid = 1'b1;
@@ -304,17 +324,18 @@ module tb_rfdr_regs_rings;
         apb_req = '0;
       end
       step++;
-      check(step < 400, "completion not written");
+      check(step < 400, "completion not answered");
       if (step >= 400) break;
     end
 
     expect_refused = (int'(setup_cycle) >= int'(offer_cycle))
-        && (int'(setup_cycle) - int'(QuietCycles) <= int'(last_beat_cycle));
+        && (int'(setup_cycle) - int'(QuietCycles) <= int'(answer_cycle));
     moved = !slverr;
     check(slverr == expect_refused,
-          $sformatf("CQ_BASE write %0d cycles from a completion offer (written at %0d) %s",
+          $sformatf("CQ_BASE write %0d cycles from a completion offer (written at %0d, %s",
                     offset, int'(last_beat_cycle) - int'(offer_cycle),
-                    expect_refused ? "accepted" : "refused"));
+                    $sformatf("answered at %0d) %s", int'(answer_cycle) - int'(offer_cycle),
+                              expect_refused ? "accepted" : "refused")));
     check(ring_cfg.cq_base == (moved ? new_base : old_base), "CQ_BASE does not follow the verdict");
 
     // taken before the move into the old ring at the old tail, after it into slot 0 of the new
@@ -329,6 +350,63 @@ module tb_rfdr_regs_rings;
     repeat (response_delay + 2) @(negedge clk_i);
   endtask
 
+  // A completion is written and its write response is taken at posedge A, and a CQ_SIZE write
+  // has its setup phase at posedge A + offset, at least AnswerGap cycles after the last beat. The
+  // write must be refused exactly when A is one of the posedges from QuietCycles before the setup
+  // phase to the setup phase itself.
+  task automatic move_near_answer(input int offset);
+    logic        slverr;
+    addr_t       old_base;
+    int unsigned tail;
+    int unsigned setup_cycle;
+    logic [ 4:0] new_size;
+    logic        expect_refused;
+    logic        moved;
+
+    fresh_ring(tail);
+    old_base = ring_cfg.cq_base;
+    new_size = 5'(CqSizeLog2 - 1);
+    response_delay = int'(AnswerGap) - offset - 1;
+
+    @(negedge clk_i);
+    cpl_valid = 1'b1;
+    cpl = cpl_req_t'({$urandom, $urandom, $urandom, $urandom});
+    while (!written) @(negedge clk_i);
+    while (cycle + 1 < last_beat_cycle + AnswerGap) @(negedge clk_i);
+
+    apb_req.psel    = 1'b1;
+    apb_req.penable = 1'b0;
+    apb_req.pwrite  = 1'b1;
+    apb_req.paddr   = CqSizeOffset;
+    apb_req.pwdata  = 32'(new_size);
+    setup_cycle     = cycle + 1;
+    @(negedge clk_i);
+    apb_req.penable = 1'b1;
+    #1;
+    check(apb_rsp.pready, "CQ_SIZE write waited");
+    slverr = apb_rsp.pslverr;
+    @(negedge clk_i);
+    apb_req = '0;
+    for (int wait_cycles = 0; !answered && wait_cycles < 40; wait_cycles++) @(negedge clk_i);
+    check(answered, "completion not answered");
+    check(int'(answer_cycle) == int'(setup_cycle) - offset,
+          $sformatf("response taken %0d cycles before the setup phase, %0d intended",
+                    int'(setup_cycle) - int'(answer_cycle), offset));
+
+    expect_refused = int'(setup_cycle) - int'(QuietCycles) <= int'(answer_cycle);
+    moved = !slverr;
+    if (moved) acceptances++;
+    else refusals++;
+    check(slverr == expect_refused,
+          $sformatf("CQ_SIZE write set up %0d cycles from a completion's response edge %s", offset,
+                    expect_refused ? "accepted" : "refused"));
+    check(ring_cfg.cq_size_log2 == (moved ? new_size : 5'(CqSizeLog2)),
+          "CQ_SIZE does not follow the verdict");
+    check(written_addr == old_base + addr_t'((tail % (1 << CqSizeLog2)) * CplBytes),
+          "completion not written to the ring it was taken for");
+    repeat (2) @(negedge clk_i);
+  endtask
+
   initial begin
     errors = 0;
     checks = 0;
@@ -341,7 +419,11 @@ module tb_rfdr_regs_rings;
     ready_delay = 0;
     response_delay = 3;
     written = 1'b0;
+    answered = 1'b0;
+    refusals = 0;
+    acceptances = 0;
     last_beat_cycle = 0;
+    answer_cycle = 0;
 
     rst_ni = 1'b0;
     repeat (3) @(negedge clk_i);
@@ -353,12 +435,23 @@ module tb_rfdr_regs_rings;
 
     // every distance from well before the offer to well after the entry is written, with the
     // write port taking the entry at once and after a wait
-    for (int delay = 0; delay <= 6; delay += 3) begin
-      ready_delay = delay + $urandom_range(1, 0);
-      response_delay = $urandom_range(8, 1);
-      for (int offset = -4; offset <= 24 + 2 * delay; offset++) begin
-        move_near_completion(offset);
+    if (!$test$plusargs("answer_sweep")) begin
+      for (int delay = 0; delay <= 6; delay += 3) begin
+        ready_delay = delay + $urandom_range(1, 0);
+        response_delay = $urandom_range(8, 1);
+        for (int offset = -4; offset <= 24 + 2 * delay; offset++) begin
+          move_near_completion(offset);
+        end
       end
+    end else begin
+      for (int delay = 0; delay <= 6; delay += 3) begin
+        ready_delay = delay + $urandom_range(1, 0);
+        for (int offset = -6; offset <= int'(QuietCycles) + 6; offset++) begin
+          move_near_answer(offset);
+        end
+      end
+      $display("%0d CQ_SIZE writes refused, %0d accepted", refusals, acceptances);
+      check(refusals != 0 && acceptances != 0, "the sweep did not reach both verdicts");
     end
 
     $display("%0d checks, %0d errors", checks, errors);

@@ -88,6 +88,7 @@ module tb_rfdr_rings;
   logic               cq_second;
   int unsigned        rsp_due             [      $];
   int unsigned        rsp_sent;
+  int unsigned        rsp_taken;
   int unsigned        written_pulses;
   cpl_t               cq_mem              [ CqSize];
   logic               cq_unread           [ CqSize];
@@ -131,7 +132,9 @@ module tb_rfdr_rings;
       .cq_cmd_i       (cq_cmd_o),
       .cq_beat_valid_i(cq_beat_valid_o),
       .cq_beat_ready_i(cq_beat_ready_i),
-      .cq_beat_i      (cq_beat_o)
+      .cq_beat_i      (cq_beat_o),
+      .cq_rsp_valid_i (cq_rsp_valid_i),
+      .cpl_idle_i     (cpl_idle_o)
   );
 
   function automatic logic chance(input int unsigned percent);
@@ -349,6 +352,7 @@ module tb_rfdr_rings;
       cq_rsp_valid_i  <= 1'b0;
       cq_second = 1'b0;
     end else begin
+      if (cq_rsp_valid_i) rsp_taken++;
       if (cq_cmd_valid_o && cq_cmd_ready_i) begin
         if (cq_cmd_o.bytes != 17'd16) fail("completion write is not 16 bytes");
         cq_cmd_addrs.push_back(cq_cmd_o.addr);
@@ -414,14 +418,15 @@ module tb_rfdr_rings;
     end
   end
 
-  // idle flags against what the stand-ins hold: a completion counts from its offer to its
-  // second beat, a descriptor from the read request to its hand-over
+  // idle flags against what the stand-ins hold: a completion counts from its offer to the edge
+  // that takes its write response, a descriptor from the read request to its hand-over
   always @(negedge clk_i) begin
     if (rst_ni) begin
       desc_checks++;
-      if (cpl_idle_o != ((cpl_valid == '0) && (accepted.size() == 0))) begin
-        fail($sformatf("completion idle %b with %0d offered and %0d taken and not written",
-                       cpl_idle_o, $countones(cpl_valid), accepted.size()));
+      if (cpl_idle_o != ((cpl_valid == '0) && (accepted.size() == 0) && (rsp_taken == writes_done)))
+      begin
+        fail($sformatf("completion idle %b with %0d offered, %0d taken and not written, %0d unanswered",
+                       cpl_idle_o, $countones(cpl_valid), accepted.size(), writes_done - rsp_taken));
       end
       if (desc_idle_o != !(desc_rd_valid_o || (fetches.size() != 0) || desc_valid_o)) begin
         fail($sformatf("descriptor idle %b with request %b, %0d reads out, output valid %b",
@@ -472,6 +477,7 @@ module tb_rfdr_rings;
     desc_idle_cycles = 0;
     writes_done = 0;
     rsp_sent = 0;
+    rsp_taken = 0;
     written_pulses = 0;
     consumed = 0;
     cq_head = 0;

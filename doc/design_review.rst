@@ -387,3 +387,14 @@ later in reviews of the RTL follow them.
        set while any probe waits makes the issue unit's choice.
      - ``scanner*`` for the behaviour, with an assertion that the flag
        matches the push flops; ``make synth`` was not run on this change
+   * - With CTRL.ENABLE at 0, a CQ_SIZE write set up one cycle before the
+       write response of a completion entry was accepted and moved the ring
+       while the entry was not yet in host memory, because the rings counted
+       a completion as written at its last beat.
+     - medium
+     - The rings count an entry from its last beat until the replay DMA
+       passes on its write response, 2 cycles after the handshake, and the
+       completion side reads busy until then. At most 16 entries wait for a
+       response. A ring write is refused up to 10 cycles after the handshake.
+     - ``regs_ring_move_answer*``, ``regs_ring_move*``, ``rings_traffic*``,
+       ``make formal`` (rings, rule tasks), ``top_cq_move_sweep``

@@ -292,9 +292,15 @@ Features and cases
    * - a CQ_BASE write at every cycle from 4 before a completion is offered
        to well after its second beat, with the write port taking the entry at
        once or after a wait, the verdict against the completion's stay in the
-       block and the entry checked in the ring that was current when it was
-       taken
-     - ``regs_ring_move*``
+       block up to the edge that takes its write response, and the entry
+       checked in the ring that was current when it was taken
+     - ``regs_ring_move``, ``regs_ring_move_s2``
+   * - a CQ_SIZE write set up in each cycle from 6 before to 14 after the edge
+       at which the rings take a completion's write response, with the setup
+       phase 16 cycles after the entry's second beat, the verdict against the
+       same rule, both verdicts reached, and the entry checked in the ring it
+       was taken for
+     - ``regs_ring_move_answer*``
    * - power cuts at every lane count under random traffic, lanes at
        different points of one stripe, just after a barrier's completion
      - ``top_power_cut_l1_*`` to ``top_power_cut_l4_*``,
@@ -508,8 +514,9 @@ Features and cases
      - ``staging_random*``
    * - ring fetch in batches, completion writes with the phase bit,
        round-robin service of the completion sources, the rings' idle flags
-       in every cycle against the completions and descriptors that the
-       stand-ins hold
+       in every cycle against the completions, write responses and
+       descriptors that the stand-ins hold, and at most 16 entries awaiting
+       a response while the responses are held back
      - ``rings_traffic*``, ``rings_page_*``
    * - descriptor reads of rings of 4, 32, 256 and 32,768 entries placed
        across 4 KiB pages, each read checked to stay in its page
@@ -561,8 +568,9 @@ Features and cases
        at one and four lanes
      - ``top_barrier_room_*``
    * - ring writes with CTRL.ENABLE set, then with CTRL.ENABLE at 0 a CQ_BASE
-       or CQ_SIZE write set up in each cycle from 12 before to 6 after the
-       write response of a durable barrier's completion, each completion
+       or CQ_SIZE write set up in each cycle from 12 before to 14 after the
+       write response of a durable barrier's completion, refused up to 10
+       cycles after the response handshake, each completion
        checked for its ring, slot and phase and each refused write for an
        unchanged ring
      - ``top_cq_move_sweep``
@@ -800,14 +808,17 @@ phase and room checks apply to the entries of the current ring. The rule and
 rule_cover tasks add the register file's rule for a move, assumed in the
 cycle of the write alone: CQ_BASE and CQ_SIZE are written only while
 CTRL.ENABLE is 0 and the completion side of the rings is idle, and SQ_BASE
-and SQ_SIZE only while it is 0 and the descriptor side is idle. The rule task
-proves by k-induction at depth 8 that no entry is then held for an earlier
-ring, that the queue, the command register and the write data buffer are
-empty when the completion ring restarts, that no descriptor read is
-outstanding or held when the submission ring restarts, and that the
-completion side reads idle only with all of them empty. The rule_cover task
-reaches a move after entries were written while a source offers the next
-completion, and the first entry of the moved ring. In simulation the same
+and SQ_SIZE only while it is 0 and the descriptor side is idle. These tasks
+also let the write port answer only an entry whose second beat has been taken
+and not yet answered. The rule task proves by k-induction at depth 8 that no
+entry is then held for an earlier ring, that the queue, the command register,
+the write data buffer and the entries awaiting a response are empty when the
+completion ring restarts, that no descriptor read is outstanding or held when
+the submission ring restarts, and that the completion side reads idle only
+with all of them empty. The rule_cover task reaches a move after entries were
+written while a source offers the next completion, a move in the cycle after
+the last response, a response while a second entry awaits its own, and the
+first entry of the moved ring. In simulation the same
 properties are concurrent assertions of ``rfdr_rings_check``, which the rings
 testbench instantiates and which compares every written entry with the queue
 of accepted completions.
@@ -1216,6 +1227,17 @@ rings report the completion side idle while an entry waits for its beats.
 ``python3 dv/mutants.py run`` on these rows and the earlier rows of the two
 files (M01, M06, M13, M28, M80 to M83 and M101) caught every one: M111 and
 M113 fail ``regs_map``, M112 and M114 fail ``regs_ring_move``.
+
+Rows M120 to M122 were placed by hand in the count of completion entries
+awaiting a write response. M120 leaves the count out of the idle flag and
+fails ``regs_ring_move_answer``. M121 clears the count at any response, and
+M122 loads entries with no limit on those awaiting a response. Both fail
+``rings_traffic`` on the rings' own assertions. The rule task does not catch
+M122, because its base case of depth 8 cannot reach 16 such entries and its
+induction then fails, so the row names ``rings_traffic``, whose last phase
+holds the responses back. ``python3 dv/mutants.py run`` on these rows and the
+other rows of the rings (M01, M06, M13, M80 to M83, M101 and M114) caught
+every one.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

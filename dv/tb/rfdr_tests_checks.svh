@@ -95,12 +95,16 @@ class rfdr_test_perf_scan_user extends rfdr_test;
 endclass
 
 // CQ_BASE and CQ_SIZE writes in the cycles around the completion write of a durable barrier,
-// with CTRL.ENABLE at 0. A write set up in the cycle after the completion's write response or
-// later is accepted, and one set up earlier is refused, because the completion is still owed.
+// with CTRL.ENABLE at 0. The completion is held until the block takes its write response, 2
+// cycles after the handshake, and the rings must then stay idle through the 8 cycles before a
+// ring write's setup phase, so a write set up 11 or more cycles after the handshake is accepted
+// and one set up earlier is refused.
 class rfdr_test_cq_move_sweep extends rfdr_ref_test;
   rfdr_cpl_write_watch watch;
   int first_offset = -12;
-  int last_offset = 6;
+  int last_offset = 14;
+  int response_taken = 2;
+  int ring_quiet = 8;
   addr_t next_base = 32'h1200_0000;
   bit calibrated;
   longint unsigned lead;
@@ -230,9 +234,10 @@ class rfdr_test_cq_move_sweep extends rfdr_ref_test;
       rfdr_log::info($sformatf("completion write response %0d cycles after the lane status time",
                                lead));
     end
+    // the setup phase is the edge after the one at which the access starts
     seen_offset = int'(issued) - int'(answered);
     reached[seen_offset] = 1'b1;
-    accept = seen_offset >= 0;
+    accept = seen_offset + 1 > response_taken + ring_quiet;
     rfdr_log::info($sformatf("%s write of 0x%08x set up %0d cycles from the completion write response: pslverr %0d, expected %0d",
                              size_write ? "CQ_SIZE" : "CQ_BASE", value, seen_offset, slverr,
                              !accept));

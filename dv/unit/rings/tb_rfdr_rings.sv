@@ -5,6 +5,7 @@ module tb_rfdr_rings;
   localparam int unsigned CqSize = 1 << CqSizeLog2;
   localparam int unsigned Sources = 4;
   localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned AnswerLimit = 16;
   localparam int unsigned PageBytes = 4096;
   localparam addr_t CqBase = 32'h5000_0200;
   localparam addr_t CqBaseMoved = 32'h5000_8000;
@@ -89,6 +90,8 @@ module tb_rfdr_rings;
   int unsigned        rsp_due             [      $];
   int unsigned        rsp_sent;
   int unsigned        rsp_taken;
+  logic               rsp_hold;
+  int unsigned        most_unanswered;
   int unsigned        written_pulses;
   cpl_t               cq_mem              [ CqSize];
   logic               cq_unread           [ CqSize];
@@ -408,7 +411,7 @@ module tb_rfdr_rings;
       cq_cmd_ready_i  <= chance(60);
       cq_beat_ready_i <= chance(70);
       cq_rsp_valid_i  <= 1'b0;
-      if (rsp_due.size() != 0 && cycle >= rsp_due[0]) begin
+      if (!rsp_hold && rsp_due.size() != 0 && cycle >= rsp_due[0]) begin
         void'(rsp_due.pop_front());
         cq_rsp_valid_i <= 1'b1;
         cq_rsp_i.err   <= chance(10);
@@ -431,6 +434,10 @@ module tb_rfdr_rings;
       if (desc_idle_o != !(desc_rd_valid_o || (fetches.size() != 0) || desc_valid_o)) begin
         fail($sformatf("descriptor idle %b with request %b, %0d reads out, output valid %b",
                        desc_idle_o, desc_rd_valid_o, fetches.size(), desc_valid_o));
+      end
+      if (writes_done - rsp_taken > most_unanswered) most_unanswered = writes_done - rsp_taken;
+      if (writes_done - rsp_taken > AnswerLimit) begin
+        fail($sformatf("%0d completions written and not answered", writes_done - rsp_taken));
       end
       if (cpl_idle_o) cpl_idle_cycles++;
       if (desc_idle_o) desc_idle_cycles++;
@@ -478,6 +485,8 @@ module tb_rfdr_rings;
     writes_done = 0;
     rsp_sent = 0;
     rsp_taken = 0;
+    rsp_hold = 1'b0;
+    most_unanswered = 0;
     written_pulses = 0;
     consumed = 0;
     cq_head = 0;
@@ -563,12 +572,25 @@ module tb_rfdr_rings;
     while (writes_done < writes_expected || rsp_sent < writes_done) @(negedge clk_i);
     repeat (50) @(negedge clk_i);
 
+    // with the write responses held back the rings stop at the limit of entries awaiting one
+    rsp_hold = 1'b1;
+    consumer_rate = 100;
+    cpl_per_source += 6;
+    writes_expected += Sources * 6;
+    repeat (400) @(negedge clk_i);
+    if (writes_done >= writes_expected) fail("every completion written with the responses held");
+    if (cpl_idle_o) fail("completion side idle with the responses held");
+    rsp_hold = 1'b0;
+    while (writes_done < writes_expected || rsp_sent < writes_done) @(negedge clk_i);
+    repeat (50) @(negedge clk_i);
+
     $display("%0d descriptors, %0d completions, %0d read errors, %0d consumed", desc_seen,
              writes_done, error_injected, consumed);
     $display("%0d descriptor reads, %0d of them end at a page end inside the ring", reads,
              page_ends);
     $display("idle flags checked in %0d cycles, completion side idle in %0d, descriptor side in %0d",
              desc_checks, cpl_idle_cycles, desc_idle_cycles);
+    $display("at most %0d completions written and awaiting a response", most_unanswered);
     if (cpl_idle_cycles == 0 || cpl_idle_cycles == desc_checks || desc_idle_cycles == 0
         || desc_idle_cycles == desc_checks) begin
       fail("an idle flag kept one value through the whole run");

@@ -303,8 +303,8 @@ later in reviews of the RTL follow them.
      - medium
      - SQ_BASE, SQ_SIZE, CQ_BASE and CQ_SIZE are written only while
        CTRL.ENABLE is 0 and the rings have been idle for 8 cycles. The rings
-       report a completion from its offer to its last beat and a descriptor
-       from its read request to its hand-over.
+       report a completion from its offer until its write response is taken
+       and a descriptor from its read request to its hand-over.
      - ``regs_ring_move*``, ``rings_traffic*`` (idle flags against the
        stand-ins), ``make formal`` (rings, rule tasks),
        ``top_cq_move_sweep``

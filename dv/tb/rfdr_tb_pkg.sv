@@ -24,5 +24,6 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_rules.svh"
   `include "rfdr_tests_series.svh"
   `include "rfdr_tests_checks.svh"
+  `include "rfdr_tests_handoff.svh"
   `include "rfdr_tests_recovery.svh"
 endpackage

@@ -471,6 +471,6 @@ function automatic rfdr_test rfdr_make_recovery_test(string name, rfdr_env env);
       rfdr_test_gen_fault_lsn test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_handoff_test(name, env);
   endcase
 endfunction

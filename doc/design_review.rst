@@ -281,7 +281,10 @@ later in reviews of the RTL follow them.
      - None in the RTL. The tracker proof counts a barrier as pending from
        its first offer and lets the fault fall only with no barrier held, and
        the sequencer proof shows that none is held around a mode command.
-     - ``make formal`` (barrier tracker and sequencer)
+     - ``make formal`` (barrier tracker and sequencer),
+       ``top_fault_mode_handoff_*`` (a mode command in media fault behind a
+       barrier held in the handoff register, against the sequencer's
+       assertion at the top level)
    * - A HEAD or NEXT_LSN write is judged on the units' idle flags as they
        stood about two cycles earlier, so a CKPT_BLOCK write that releases a
        refused erase on a full, quiesced log can start an erase step in the

@@ -112,6 +112,49 @@ entry. A durable barrier that completes after the fault and whose cover lies
 before it makes no record of the faulted generation durable, because the
 fault has already decided which of them reached the media.
 
+Mode command behind a held barrier
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A barrier waits in the sequencer's handoff register only while the barrier
+tracker cannot take it. From the ports that happens when the tracker is full
+of barriers whose completions cannot be written, so the
+``top_fault_mode_handoff_*`` tests run with a completion ring of two entries.
+Every bad-block entry of lane 0 is loaded first with a log block that the
+test never reaches, so the first program fail is a media fault.
+
+Each round logs three records behind a durable barrier and aims a program
+fail at the records that follow (``fail_from_lsn``). With the completion ring
+no longer read, one to three appends and a run of durable barriers are posted
+behind one doorbell. Once STATUS.MEDIA_FAULT reads set, the remaining
+barriers and a mode command follow behind a second doorbell, and the ring is
+then read one entry every 600 cycles. Each entry read makes room for one more
+completion, so the barriers enter the tracker one at a time, and the last of
+them waits in the handoff register with the mode command behind it for one
+such step. The five rounds post 15, 18, 20, 22 and
+24 barriers, of which 0, 0, 0, 3 and 6 after the fault. There are only five
+because each round leaves two closed entries in the gap list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Expected
+   * - every barrier of a round
+     - MEDIA_ERROR with its cover, in issue order
+   * - the mode command
+     - OK with the previous mode, STATUS.MEDIA_FAULT clear afterwards
+   * - NEXT_LSN after the round
+     - the next LSN that the completions give
+   * - the scenario
+     - in at least one round STATUS.MEDIA_FAULT still reads set 600 cycles
+       after the mode command is posted and clears while barriers of the
+       round have no completion, otherwise the test fails with the scenario
+       not reached
+   * - scan after a power cut in the last generation
+     - reaches the generation of every round, whose start names the last LSN
+       programmed before the round's fault, with a closed
+       dropped-at-media-fault entry for the LSNs between
+
 Stripes in series
 ~~~~~~~~~~~~~~~~~
 
@@ -326,6 +369,11 @@ Features and cases
        with no commit yet, and a lazy one)
      - ``sequencer_fault_mode_pending`` (all three), ``top_fault_mode_held``
        (the first, at the top level)
+   * - a mode command in media fault behind more barriers than the tracker
+       holds, the last of them in the sequencer's handoff register, at one,
+       two and four lanes
+     - ``top_fault_mode_handoff_l1``, ``top_fault_mode_handoff_l2``,
+       ``top_fault_mode_handoff_l4``
    * - NEXT_LSN written after a media fault that dropped records, before and
        after the mode command, and after an erase fault on an idle log that
        dropped none: the written value minus one is named
@@ -1203,11 +1251,20 @@ rule and M108 takes four-lane sizes modulo one unit, and both fail
 cycle after a checkpoint write that releases an erase and fails
 ``space_mgr_ring``. M110 decides a mode command without the sequencer's own
 idle flag. The sequencer proof fails its induction with it but passes its base
-case of depth 8, so the row survives as UNKNOWN and is listed as a known
-issue. Row M44 was moved onto the line that replaced it, with the same fault
-on the size taken modulo the stripe. A run of rows M10, M22, M31 to M34, M41
+case of depth 8 and leaves it UNKNOWN, so the row names
+``top_fault_mode_handoff_l4``. That test fails with it on the sequencer's own
+assertion that no barrier waits in the handoff register while a mode command
+is dispatched, in its 20-barrier round. The one-lane and two-lane tests,
+run on the same mutated build, fail on the same assertion. No check at the
+ports fails with it. Run with the assertion's stop ignored, the four-lane
+test passes, because the mode command clears the media fault one completion
+read earlier and every barrier still completes with MEDIA_ERROR, as the
+specification requires of a barrier in flight during the fault. Row M44 was
+moved onto the line that replaced it, with the same fault on the size taken
+modulo the stripe. A run of rows M10, M22, M31 to M34, M41
 to M44, M71 to M74, M96, M98 and M105 to M110 at two jobs took 1,777 s, and
-every row but M110 was caught (M43 by its miter).
+every row but M110 was caught (M43 by its miter). That run came before the
+handoff tests.
 
 Rows M111 to M114 were placed by hand in the register rules. M111 stops a
 CKPT_BLOCK write from restarting the quiet count, M112 drops the ring move

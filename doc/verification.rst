@@ -118,7 +118,8 @@ Mode command behind a held barrier
 A barrier waits in the sequencer's handoff register only while the barrier
 tracker cannot take it. From the ports that happens when the tracker is full
 of barriers whose completions cannot be written, so the
-``top_fault_mode_handoff_*`` tests run with a completion ring of two entries.
+``top_fault_mode_handoff_*`` tests (at one, two and four lanes) and
+``top_l2_fault_mode_handoff`` run with a completion ring of two entries.
 Every bad-block entry of lane 0 is loaded first with a log block that the
 test never reaches, so the first program fail is a media fault.
 
@@ -373,7 +374,7 @@ Features and cases
        holds, the last of them in the sequencer's handoff register, at one,
        two and four lanes
      - ``top_fault_mode_handoff_l1``, ``top_fault_mode_handoff_l2``,
-       ``top_fault_mode_handoff_l4``
+       ``top_fault_mode_handoff_l4``, ``top_l2_fault_mode_handoff``
    * - NEXT_LSN written after a media fault that dropped records, before and
        after the mode command, and after an erase fault on an idle log that
        dropped none: the written value minus one is named
@@ -1255,7 +1256,8 @@ case of depth 8 and leaves it UNKNOWN, so the row names
 ``top_fault_mode_handoff_l4``. That test fails with it on the sequencer's own
 assertion that no barrier waits in the handoff register while a mode command
 is dispatched, in its 20-barrier round. The one-lane and two-lane tests,
-run on the same mutated build, fail on the same assertion. No check at the
+run on the same mutated build, fail on the same assertion, and so does
+``top_l2_fault_mode_handoff`` on the two-lane build. No check at the
 ports fails with it. Run with the assertion's stop ignored, the four-lane
 test passes, because the mode command clears the media fault one completion
 read earlier and every barrier still completes with MEDIA_ERROR, as the

@@ -131,9 +131,9 @@ barriers and a mode command follow behind a second doorbell, and the ring is
 then read one entry every 600 cycles. Each entry read makes room for one more
 completion, so the barriers enter the tracker one at a time, and the last of
 them waits in the handoff register with the mode command behind it for one
-such step. The five rounds post 15, 18, 20, 22 and
-24 barriers, of which 0, 0, 0, 3 and 6 after the fault. There are only five
-because each round leaves two closed entries in the gap list.
+such step. The five rounds post 15, 18, 20, 22 and 24 barriers, of which 0,
+0, 0, 3 and 6 after the fault. There are only five because each round leaves
+two closed entries in the gap list, which holds 16.
 
 .. list-table::
    :header-rows: 1

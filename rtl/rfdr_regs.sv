@@ -47,6 +47,11 @@ module rfdr_regs
 );
 
   localparam int unsigned WordAddrWidth = 10;
+  localparam int unsigned TableWidth = 5;
+  localparam int unsigned ReadEntries = 2 ** TableWidth;
+  localparam int unsigned GroupWidth = 2;
+  localparam int unsigned ReadGroups = 2 ** GroupWidth;
+  localparam int unsigned EntryWidth = TableWidth - GroupWidth;
   localparam logic [31:0] IdValue = 32'h5246_4452;
   localparam logic [4:0] MaxSizeLog2 = 5'd15;
   localparam int unsigned QuietCycles = 8;
@@ -103,9 +108,12 @@ module rfdr_regs
   logic                           ring_register;
   logic                           refused;
   logic                           store;
-  logic       [             31:0] read_data;
+  logic                           read_hit;
+  logic                           read_hit_q;
+  logic       [             31:0] read_table       [ReadEntries];
   logic       [             31:0] wdata;
-  logic       [             31:0] rdata_q;
+  logic       [             31:0] group_data_q     [ ReadGroups];
+  logic       [   GroupWidth-1:0] group_select_q;
   logic                           slverr_q;
 
   logic                           enable_q;
@@ -183,73 +191,71 @@ module rfdr_regs
     endcase
   end
 
-  // read mux
+  // read table
   always_comb begin
-    read_data = '0;
-    case (word_addr)
-      RegId: read_data = IdValue;
-      RegConfig: begin
-        read_data[2:0]   = 3'(Cfg.Lanes);
-        read_data[15:8]  = 8'(Cfg.PagesPerBlock);
-        read_data[23:16] = 8'(Cfg.BarrierSlots);
-        read_data[31:24] = 8'(Cfg.BbtEntries);
-      end
-      RegCtrl: read_data[0] = enable_q;
-      RegStatus: begin
-        read_data[0] = write_quiesced;
-        read_data[1] = media_fault_i;
-        read_data[2] = log_full_i;
-        read_data[3] = scanning_i;
-        read_data[4] = ring_sts_i.sq_stopped;
-      end
-      RegSqBase: read_data[31:5] = sq_base_q;
-      RegSqSize: read_data[4:0] = sq_size_q;
-      RegSqTail: read_data[15:0] = sq_tail_q;
-      RegSqHead: read_data[15:0] = ring_sts_i.sq_head;
-      RegCqBase: read_data[31:4] = cq_base_q;
-      RegCqSize: read_data[4:0] = cq_size_q;
-      RegCqHead: read_data[15:0] = cq_head_q;
-      RegCqTail: read_data[15:0] = ring_sts_i.cq_tail;
-      RegMode: begin
-        read_data[2:0]   = mode_q.lanes;
-        read_data[31:16] = mode_q.segment_kib;
-      end
-      RegGroupCommit: read_data = mode_q.group_commit;
-      RegEpoch: read_data[15:0] = head_i.epoch;
-      RegNextLsn: read_data = next_lsn_i;
-      RegHead: begin
-        read_data[15:0]  = head_i.block;
-        read_data[23:16] = head_i.page;
-      end
-      RegCkptBlock: read_data[15:0] = ckpt_i.block;
-      RegCkptLsn: read_data = ckpt_i.lsn;
-      RegCkptEpoch: read_data[15:0] = ckpt_i.epoch;
-      RegBbtIndex: begin
-        read_data[3:0] = bbt_index_q;
-        read_data[9:8] = bbt_lane_q;
-      end
-      RegBbtLogical: begin
-        read_data[15:0]  = bbt_rdata_i.logical;
-        read_data[23:16] = bbt_rdata_i.first_page;
-        read_data[31]    = bbt_rdata_i.valid;
-      end
-      RegBbtSpare: read_data[15:0] = bbt_rdata_i.spare;
-      RegIrqStatus: read_data[IrqCount-1:0] = irq_status_q;
-      RegIrqEnable: read_data[IrqCount-1:0] = irq_enable_q;
-      RegErrCode: read_data[7:0] = err_code_q;
-      RegErrAddr: read_data = err_addr_q;
-      default: read_data = '0;
-    endcase
+    read_table = '{default: '0};
+    read_table[TableWidth'(RegId)] = IdValue;
+    read_table[TableWidth'(RegConfig)][2:0] = 3'(Cfg.Lanes);
+    read_table[TableWidth'(RegConfig)][15:8] = 8'(Cfg.PagesPerBlock);
+    read_table[TableWidth'(RegConfig)][23:16] = 8'(Cfg.BarrierSlots);
+    read_table[TableWidth'(RegConfig)][31:24] = 8'(Cfg.BbtEntries);
+    read_table[TableWidth'(RegCtrl)][0] = enable_q;
+    read_table[TableWidth'(RegStatus)][0] = write_quiesced;
+    read_table[TableWidth'(RegStatus)][1] = media_fault_i;
+    read_table[TableWidth'(RegStatus)][2] = log_full_i;
+    read_table[TableWidth'(RegStatus)][3] = scanning_i;
+    read_table[TableWidth'(RegStatus)][4] = ring_sts_i.sq_stopped;
+    read_table[TableWidth'(RegSqBase)][31:5] = sq_base_q;
+    read_table[TableWidth'(RegSqSize)][4:0] = sq_size_q;
+    read_table[TableWidth'(RegSqTail)][15:0] = sq_tail_q;
+    read_table[TableWidth'(RegSqHead)][15:0] = ring_sts_i.sq_head;
+    read_table[TableWidth'(RegCqBase)][31:4] = cq_base_q;
+    read_table[TableWidth'(RegCqSize)][4:0] = cq_size_q;
+    read_table[TableWidth'(RegCqHead)][15:0] = cq_head_q;
+    read_table[TableWidth'(RegCqTail)][15:0] = ring_sts_i.cq_tail;
+    read_table[TableWidth'(RegMode)][2:0] = mode_q.lanes;
+    read_table[TableWidth'(RegMode)][31:16] = mode_q.segment_kib;
+    read_table[TableWidth'(RegGroupCommit)] = mode_q.group_commit;
+    read_table[TableWidth'(RegEpoch)][15:0] = head_i.epoch;
+    read_table[TableWidth'(RegNextLsn)] = next_lsn_i;
+    read_table[TableWidth'(RegHead)][15:0] = head_i.block;
+    read_table[TableWidth'(RegHead)][23:16] = head_i.page;
+    read_table[TableWidth'(RegCkptBlock)][15:0] = ckpt_i.block;
+    read_table[TableWidth'(RegCkptLsn)] = ckpt_i.lsn;
+    read_table[TableWidth'(RegCkptEpoch)][15:0] = ckpt_i.epoch;
+    read_table[TableWidth'(RegBbtIndex)][3:0] = bbt_index_q;
+    read_table[TableWidth'(RegBbtIndex)][9:8] = bbt_lane_q;
+    read_table[TableWidth'(RegBbtLogical)][15:0] = bbt_rdata_i.logical;
+    read_table[TableWidth'(RegBbtLogical)][23:16] = bbt_rdata_i.first_page;
+    read_table[TableWidth'(RegBbtLogical)][31] = bbt_rdata_i.valid;
+    read_table[TableWidth'(RegBbtSpare)][15:0] = bbt_rdata_i.spare;
+    read_table[TableWidth'(RegIrqStatus)][IrqCount-1:0] = irq_status_q;
+    read_table[TableWidth'(RegIrqEnable)][IrqCount-1:0] = irq_enable_q;
+    read_table[TableWidth'(RegErrCode)][7:0] = err_code_q;
+    read_table[TableWidth'(RegErrAddr)] = err_addr_q;
   end
+
+  // The read is selected in two steps to keep the address decode short. The setup phase loads
+  // the register at each group's offset and the access phase picks the group, so prdata passes
+  // one 4:1 multiplexer and an AND after its flops. The hit flag alone sees the upper address.
+  assign read_hit = start && !apb_req_i.pwrite && (word_addr[WordAddrWidth-1:TableWidth] == '0);
 
   // apb response
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_q  <= '0;
-      slverr_q <= 1'b0;
+      group_data_q   <= '{default: '0};
+      group_select_q <= '0;
+      read_hit_q     <= 1'b0;
+      slverr_q       <= 1'b0;
     end else begin
-      rdata_q  <= (start && !apb_req_i.pwrite) ? read_data : '0;
-      slverr_q <= start && (!mapped || (apb_req_i.pwrite && refused));
+      if (start) begin
+        for (int group = 0; group < ReadGroups; group++) begin
+          group_data_q[group] <= read_table[{GroupWidth'(group), word_addr[EntryWidth-1:0]}];
+        end
+        group_select_q <= word_addr[TableWidth-1:EntryWidth];
+      end
+      read_hit_q <= read_hit;
+      slverr_q   <= start && (!mapped || (apb_req_i.pwrite && refused));
     end
   end
 
@@ -257,7 +263,7 @@ module rfdr_regs
   always_comb begin
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = ready_q && rst_ni;
-    apb_rsp_o.prdata  = rdata_q;
+    apb_rsp_o.prdata  = read_hit_q ? group_data_q[group_select_q] : '0;
     apb_rsp_o.pslverr = slverr_q;
   end
 
@@ -494,6 +500,7 @@ module rfdr_regs
   assert property (start |=> apb_req_i.psel && apb_req_i.penable && apb_rsp_o.pready);
   assert property (start |=> $stable(apb_req_i.paddr) && $stable(apb_req_i.pwrite));
   assert property (apb_rsp_o.pslverr || apb_rsp_o.prdata != '0 |-> $past(start));
+  assert property (start && !read_hit |=> apb_rsp_o.prdata == '0);
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> apb_req_i.psel);
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> $stable(apb_req_i.paddr));
   assert property (lsn_wr_o || head_wr_o || bbt_wr_o |-> $past(write_quiesced));
@@ -511,8 +518,15 @@ module rfdr_regs
   assert property (irq_o == $past(|(irq_status_q & irq_enable_q)));
   assert property (err_code_q != '0 && !err_clear |=> $stable(err_code_q) && $stable(err_addr_q));
 
-  // no quiesced-only decision within StartCycles of a write that can start work
 `ifndef SYNTHESIS
+  // two-step read against the whole table
+  logic [31:0] read_entry;
+
+  assign read_entry = read_table[word_addr[TableWidth-1:0]];
+
+  assert property (read_hit |=> apb_rsp_o.prdata == $past(read_entry));
+
+  // no quiesced-only decision within StartCycles of a write that can start work
   logic [StartCycles-1:0] started_q;
   logic [StartCycles-1:0] released_q;
 

@@ -55,6 +55,7 @@ module rfdr_replay_dma
   localparam int unsigned ScanOutstanding = 32;
   localparam int unsigned OutstandingWidth = $clog2(CqOutstanding + ScanOutstanding + 1);
   localparam int unsigned QuietCountWidth = $clog2(BusQuietCycles + 1);
+  localparam logic [QuietCountWidth-1:0] QuietLast = QuietCountWidth'(BusQuietCycles - 1);
 
   // axi constants
   localparam logic [1:0] AxiBurstIncr = 2'b01;
@@ -117,7 +118,7 @@ module rfdr_replay_dma
   logic       [             Clients-1:0] client_issue;
 
   // write address
-  logic                                  quiet;
+  logic                                  quiet_q;
   logic       [     QuietCountWidth-1:0] quiet_count_q;
   logic                                  aw_push_ready;
   axi_ax_t                               aw_push;
@@ -187,21 +188,22 @@ module rfdr_replay_dma
   assign cq_beat_ready_o        = beat_ready[ClientCq];
   assign scan_beat_ready_o      = beat_ready[ClientScan];
 
-  // no address goes out for BusQuietCycles after reset, so that bursts issued before it can end
+  // No address goes out for BusQuietCycles after reset, so that bursts issued before it can end.
+  // The end of the count is compared a cycle ahead, so the address pick starts from a flop.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       quiet_count_q <= '0;
-    end else if (quiet) begin
+      quiet_q       <= 1'b1;
+    end else if (quiet_q) begin
       quiet_count_q <= quiet_count_q + 1'b1;
+      quiet_q       <= quiet_count_q != QuietLast;
     end
   end
-
-  assign quiet = quiet_count_q != QuietCountWidth'(BusQuietCycles);
 
   // address pick, alternating between clients that have a burst and room for its response
   assign issue_ok = split_valid_q & pending_push_ready;
   assign issue_client = (&issue_ok) ? !last_issue_client_q : issue_ok[ClientScan];
-  assign aw_issue = !quiet && (|issue_ok) && aw_push_ready && order_push_ready;
+  assign aw_issue = !quiet_q && (|issue_ok) && aw_push_ready && order_push_ready;
 
   always_comb begin
     client_issue = '0;
@@ -597,7 +599,8 @@ module rfdr_replay_dma
   assert property (aw_valid_o |-> aw_o.addr[2:0] == 3'b000);
   assert property (w_valid_o && w_o.strb != 8'hFF |-> w_o.last);
   assert property (aw_issue |-> issue_ok[issue_client]);
-  assert property (quiet |-> !aw_valid_o && !w_valid_o);
+  assert property (quiet_q |-> !aw_valid_o && !w_valid_o);
+  assert property (quiet_q == (quiet_count_q != QuietCountWidth'(BusQuietCycles)));
 
   // outstanding bursts
   assert property (outstanding_q <= OutstandingWidth'(CqOutstanding + ScanOutstanding));

@@ -94,7 +94,7 @@ module rfdr_replay_dma_formal
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .running_i(running_q),
-      .quiet_i  (dut.quiet)
+      .quiet_i  (dut.quiet_q)
   );
 
   // clients send 8-byte aligned commands
@@ -240,9 +240,9 @@ module rfdr_replay_dma_formal
       // ids 9 and 10
       if (aw_valid) begin
         assert (aw.id == AxiIdCplWrite || aw.id == AxiIdScanWrite);
-        assert (!dut.quiet);
+        assert (!dut.quiet_q);
       end
-      if (w_valid) assert (!dut.quiet);
+      if (w_valid) assert (!dut.quiet_q);
 
       // the watched burst has AWLEN + 1 beats, WLAST on the last
       if (aw_take && addressed_q == watch_burst_q) begin

@@ -329,11 +329,14 @@ module rfdr_replay_dma
     assign jump_push = take[client] && !cmd_empty[client] && cmd_jump;
     assign jump_pop  = pending_pop[client] && pending_head[client].jump;
 
-    // the room in the jump queue is read from its ready, so its count is left open
+    // The room in the jump queue is read from its ready, so its count is left open. The queue
+    // writes ahead, so the take decision, which waits for the address pick, drives only its
+    // pointers and count.
     /* verilator lint_off PINCONNECTEMPTY */
     rfdr_fifo #(
-        .data_t(logic [31:3]),
-        .Depth (JumpDepth)
+        .data_t    (logic [31:3]),
+        .Depth     (JumpDepth),
+        .WriteAhead(1'b1)
     ) u_jump_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -348,10 +351,11 @@ module rfdr_replay_dma
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    // bursts waiting for their response, in issue order as the id keeps them
+    // bursts waiting for their response, in issue order as the id keeps them, written ahead too
     rfdr_fifo #(
-        .data_t(pending_t),
-        .Depth (Depth)
+        .data_t    (pending_t),
+        .Depth     (Depth),
+        .WriteAhead(1'b1)
     ) u_pending_fifo (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

@@ -149,6 +149,16 @@ completion sources in plain round-robin order, through one queue.
 Append path
 -----------
 
+The register file acts on an APB transfer in its setup phase, and the read
+data is selected in two steps, because one select over the whole register map,
+decoded from the address port, missed the clock after the global placement of
+``make synth``. In the setup
+phase, ``paddr[4:2]`` picks one register from each of the four groups of
+eight word offsets, and the four words are registered with ``paddr[6:5]`` and
+a hit flag, which alone decodes ``paddr[11:7]``. In the access phase the
+registered bits pick the word that drives ``prdata``. The word is the
+register as it was in the setup phase, and no wait state is added.
+
 The rings fetch up to eight descriptors in one burst and queue them for the
 sequencer. The batch size is decided over two cycles: the room up to the tail,
 the ring end and the 4 KiB page end is registered first, and the free slots
@@ -581,7 +591,12 @@ it, and only a command that does not start where the client's previous one
 ended leaves its address in a queue of four. That address is worked out in
 the cycle after the response, so a write error is reported a cycle later than
 the client's response. The address, write data and response channels are
-registered at the port.
+registered at the port. The flag that holds the write address back for 1,024
+cycles after reset is a flop, loaded from a compare of the count against its
+last value, so the address pick starts from a flop. The jump queue and the
+queue of bursts waiting for a response write their free slot in every cycle,
+so the command take and the address issue reach only their pointers and
+counts.
 
 Each lane gathers eight read beats into one line and pauses its read while
 that line waits for staging. It decodes the body CRC word of each trailer at

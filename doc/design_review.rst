@@ -387,3 +387,32 @@ later in reviews of the RTL follow them.
        set while any probe waits makes the issue unit's choice.
      - ``scanner*`` for the behaviour, with an assertion that the flag
        matches the push flops; ``make synth`` was not run on this change
+   * - The APB read data register was loaded through one select over the
+       whole register map, decoded from the address port in the setup
+       phase, and missed the clock by 0.412 ns on 9 bits after the global
+       placement of the whole block (``make synth``).
+     - medium
+     - The setup phase registers the word at ``paddr[4:2]`` in each of the
+       four groups of eight offsets, with the group bits and a hit flag, and
+       the access phase picks the group. No wait state is added. In
+       ``make synth TOP=rfdr_regs`` the worst path from the APB request into
+       the read data flops went from +5.332 to +5.753 ns before placement
+       and from +2.920 to +3.847 ns after it.
+     - ``regs_map*``, ``regs_ring_move*``, ``top_first_access``,
+       ``top_regs_reset``, with an assertion that ``prdata`` equals the
+       register selected over the whole map in the setup phase; the
+       whole-block ``make synth`` was not run on this change
+   * - The replay DMA's compare of the quiet count reached the jump queues'
+       storage through the address pick, the splitter's free flag and the
+       command take, and missed the clock by 0.328 ns on 48 endpoints after
+       the global placement of the whole block (``make synth``).
+     - medium
+     - The quiet flag is a flop loaded a cycle ahead from the count, and the
+       jump and pending queues write ahead. In
+       ``make synth TOP=rfdr_replay_dma`` the worst path from the quiet
+       logic into the jump queues went from +6.206 to +6.780 ns before
+       placement and from +3.515 to +4.055 ns after it, and only the queues'
+       pointers and counts remain behind it.
+     - ``replay_dma*`` and the replay DMA proof, with an assertion that the
+       flag matches the count; the whole-block ``make synth`` was not run on
+       this change

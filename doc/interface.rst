@@ -174,9 +174,10 @@ sees at most three wait states.
 The block acts on a transfer in the cycle before the one that completes it,
 which is the setup phase, or the last wait state of an access started in
 reset. A write takes effect at the end of that cycle, and a read returns the
-register as it is in that cycle. ``prdata`` and ``pslverr`` are driven from
-flops in the access phase, so a hardware update in the access phase is seen
-by the next read.
+register as it is in that cycle. ``pslverr`` is driven from a flop in the
+access phase, and ``prdata`` from flops loaded in the setup phase through one
+4:1 multiplexer and an AND gate, so a hardware update in the access phase is
+seen by the next read.
 An access to an unmapped offset, and a write that the register rules below
 refuse, completes with ``pslverr`` and changes nothing. Writes to read-only
 registers are ignored. ``pstrb`` is ignored (whole words are

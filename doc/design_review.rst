@@ -400,8 +400,10 @@ later in reviews of the RTL follow them.
        and from +2.920 to +3.847 ns after it.
      - ``regs_map*``, ``regs_ring_move*``, ``top_first_access``,
        ``top_regs_reset``, with an assertion that ``prdata`` equals the
-       register selected over the whole map in the setup phase; the
-       whole-block ``make synth`` was not run on this change
+       register selected over the whole map in the setup phase;
+       ``make synth`` of the whole block (+2.414 ns from the APB request
+       into the read data flops after placement, with other units still
+       failing)
    * - The replay DMA's compare of the quiet count reached the jump queues'
        storage through the address pick, the splitter's free flag and the
        command take, and missed the clock by 0.328 ns on 48 endpoints after
@@ -414,5 +416,5 @@ later in reviews of the RTL follow them.
        placement and from +3.515 to +4.055 ns after it, and only the queues'
        pointers and counts remain behind it.
      - ``replay_dma*`` and the replay DMA proof, with an assertion that the
-       flag matches the count; the whole-block ``make synth`` was not run on
-       this change
+       flag matches the count; ``make synth`` of the whole block (+3.824 ns
+       into the jump queues after placement, with other units still failing)

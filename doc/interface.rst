@@ -318,8 +318,9 @@ written).
      - RW
      - 0
      - [15:0] spare block. A write stores the selected entry and is
-       accepted only while the log is quiesced. A read returns the selected
-       entry's spare block.
+       accepted only while the log is quiesced and the bad-block table is at
+       rest (see Register rules). A read returns the selected entry's spare
+       block.
    * - 0x070
      - IRQ_STATUS
      - W1C
@@ -409,6 +410,18 @@ Mode and scan commands and writes to NEXT_LSN, HEAD and BBT_SPARE are
 accepted only while the log is quiesced. Otherwise a command completes with
 NOT_QUIESCED and a write completes with ``pslverr``, and nothing changes.
 
+A BBT_SPARE write also needs the bad-block table at rest in its setup phase.
+The table is not at rest while a lane waits for a spare after a program fail,
+while an erase is under way on any lane, including the erase of a spare after
+a failed erase, or while the erase-ahead is ready to start an erase. Outside
+media fault a quiesced log always has its table at rest. In media fault it
+may not, because an erase on another lane can still fail and take a spare
+after the fault is raised, and after a program fail the erase-ahead goes on
+with the blocks it has left. STATUS.QUIESCED does not show this condition.
+A refused write completes with ``pslverr`` and changes nothing, and firmware
+writes it again. A remap that comes after an accepted write takes its spare
+and its entry from the table that holds the write.
+
 A write to SQ_BASE, SQ_SIZE, CQ_BASE or CQ_SIZE is accepted only while
 CTRL.ENABLE is 0 and the rings are idle. The rings are idle when no
 descriptor or completion has been held in the block in the setup phase of the
@@ -422,9 +435,9 @@ between that cycle and the write. For example, a HEAD write whose setup phase
 comes 2 or 3 cycles after the setup phase of a CKPT_BLOCK write always
 completes with ``pslverr``. One that comes later does so when the checkpoint
 released an erase, and so does a CQ_BASE write that meets a completion still
-waiting for room in the completion ring. Outside media fault, a bad-block
-table write therefore never meets a change of the same entry by the block. A ring is never moved while a descriptor or completion of
-it is in flight.
+waiting for room in the completion ring. A bad-block table write therefore
+never meets a change of the table by the block. A ring is never moved while a
+descriptor or completion of it is in flight.
 
 A checkpoint submission is accepted at any time if it moves the checkpoint
 forward, in ring order from the current checkpoint block, and not past the

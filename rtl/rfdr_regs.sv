@@ -54,6 +54,7 @@ module rfdr_regs
   localparam logic [QuietWidth-1:0] QuietFull = QuietWidth'(QuietCycles);
   localparam int unsigned StartCycles = 3;
   localparam logic [QuietWidth-1:0] StartLimit = QuietWidth'(QuietCycles - StartCycles);
+  localparam int unsigned SpaceUnit = 3;
 
   // word offsets
   localparam logic [WordAddrWidth-1:0] RegId = 10'h000;
@@ -102,6 +103,7 @@ module rfdr_regs
   logic                           guarded;
   logic                           ring_register;
   logic                           refused;
+  logic                           table_busy;
   logic                           store;
   logic       [             31:0] read_data;
   logic       [             31:0] wdata;
@@ -169,7 +171,11 @@ module rfdr_regs
   assign guarded = (word_addr == RegNextLsn) || (word_addr == RegHead) || (word_addr == RegBbtSpare);
   assign ring_register = (word_addr == RegSqBase) || (word_addr == RegSqSize)
       || (word_addr == RegCqBase) || (word_addr == RegCqSize);
-  assign refused = (guarded && !write_quiesced) || (ring_register && !ring_writable);
+  // A media fault counts as quiesced while the space manager may still take a spare for an erase
+  // that fails on another lane, so a table write also waits for the space manager's own flag
+  // (bit 3 of unit_idle_i). Outside media fault the quiescence already includes it.
+  assign table_busy = (word_addr == RegBbtSpare) && !unit_idle_i[SpaceUnit];
+  assign refused = (guarded && !write_quiesced) || (ring_register && !ring_writable) || table_busy;
   assign store = write && !refused;
 
   always_comb begin
@@ -497,6 +503,7 @@ module rfdr_regs
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> apb_req_i.psel);
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> $stable(apb_req_i.paddr));
   assert property (lsn_wr_o || head_wr_o || bbt_wr_o |-> $past(write_quiesced));
+  assert property (bbt_wr_o |-> $past(unit_idle_i[SpaceUnit]));
   assert property (ring_cfg_o.sq_restart || ring_cfg_o.cq_restart |-> $past(
       ring_writable
   ) && !ring_cfg_o.enable);

@@ -902,6 +902,9 @@ module rfdr_space_mgr
   endclocking
   default disable iff (!rst_ni);
 
+  logic [Lanes-1:0] table_change;
+  assign table_change = (alloc & alloc_ok) | convert;
+
   assert property (loc_take_i |-> loc_valid_o || late_take_q);
   assert property (late_take_q |-> !loc_valid_o);
   assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q && !erase_fault |=>
@@ -936,6 +939,13 @@ module rfdr_space_mgr
     ));
     assert property (alloc[lane] && !alloc_ok[lane] |-> table_full[lane] || &spare_used_q[lane]);
     assert property (spare_used_q[lane] == spare_used_of(table_q[lane]));
+
+    // a firmware write accepted on the idle flag meets no change of its lane's table
+    assert property (bbt_wr_lane_q[lane] |-> !table_change[lane] && !$past(
+        table_change[lane]
+    ) && !$past(
+        table_change[lane], 2
+    ));
   end
 `endif
 

@@ -222,9 +222,10 @@ module rfdr_space_mgr_formal
     end
     if (head_wr_i) assume (idle);
 
-    // firmware loads well-formed table entries while the space manager is idle
+    // Firmware loads well-formed table entries. The register file judges a table write on the
+    // idle flag of its setup phase and pulses it a cycle later, so the flag may be low by then.
     if (bbt_wr_i) begin
-      assume (idle);
+      assume (idle_q);
       assume (32'(bbt_lane_i) < Lanes && 32'(bbt_index_i) < Entries);
       if (bbt_wdata_i.valid) begin
         assume (bbt_wdata_i.logical <= LastLogBlock && bbt_wdata_i.first_page <= LastPage);
@@ -279,6 +280,34 @@ module rfdr_space_mgr_formal
       if (idle) assert (!dut.step_start && dut.alloc == '0 && dut.spare_pending_q == '0);
       if (idle_q || idle_before_q) assert (!dut.step_start);
       cover (idle_q && !idle && ckpt_wr_i);
+    end
+  end
+
+  // a table write meets no allocation or conversion of its lane from its setup phase on
+  logic [Lanes-1:0] change;
+  logic [Lanes-1:0] change_q;
+  logic [Lanes-1:0] change_before_q;
+
+  assign change = (dut.alloc & dut.alloc_ok) | dut.convert;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_q        <= '0;
+      change_before_q <= '0;
+    end else begin
+      change_q        <= change;
+      change_before_q <= change_q;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (dut.bbt_wr_lane_q[lane]) begin
+          assert (!change[lane] && !change_q[lane] && !change_before_q[lane]);
+        end
+      end
+      cover (bbt_wr_i && !idle);
     end
   end
 

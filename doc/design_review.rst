@@ -316,9 +316,8 @@ later in reviews of the RTL follow them.
        manager and the lane engines report busy from before an allocation
        or conversion until it has landed.
      - ``regs_map*`` (write refused with the space manager busy in any of
-       the 8 cycles before it, accepted once idle); in media fault the write
-       is accepted without that check (``space_mgr:bbt_write_in_fault``, a
-       listed known issue), ``top_bbt_write_sweep``
+       the 8 cycles before it, accepted once idle), ``top_bbt_write_sweep``,
+       and in media fault the row below
    * - After a global placement of the whole block, ``sg13g2_buf_1`` cells
        that ABC put behind registers drive 10 loads against the cell
        library's fanout limit of 8, and ``repair_design`` leaves them.
@@ -387,3 +386,21 @@ later in reviews of the RTL follow them.
        set while any probe waits makes the issue unit's choice.
      - ``scanner*`` for the behaviour, with an assertion that the flag
        matches the push flops; ``make synth`` was not run on this change
+   * - In media fault the log counts as quiesced, so a BBT_SPARE write is
+       accepted while the erase of another lane is still under way. That
+       erase can fail after the fault is raised and take a spare, and a
+       write to the entry that the remap fills, with its pulse in the cycle
+       of the remap or the cycle after it, replaces the remap's entry. The
+       lane then erases and programs a spare that the table no longer names.
+       After a program fail the erase-ahead goes on and can remap or convert
+       an entry in the same way.
+     - medium
+     - A BBT_SPARE write also needs the space manager's idle flag in its
+       setup phase, in media fault as well. The flag is low while a lane
+       erases or waits for a spare and while the erase-ahead can start an
+       erase.
+     - ``space_mgr_bbt_fault`` (both cycles of the race after an erase
+       fault and for a spare request), ``top_bbt_fault_sweep`` (writes
+       around lane 1's remap after lane 0's erase fault, against the
+       testbench's reference table), ``make formal`` (space manager, table
+       write property)

@@ -413,6 +413,15 @@ Features and cases
        cycles after it: the written entry is kept, and the allocation takes
        the lowest spare not in the table with that entry
      - ``space_mgr_bbt_race`` (unit level only)
+   * - after an erase fault on a lane with no entry left, the erase of the
+       same block on a second lane fails and still takes a spare, and a
+       table write judged on the idle flag is set up from 3 cycles before to
+       2 cycles after that remap and refused, then accepted once the spare
+       is erased. A table write set up from 4 cycles before to 2 cycles after
+       the remap of a spare request is refused from the request to its
+       answer and accepted otherwise. Every table is read back against a
+       reference table in the testbench
+     - ``space_mgr_bbt_fault`` (unit level only)
    * - a failed program whose trailer survives over a bad body, the retry
        passing in the spare, a power cut before the table is saved
      - ``top_program_fail_trailer``
@@ -571,6 +580,16 @@ Features and cases
        and the table read back against the spare allocations of the bad-block
        rules
      - ``top_bbt_write_sweep``
+   * - a media fault from a failed erase of block 0 on lane 0, which has no
+       entry left, while lane 1's erase of the block fails 1,000 cycles later
+       and takes a spare. BBT_SPARE writes go back to back from 24 cycles
+       before lane 1's failed status to 24 cycles after its spare's erase
+       command, in two generations that cover the even and odd offsets,
+       and each is judged against the reference bad-block table of the
+       testbench, as is a write once the spare is erased. The table is read
+       back against that reference in media fault and after a generation
+       with passing erases
+     - ``top_bbt_fault_sweep``
    * - lane 0 of a stripe in its first spare through a remap that was never
        saved, over an older lap of another lane count in its own block, cut
        and scanned at one, two and four lanes
@@ -888,19 +907,26 @@ when the step starts. The properties are:
      - an allocation takes the lowest spare that no valid entry of the
        lane's table holds, and fails only when the lane's last entry is
        valid or every spare is held
+   * - table write
+     - a table write lands in no cycle in which an allocation or a
+       conversion changes its lane's table, and no allocation or conversion
+       of the lane comes in the cycle of its pulse or an allocation in the
+       cycle before
 
 The harness asserts reset in the first cycle and leaves it free after that.
 A lane engine answers an erase only while one is in flight, and a program
 fails only on a programmed page of a block that holds log, which the
 checkpoint does not pass in the next cycle. Firmware writes well-formed table
-entries, and it writes the table and the head and issues mode commands only
-while the space manager is idle and no location was taken in the cycle
-before. The register file samples quiescence two cycles ahead of the HEAD
-write that reaches the space manager, so the harness is stricter than the
-block in that window. Register writes come at most every second cycle, as APB
-transfers do. Because the table is written only while the manager is idle,
-a table write can meet a program fail in the harness but not an erase fail,
-which ``space_mgr_bbt_race`` covers in simulation.
+entries. It writes the head and issues mode commands only while the space
+manager is idle, and none of these or a table write comes when a location
+was taken in the cycle before. The register file samples quiescence two
+cycles ahead of the HEAD write that reaches the space manager, so the harness
+is stricter than the block in that window. A table write reaches the manager
+in the cycle after a cycle in which it was idle, as the register file's
+pulse follows the setup phase it judged, so the idle flag may have dropped
+by then. Register writes come at most every second cycle, as APB transfers
+do. A table write can thus meet a program fail in the harness but not an
+erase fail, which ``space_mgr_bbt_race`` covers in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -955,7 +981,11 @@ and the run took 230 s. After the checkpoint fix, ``wrap`` took 156 s and the
 prove tasks 25 s and 31 s of process time. With the spare allocation rule, a
 run of the six tasks at two jobs took 278 s, and sby reported 52 s
 (``prove``), 106 s (``prove_two``), 27 s (``bmc``), 76 s (``cover``), 67 s
-(``cover_wrap``) and 269 s (``wrap``) of process time. In simulation the same
+(``cover_wrap``) and 269 s (``wrap``) of process time. With the table write
+property, the six tasks were run one after another by sby at two jobs, not
+through ``make formal``, and sby reported 29 s (``prove``), 33 s
+(``prove_two``), 24 s (``bmc``), 9 s (``cover``), 14 s (``cover_wrap``) and
+496 s (``wrap``) of process time. In simulation the same
 properties are concurrent assertions of ``rfdr_space_mgr_check``, which the
 space manager unit testbench instantiates beside the manager. The spare
 allocation rule is checked in the harness only, and in simulation by an

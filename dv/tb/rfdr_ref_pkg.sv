@@ -727,6 +727,87 @@ package rfdr_ref_pkg;
     int unsigned spare;
   endclass
 
+  // The bad-block table of every lane. A remap takes the lane's lowest spare block that no valid
+  // entry holds and goes after the highest valid entry, and with no spare or entry left it ends
+  // the generation. An erase that fails goes on to the spare, so a lane's erase can change the
+  // table from its command until an erase passes or finds nothing left, and a table write is
+  // refused in that time, media fault or not.
+  class rfdr_ref_bbt;
+    rfdr_ref_geometry geometry = new();
+    bit valid[MaxLanes][RfdrDefaultCfg.BbtEntries];
+    int unsigned logical[MaxLanes][RfdrDefaultCfg.BbtEntries];
+    int unsigned first_page[MaxLanes][RfdrDefaultCfg.BbtEntries];
+    int unsigned spare[MaxLanes][RfdrDefaultCfg.BbtEntries];
+    bit erasing[MaxLanes];
+    int unsigned erase_logical[MaxLanes];
+
+    function void write(int unsigned lane, int unsigned index, bit entry_valid,
+                        int unsigned block, int unsigned page, int unsigned spare_block);
+      valid[lane][index] = entry_valid;
+      logical[lane][index] = block;
+      first_page[lane][index] = page;
+      spare[lane][index] = spare_block;
+    endfunction
+
+    function int lowest_spare(int unsigned lane);
+      for (int unsigned b = geometry.log_blocks(); b < geometry.blocks_per_lane; b++) begin
+        bit held;
+        held = 1'b0;
+        foreach (valid[lane][i]) if (valid[lane][i] && spare[lane][i] == b) held = 1'b1;
+        if (!held) return int'(b);
+      end
+      return -1;
+    endfunction
+
+    function int append_index(int unsigned lane);
+      int index;
+      index = 0;
+      foreach (valid[lane][i]) if (valid[lane][i]) index = i + 1;
+      return (index < RfdrDefaultCfg.BbtEntries) ? index : -1;
+    endfunction
+
+    // the spare taken, or -1 with no spare or entry left
+    function int remap(int unsigned lane, int unsigned block, int unsigned page);
+      int spare_block;
+      int index;
+      spare_block = lowest_spare(lane);
+      index = append_index(lane);
+      if (spare_block < 0 || index < 0) return -1;
+      write(lane, index, 1'b1, block, page, spare_block);
+      return spare_block;
+    endfunction
+
+    // the log block that an erase of a physical block stands for
+    function int unsigned logical_of(int unsigned lane, int unsigned block);
+      int unsigned found;
+      found = block;
+      foreach (valid[lane][i]) if (valid[lane][i] && spare[lane][i] == block) found = logical[lane][i];
+      return found;
+    endfunction
+
+    function void erase_command(int unsigned lane, int unsigned block);
+      if (!erasing[lane]) erase_logical[lane] = logical_of(lane, block);
+      erasing[lane] = 1'b1;
+    endfunction
+
+    // the spare erased next, or -1 when the lane's erase is over
+    function int erase_status(int unsigned lane, bit fail);
+      int spare_block;
+      spare_block = fail ? remap(lane, erase_logical[lane], 0) : -1;
+      erasing[lane] = spare_block >= 0;
+      return spare_block;
+    endfunction
+
+    function bit table_busy();
+      foreach (erasing[lane]) if (erasing[lane]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit write_accepted(bit quiesced);
+      return quiesced && !table_busy();
+    endfunction
+  endclass
+
   class rfdr_ref_unit;
     int unsigned lane;
     int unsigned block;

@@ -548,6 +548,257 @@ class rfdr_test_bbt_write_sweep extends rfdr_fault_test;
   endtask
 endclass
 
+// erase commands and statuses of one lane at its flash channel, fed to the reference table, and
+// every spare erased after a failed erase checked against the spare the table gives
+class rfdr_erase_watch;
+  rfdr_flash_lane lane;
+  rfdr_ref_bbt table_model;
+  longint unsigned command_at[$];
+  block_t command_block[$];
+  longint unsigned status_at[$];
+  bit status_fail[$];
+  int expect_block = -1;
+
+  function new(rfdr_flash_lane lane, rfdr_ref_bbt table_model);
+    this.lane = lane;
+    this.table_model = table_model;
+  endfunction
+
+  task run();
+    forever begin
+      flash_req_t req;
+      flash_rsp_t rsp;
+      @(posedge lane.vif.clk_i);
+      req = lane.vif.req;
+      rsp = lane.vif.rsp;
+      if (!lane.vif.rst_ni) continue;
+      if (req.cmd_valid && rsp.cmd_ready && req.cmd.op == FlErase) begin
+        if (expect_block >= 0 && int'(req.cmd.block) != expect_block)
+          rfdr_log::error($sformatf("lane %0d: block %0d erased after a failed erase, expected spare %0d",
+                                    lane.lane, req.cmd.block, expect_block));
+        expect_block = -1;
+        command_at.push_back(rfdr_log::now());
+        command_block.push_back(req.cmd.block);
+        table_model.erase_command(lane.lane, req.cmd.block);
+      end
+      if (rsp.sts_valid && req.sts_ready && rsp.sts.op == FlErase) begin
+        status_at.push_back(rfdr_log::now());
+        status_fail.push_back(rsp.sts.fail);
+        expect_block = table_model.erase_status(lane.lane, rsp.sts.fail);
+      end
+    end
+  endtask
+endclass
+
+// BBT_SPARE writes in media fault in every cycle around the remap of a failed erase on a second
+// lane, and the table read back against the reference table. Lane 0 has no entry left, so its
+// failed erase of block 0 raises the media fault, and lane 1's erase of the same block fails
+// later and takes a spare.
+class rfdr_test_bbt_fault_sweep extends rfdr_fault_test;
+  rfdr_ref_bbt table_model;
+  rfdr_erase_watch watches[MaxLanes];
+  int unsigned lag = 1000;
+  int unsigned before_status = 24;
+  int unsigned after_command = 24;
+  logic [15:0] bait_block = RfdrDefaultCfg.BlocksPerLane - RfdrDefaultCfg.SpareBlocks - 1;
+  logic [15:0] bait_spare = RfdrDefaultCfg.BlocksPerLane - 1;
+  bit reached[int];
+  int window_end;
+
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 600_000;
+    table_model = new();
+    foreach (watches[i]) watches[i] = new(env.lanes[i], table_model);
+  endfunction
+
+  task check_table(string what);
+    for (int unsigned lane = 0; lane < lanes; lane++) begin
+      for (int unsigned entry = 0; entry < RfdrDefaultCfg.BbtEntries; entry++) begin
+        logic [31:0] logical;
+        logic [31:0] spare;
+        logic [31:0] want_logical;
+        logic [15:0] want_spare;
+        read_bbt(lane, entry, logical, spare);
+        want_logical = {table_model.valid[lane][entry], 7'd0,
+                        8'(table_model.first_page[lane][entry]),
+                        16'(table_model.logical[lane][entry])};
+        want_spare = 16'(table_model.spare[lane][entry]);
+        if (logical != want_logical || spare[15:0] != want_spare)
+          rfdr_log::error($sformatf("%s: lane %0d entry %0d reads 0x%08x spare %0d, the reference table gives 0x%08x spare %0d",
+                                    what, lane, entry, logical, spare[15:0], want_logical,
+                                    want_spare));
+      end
+    end
+  endtask
+
+  // a write judged by the reference table's rule, and taken into it when accepted
+  task bbt_write(int unsigned lane, int unsigned entry, bit entry_valid, logic [15:0] block,
+                 logic [15:0] spare, string what);
+    logic [31:0] unused;
+    bit slverr;
+    bit dropped;
+    bit accept;
+    apb.write(RegBbtIndex, {22'd0, 2'(lane), 4'd0, 4'(entry)});
+    apb.write(RegBbtLogical, {entry_valid, 7'd0, 8'd0, block});
+    accept = table_model.write_accepted(1'b1);
+    apb.access(1'b1, RegBbtSpare, {16'd0, spare}, unused, slverr, dropped);
+    if (slverr == accept)
+      rfdr_log::error($sformatf("%s: BBT_SPARE write %s, the reference table %s it", what,
+                                slverr ? "refused" : "accepted", accept ? "accepts" : "refuses"));
+    if (!slverr) table_model.write(lane, entry, entry_valid, block, 0, spare);
+  endtask
+
+  // one generation that ends in the media fault, with BBT_SPARE writes back to back to the entry
+  // that lane 1's remap fills, from before its failed status until after its spare's erase
+  task sweep(int unsigned epoch, int unsigned parity, output bit done);
+    int index;
+    int unsigned statuses_before;
+    int unsigned commands_before;
+    longint unsigned anchor;
+    longint unsigned status_at;
+    longint unsigned command_at;
+    longint unsigned issued[$];
+    bit refused[$];
+    bit expected[$];
+    int wrong;
+    int accepted;
+    int command_offset;
+    bit seen;
+
+    done = 1'b0;
+    index = table_model.append_index(1);
+    apb.write(RegBbtIndex, {22'd0, 2'd1, 4'd0, 4'(index)});
+    apb.write(RegBbtLogical, {1'b1, 7'd0, 8'd0, bait_block});
+    statuses_before = watches[1].status_at.size();
+    commands_before = watches[1].command_at.size();
+    start_log(lanes, 256, 0, epoch);
+    apb.check(RegStatus, 32'h0, 32'h1 << StatusMediaFault, "STATUS.MEDIA_FAULT after the mode command");
+    wait_status(StatusMediaFault, 200000, seen);
+    if (!seen) begin
+      rfdr_log::error("scenario not reached: no media fault after lane 0's failed erase");
+      return;
+    end
+    if (!env.lanes[1].erase_active) begin
+      rfdr_log::error("scenario not reached: lane 1 is not erasing at the media fault");
+      return;
+    end
+    anchor = env.lanes[1].erase_sts_at;
+    env.wait_until(anchor - before_status + parity);
+
+    forever begin
+      logic [31:0] unused;
+      bit slverr;
+      bit dropped;
+      issued.push_back(rfdr_log::now());
+      expected.push_back(table_model.write_accepted(1'b1));
+      apb.access(1'b1, RegBbtSpare, {16'd0, bait_spare}, unused, slverr, dropped);
+      refused.push_back(slverr);
+      if (watches[1].command_at.size() > commands_before + 1 &&
+          rfdr_log::now() > watches[1].command_at[commands_before + 1] + after_command)
+        break;
+      if (rfdr_log::now() > anchor + 20000) break;
+    end
+
+    if (watches[1].status_at.size() <= statuses_before ||
+        !watches[1].status_fail[statuses_before] ||
+        watches[1].command_at.size() <= commands_before + 1) begin
+      rfdr_log::error("scenario not reached: no failed erase and spare erase on lane 1");
+      return;
+    end
+    status_at = watches[1].status_at[statuses_before];
+    command_at = watches[1].command_at[commands_before + 1];
+    wrong = 0;
+    accepted = 0;
+    foreach (issued[i]) begin
+      int offset;
+      offset = int'(issued[i]) - int'(status_at);
+      reached[offset] = 1'b1;
+      if (!refused[i]) accepted++;
+      if (refused[i] == expected[i]) begin
+        if (wrong == 0)
+          rfdr_log::error($sformatf("BBT_SPARE write set up %0d cycles from lane 1's failed erase status %s, the reference table %s it",
+                                    offset, refused[i] ? "refused" : "accepted",
+                                    expected[i] ? "accepts" : "refuses"));
+        wrong++;
+      end
+    end
+    if (wrong > 1)
+      rfdr_log::error($sformatf("%0d of %0d BBT_SPARE writes judged against the reference table",
+                                wrong, issued.size()));
+    command_offset = int'(command_at) - int'(status_at);
+    if (window_end == 0 || command_offset + int'(after_command) < window_end)
+      window_end = command_offset + int'(after_command);
+    rfdr_log::info($sformatf("lane 1: erase of %0d failed at %0d in media fault, spare %0d erased %0d cycles later; %0d BBT_SPARE writes from %0d to %0d cycles, %0d accepted",
+                             watches[1].command_block[commands_before], status_at,
+                             watches[1].command_block[commands_before + 1], command_offset,
+                             issued.size(), int'(issued[0]) - int'(status_at),
+                             int'(issued[issued.size()-1]) - int'(status_at),
+                             accepted));
+
+    // once lane 1's spare is erased, a write in media fault goes through
+    while (table_model.table_busy() && rfdr_log::now() < command_at + 4 * lag + 20000)
+      @(posedge env.sys.clk_i);
+    env.idle(50);
+    apb.check(RegStatus, 32'h1 << StatusMediaFault, 32'h1 << StatusMediaFault,
+              "STATUS.MEDIA_FAULT after lane 1's spare erase");
+    bbt_write(1, RfdrDefaultCfg.BbtEntries - 1, 1'b1, bait_block, bait_spare, "after the erase");
+    check_table($sformatf("generation %0d in media fault", epoch));
+    bbt_write(1, RfdrDefaultCfg.BbtEntries - 1, 1'b0, 0, 0, "clearing the entry");
+    done = 1'b1;
+  endtask
+
+  virtual task run();
+    bit done;
+    int unsigned commands_before;
+    lanes = 2;
+    foreach (watches[i])
+      fork
+        automatic int unsigned lane = i;
+        watches[lane].run();
+      join_none
+    fw.init();
+
+    for (int unsigned entry = 0; entry < RfdrDefaultCfg.BbtEntries; entry++) begin
+      logic [15:0] block;
+      block = first_spare - 1 - entry;
+      load_bbt_entry(0, entry, block, 8'd0, 16'(first_spare + entry));
+      table_model.write(0, entry, 1'b1, block, 0, first_spare + entry);
+    end
+    check_table("after the load");
+    env.lanes[0].erase_fails_at[0] = 1'b1;
+    env.lanes[1].erase_fails_at[0] = 1'b1;
+    env.lanes[1].erase_cycles = env.lanes[0].erase_cycles + lag;
+
+    // lane 1 remaps block 0, then the next generation starts on block 0 again and its spare fails
+    sweep(1, 0, done);
+    if (!done) return;
+    env.lanes[1].erase_fails_at[first_spare] = 1'b1;
+    sweep(2, 1, done);
+    if (!done) return;
+    for (int offset = -int'(before_status) + 1; offset < window_end; offset++)
+      if (!reached.exists(offset))
+        rfdr_log::error($sformatf("scenario not reached: no BBT_SPARE write %0d cycles from lane 1's failed erase status",
+                                  offset));
+    check_irq(IrqBadBlock, 1'b1, "IRQ_STATUS.BAD_BLOCK");
+
+    // A generation with every erase passing erases lane 1's second spare for block 0. It takes
+    // no records, because the reference media check matches a generation by its lanes, segment
+    // and LSNs, and three empty generations on block 0 are alike.
+    env.lanes[0].erase_fails_at.delete();
+    env.lanes[1].erase_fails_at.delete();
+    commands_before = watches[1].command_at.size();
+    start_log(lanes, 256, 0, 3);
+    fw.wait_quiesced();
+    apb.check(RegStatus, 32'h0, 32'h1 << StatusMediaFault, "STATUS.MEDIA_FAULT at the end");
+    if (watches[1].command_at.size() <= commands_before ||
+        watches[1].command_block[commands_before] != first_spare + 1)
+      rfdr_log::error($sformatf("lane 1: block 0 not erased in spare %0d in the last generation",
+                                first_spare + 1));
+    check_table("at the end");
+  endtask
+endclass
+
 function automatic rfdr_test rfdr_make_check_test(string name, rfdr_env env);
   case (name)
     "perf_scan_user": begin
@@ -560,6 +811,10 @@ function automatic rfdr_test rfdr_make_check_test(string name, rfdr_env env);
     end
     "bbt_write_sweep": begin
       rfdr_test_bbt_write_sweep test = new(env);
+      return test;
+    end
+    "bbt_fault_sweep": begin
+      rfdr_test_bbt_fault_sweep test = new(env);
       return test;
     end
     default: return rfdr_make_recovery_test(name, env);

@@ -400,7 +400,8 @@ later in reviews of the RTL follow them.
        erases or waits for a spare and while the erase-ahead can start an
        erase.
      - ``space_mgr_bbt_fault`` (both cycles of the race after an erase
-       fault and for a spare request), ``top_bbt_fault_sweep`` (writes
+       fault, for a spare request and for a conversion), ``top_bbt_fault_sweep`` (writes
        around lane 1's remap after lane 0's erase fault, against the
-       testbench's reference table), ``make formal`` (space manager, table
-       write property)
+       testbench's reference table), the space manager proof (table write
+       property). No test builds the program fail case, in which the
+       erase-ahead goes on in media fault

@@ -419,8 +419,10 @@ Features and cases
        2 cycles after that remap and refused, then accepted once the spare
        is erased. A table write set up from 4 cycles before to 2 cycles after
        the remap of a spare request is refused from the request to its
-       answer and accepted otherwise. Every table is read back against a
-       reference table in the testbench
+       answer and accepted otherwise, and one set up from 3 cycles before to
+       2 cycles after the erase-ahead's conversion of a partial entry is
+       refused. Every table is read back against a reference table in the
+       testbench
      - ``space_mgr_bbt_fault`` (unit level only)
    * - a failed program whose trailer survives over a bad body, the retry
        passing in the spare, a power cut before the table is saved

@@ -13,6 +13,9 @@ module tb_rfdr_space_mgr_bbt_fault;
                                   spare: 16'(LogBlocks + Spares - 1)};
   localparam bbt_entry_t Taken = '{valid: 1'b1, logical: 16'd5, first_page: '0,
                                    spare: 16'(LogBlocks)};
+  localparam bbt_entry_t Partial = '{valid: 1'b1, logical: 16'd2, first_page: 8'd1,
+                                     spare: 16'(LogBlocks)};
+  localparam int EraseCycles = 6;
 
   int         errors;
   int         cycle;
@@ -406,6 +409,79 @@ module tb_rfdr_space_mgr_bbt_fault;
     check_table(name);
   endtask
 
+  // Lanes 0 and 1 take every erase offered and pass it EraseCycles later. Lane 1's entry for
+  // block 2 starts at page 1, so the erase-ahead converts it when it reaches block 2. A table
+  // write to that entry is set up setup cycles after the mode command, or none with setup < 0.
+  task automatic convert_run(input string name, input int setup, output int conversion,
+                             output bit accepted);
+    int start;
+    int pulse_cycle;
+    int due[Lanes];
+
+    reset_dut();
+    write_when_idle(name, 1, 0, Partial);
+    @(negedge clk_i);
+    start = cycle;
+    mode_set_i = 1'b1;
+    mode_new_i = '{lanes: 3'(Lanes), segment_kib: 16'd32, group_commit: '0, epoch: 16'd1};
+    @(negedge clk_i);
+    mode_set_i = 1'b0;
+    mode_i = mode_new_i;
+    foreach (due[lane]) due[lane] = -1;
+    pulse_cycle = -1;
+    accepted = 1'b0;
+    while (cycle < start + 200) begin
+      bbt_wr_i = cycle == pulse_cycle;
+      erase_ready_i = '0;
+      erase_done_valid_i = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (erase_valid_o[lane]) begin
+          erase_ready_i[lane] = 1'b1;
+          due[lane] = cycle + EraseCycles;
+        end else if (cycle == due[lane]) begin
+          erase_done_valid_i[lane] = 1'b1;
+        end
+      end
+      if (setup >= 0 && cycle == start + setup) begin
+        judge_write(accepted);
+        if (accepted) begin
+          start_write(1, 0, Bait);
+          pulse_cycle = cycle + 1;
+        end
+      end
+      @(negedge clk_i);
+    end
+    bbt_wr_i = 1'b0;
+    erase_ready_i = '0;
+    erase_done_valid_i = '0;
+    conversion = (alloc_cycles.size() == 1) ? alloc_cycles[0] - start : -1;
+    if (alloc_cycles.size() != 1) begin
+      fail($sformatf("%s: %0d table changes, expected the conversion of block 2 only", name,
+                     alloc_cycles.size()));
+    end
+    ref_table[1][0].first_page = '0;
+  endtask
+
+  // a table write set up around the conversion is refused, because the erase step that makes it
+  // is ready to start or under way
+  task automatic convert_race(input int offset);
+    int conversion;
+    int setup;
+    bit accepted;
+    string name;
+    name = $sformatf("convert_%0d", offset);
+    convert_run(name, -1, conversion, accepted);
+    if (conversion < 0) return;
+    setup = conversion + offset;
+    convert_run(name, setup, conversion, accepted);
+    reached[$sformatf("convert_%0d", setup + 1 - conversion)] = 1'b1;
+    $display("%s: block 2 converted %0d cycles after the mode command, table write set up at %0d %s",
+             name, conversion, setup, accepted ? "accepted" : "refused");
+    if (accepted) fail($sformatf("%s: table write accepted beside the conversion", name));
+    if (!idle_o) fail($sformatf("%s: not idle after the erase-ahead", name));
+    check_table(name);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -425,14 +501,19 @@ module tb_rfdr_space_mgr_bbt_fault;
     for (int offset = -4; offset <= 2; offset++) begin
       request_race($sformatf("request_%0d", offset), offset);
     end
+    for (int offset = -3; offset <= 2; offset++) begin
+      convert_race(offset);
+    end
 
-    // the remap in the cycle of the write's pulse and in the cycle before it
+    // the table change in the cycle of the write's pulse and in the cycle before it
     foreach (reached[key]) $display("reached %s", key);
     for (int gap = 0; gap <= 1; gap++) begin
       if (!reached.exists($sformatf("erase_%0d", gap)))
         fail($sformatf("no write pulse %0d cycles after lane 1's remap after the fault", gap));
       if (!reached.exists($sformatf("request_%0d", gap)))
         fail($sformatf("no write pulse %0d cycles after a spare request's remap", gap));
+      if (!reached.exists($sformatf("convert_%0d", gap)))
+        fail($sformatf("no write pulse %0d cycles after a conversion", gap));
     end
 
     tb_unit_pkg::finish_test(errors);

@@ -910,10 +910,8 @@ when the step starts. The properties are:
        lane's table holds, and fails only when the lane's last entry is
        valid or every spare is held
    * - table write
-     - a table write lands in no cycle in which an allocation or a
-       conversion changes its lane's table, and no allocation or conversion
-       of the lane comes in the cycle of its pulse or an allocation in the
-       cycle before
+     - no allocation or conversion changes the written lane's table from
+       the write's setup phase to the cycle in which the write lands
 
 The harness asserts reset in the first cycle and leaves it free after that.
 A lane engine answers an erase only while one is in flight, and a program
@@ -990,8 +988,8 @@ through ``make formal``, and sby reported 29 s (``prove``), 33 s
 496 s (``wrap``) of process time. In simulation the same
 properties are concurrent assertions of ``rfdr_space_mgr_check``, which the
 space manager unit testbench instantiates beside the manager. The spare
-allocation rule is checked in the harness only, and in simulation by an
-assertion of the manager itself.
+allocation and table write rules are checked in the harness only, and in
+simulation by assertions of the manager itself.
 
 Coverage
 --------

@@ -1247,6 +1247,13 @@ rings report the completion side idle while an entry waits for its beats.
 files (M01, M06, M13, M28, M80 to M83 and M101) caught every one: M111 and
 M113 fail ``regs_map``, M112 and M114 fail ``regs_ring_move``.
 
+Row M120 was placed by hand in the register file's refusal of a BBT_SPARE
+write while the space manager is busy, and M112 now names the refusal line
+that carries that term. ``python3 dv/mutants.py run`` caught M120 with
+``top_bbt_fault_sweep``, which stops on the register file's assertion that a
+table write follows the space manager's idle flag, and caught M33, M34, M71 to
+M74, M96, M106, M109 and M112 with their listed tests and proof task.
+
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for
 them, and rows M43 and M46 are proved equivalent by their miters. A run of

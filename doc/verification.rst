@@ -1252,7 +1252,11 @@ write while the space manager is busy, and M112 now names the refusal line
 that carries that term. ``python3 dv/mutants.py run`` caught M120 with
 ``top_bbt_fault_sweep``, which stops on the register file's assertion that a
 table write follows the space manager's idle flag, and caught M33, M34, M71 to
-M74, M96, M106, M109 and M112 with their listed tests and proof task.
+M74, M96, M106, M109 and M112 with their listed tests and proof task. Built by
+hand in a copy of the tree without that assertion and the space manager's
+table write assertion, M120 still fails ``top_bbt_fault_sweep``: the writes
+accepted every second cycle hold off lane 1's allocation, and no spare is
+erased within 20,000 cycles of its failed status.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for

@@ -78,7 +78,8 @@ module rfdr_sequencer
     return pos & ~pos_t'(LineBytes - 1);
   endfunction
 
-  function automatic decoded_t decode_head(input desc_t desc, input logic [2:0] lanes);
+  function automatic decoded_t decode_head(input desc_t desc, input tail_split_t split,
+                                           input logic [2:0] lanes);
     decoded_t head;
     head = '0;
     head.desc = desc;
@@ -92,16 +93,27 @@ module rfdr_sequencer
     endcase
     head.reserved = desc.ident[3:0] >= RecCommit;
     head.size = size_t'(desc.w1[15:0]) + size_t'(RecOverhead);
-    head.tail = stripe_tail(head.size, lanes);
+    head.tail = stripe_tail(split, lanes);
     head.need = room_t'(desc.w1[15:0]) + room_t'(RecOverhead + CommitRoom);
     head.mode_ok = desc.w1[2:0] != 3'd0 && 32'(desc.w1[2:0]) <= Cfg.Lanes &&
         32'(desc.w1[2:0]) <= MaxLanes && segment_ok(desc.w1[31:16]);
     return head;
   endfunction
 
+  function automatic tail_split_t split_of(input logic [15:0] length);
+    return stripe_split(size_t'(length) + size_t'(RecOverhead));
+  endfunction
+
+  typedef struct packed {
+    desc_t       desc;
+    tail_split_t split;
+  } queued_t;
+
   // input queue
   logic input_valid;
   logic input_ready;
+  queued_t input_push;
+  queued_t input_head;
   desc_t input_desc;
   logic [InputCountWidth-1:0] input_count;
 
@@ -173,8 +185,11 @@ module rfdr_sequencer
   logic flush_space;
   logic host_append;
 
+  assign input_push.desc  = desc_i;
+  assign input_push.split = split_of(desc_i.w1[15:0]);
+
   rfdr_fifo #(
-      .data_t(desc_t),
+      .data_t(queued_t),
       .Depth (InputDepth)
   ) u_input (
       .clk_i  (clk_i),
@@ -182,15 +197,16 @@ module rfdr_sequencer
       .flush_i(1'b0),
       .valid_i(desc_valid_i),
       .ready_o(desc_ready_o),
-      .data_i (desc_i),
+      .data_i (input_push),
       .valid_o(input_valid),
       .ready_i(input_ready),
-      .data_o (input_desc),
+      .data_o (input_head),
       .count_o(input_count)
   );
 
   // head decode
-  assign head_d = decode_head(input_desc, lanes_q);
+  assign input_desc = input_head.desc;
+  assign head_d = decode_head(input_desc, input_head.split, lanes_q);
 
   // the lane count of the open stripe, which changes only while a mode command holds the head
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -666,7 +682,10 @@ module rfdr_sequencer
   assert property (dispatch != '0 |-> $past(dispatch) == '0);
 
   assert property (32'(input_count) <= InputDepth);
-  assert property (head_valid_q && !mode_wait_q |-> head_q == decode_head(head_q.desc, lanes_q));
+  assert property (input_valid |-> input_head.split == split_of(input_head.desc.w1[15:0]));
+  assert property (head_valid_q && !mode_wait_q |-> head_q == decode_head(
+      head_q.desc, split_of(head_q.desc.w1[15:0]), lanes_q
+  ));
   assert property (32'(lanes_q) * UnitBodyBytes == 32'(u_stream.capacity_q));
   assert property (32'(rec_count) <= OutputDepth);
   assert property (32'(pay_count) <= OutputDepth);
@@ -688,7 +707,10 @@ module rfdr_sequencer
       if (eob_owed_q) assert (dispatch == '0 || dispatch.eob);
       if (eob_owed_q || dispatch.commit) assert (flush_space);
       if (dispatch.append && durable_open_q) assert (u_stream.room_q >= head_q.need);
-      if (head_valid_q && !mode_wait_q) assert (head_q == decode_head(head_q.desc, lanes_q));
+      if (input_valid) assert (input_head.split == split_of(input_head.desc.w1[15:0]));
+      if (head_valid_q && !mode_wait_q) begin
+        assert (head_q == decode_head(head_q.desc, split_of(head_q.desc.w1[15:0]), lanes_q));
+      end
       if (dispatch.mode || mode_wait_q) assert (!barrier_valid_q);
       if (mode_wait_q) assert (!eob_owed_q);
       if (mode_set_o) assert (mode_wait_q);

@@ -52,28 +52,47 @@ package rfdr_sequencer_pkg;
   localparam int unsigned UnitGap = (1 << UnitShift) - UnitBodyBytes;
   localparam int unsigned UnitCountWidth = SizeWidth - UnitShift + 1;
 
-  function automatic room_t stripe_tail(input size_t size, input logic [2:0] lanes);
+  // The remainder is taken in two steps. The part that does not depend on the lane count is worked
+  // out as a descriptor enters the input queue, and the lane count picks the units left over as it
+  // leaves.
+  typedef struct packed {
+    logic [UnitShift-1:0] rest;
+    logic [1:0]           unit_count;
+    logic [1:0]           unit_residue;
+  } tail_split_t;
+
+  // whole units and the bytes past them, the unit count modulo 4 and modulo 3
+  function automatic tail_split_t stripe_split(input size_t size);
     logic [UnitCountWidth-1:0] unit_count;
     logic [UnitShift+1:0] rest;
-    logic [1:0] extra_units;
+    tail_split_t split;
     unit_count = UnitCountWidth'(size >> UnitShift);
     rest = (UnitShift + 2)'(size[UnitShift-1:0]) + (UnitShift + 2)'(32'(unit_count) * UnitGap);
     if (rest >= (UnitShift + 2)'(UnitBodyBytes)) begin
       rest = rest - (UnitShift + 2)'(UnitBodyBytes);
       unit_count = unit_count + 1'b1;
     end
+    split.rest = UnitShift'(rest);
+    split.unit_count = unit_count[1:0];
+    split.unit_residue = '0;
+    for (int unsigned count = 0; count < (1 << UnitCountWidth); count++) begin
+      if (unit_count == UnitCountWidth'(count)) split.unit_residue = 2'(count % 3);
+    end
+    return split;
+  endfunction
+
+  function automatic room_t stripe_tail(input tail_split_t split, input logic [2:0] lanes);
+    logic [1:0] unit_count;
+    logic [1:0] extra_units;
+    unit_count  = split.unit_count;
     extra_units = '0;
     case (lanes)
       3'd2: extra_units = {1'b0, unit_count[0]};
       3'd4: extra_units = unit_count[1:0];
-      3'd3: begin
-        for (int unsigned count = 0; count < (1 << UnitCountWidth); count++) begin
-          if (unit_count == UnitCountWidth'(count)) extra_units = 2'(count % 3);
-        end
-      end
+      3'd3: extra_units = split.unit_residue;
       default: extra_units = '0;
     endcase
-    return room_t'(rest) + room_t'(32'(extra_units) * UnitBodyBytes);
+    return room_t'(split.rest) + room_t'(32'(extra_units) * UnitBodyBytes);
   endfunction
 
   typedef enum logic [2:0] {

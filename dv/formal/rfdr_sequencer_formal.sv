@@ -152,6 +152,21 @@ module rfdr_sequencer_formal
     end
   end
 
+  // induction strengthening: the tail parts queued with each descriptor are its own
+  always_comb begin
+    if (rst_ni) begin
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (entry < 32'(dut.u_input.count_q)) begin
+          assert (dut.u_input.storage_q[dut.u_input.read_ptr_q + 1'(entry)].split ==
+                  rfdr_sequencer_pkg::stripe_split(
+              rfdr_sequencer_pkg::size_t'(dut.u_input.storage_q[dut.u_input.read_ptr_q +
+                                                                1'(entry)].desc.w1[15:0]) +
+              rfdr_sequencer_pkg::size_t'(RecOverhead)));
+        end
+      end
+    end
+  end
+
   // induction strengthening: the records queued for the framer continue the checked stream
   rec_cmd_t queued[Entries];
   logic [1:0] queued_count;

@@ -27,6 +27,8 @@ module rfdr_stripe_book
     output lsn_t                     seal_last_lsn_o,
     output lsn_t                     seal_end_lsn_o,
     output logic     [         15:0] seal_first_hdr_o,
+    output logic     [         23:0] seal_third_high_o,
+    output logic     [         23:0] seal_third_low_o,
     output pos_t                     eob_end_o
 );
 
@@ -34,6 +36,12 @@ module rfdr_stripe_book
   localparam logic [1:0] SettleCycles = 2'd3;
   localparam pos_t LineMask = ~pos_t'(LineBytes - 1);
   localparam int unsigned SpanWidth = 18;
+
+  // Halves of the three-lane reciprocal product of the valid count (V * 0x55 and V * 0x56, see the
+  // stripe sizing). They are formed here and queued with the stripe, so the sizing registers after
+  // the seal queue take them straight from its storage.
+  localparam logic [7:0] ThirdHigh = 8'h55;
+  localparam logic [7:0] ThirdLow = 8'h56;
 
   typedef logic [SpanWidth-1:0] span_t;
 
@@ -47,6 +55,8 @@ module rfdr_stripe_book
     lsn_t                 last_lsn;
     lsn_t                 end_lsn;
     logic [15:0]          first_hdr;
+    logic [23:0]          third_high;
+    logic [23:0]          third_low;
   } seal_t;
 
   // report input
@@ -100,6 +110,10 @@ module rfdr_stripe_book
   logic     [                   15:0] first_hdr_merged;
   lsn_t                               end_lsn_merged;
   logic     [                   15:0] eob_bytes;
+  logic     [                   23:0] eob_third_high;
+  logic     [                   23:0] eob_third_low;
+  logic     [                   23:0] full_third_high;
+  logic     [                   23:0] full_third_low;
   seal_t                              seal_in;
   seal_t                              seal_out;
   logic                               seal_push;
@@ -213,6 +227,13 @@ module rfdr_stripe_book
   assign rec_pop = (rec_valid_q && (drop_i || rec_stale)) || (step && !past);
   assign seal_push = step && closes;
 
+  // Both valid counts are multiplied and the close picks a product, to keep the close decode out
+  // of the multipliers.
+  assign eob_third_high = 24'(eob_bytes) * 24'(ThirdHigh);
+  assign eob_third_low = 24'(eob_bytes) * 24'(ThirdLow);
+  assign full_third_high = 24'(capacity_i) * 24'(ThirdHigh);
+  assign full_third_low = 24'(capacity_i) * 24'(ThirdLow);
+
   always_comb begin
     seal_in.line        = start_q[LineWidth+4:5];
     seal_in.stop        = eob_close ? rec_end_q : stop_q;
@@ -223,6 +244,8 @@ module rfdr_stripe_book
     seal_in.last_lsn    = rec_lsn_q;
     seal_in.end_lsn     = end_lsn_merged;
     seal_in.first_hdr   = first_hdr_merged;
+    seal_in.third_high  = eob_close ? eob_third_high : full_third_high;
+    seal_in.third_low   = eob_close ? eob_third_low : full_third_low;
   end
 
   // open stripe, with the stop following the start a cycle later
@@ -313,6 +336,8 @@ module rfdr_stripe_book
   assign seal_last_lsn_o    = seal_out.last_lsn;
   assign seal_end_lsn_o     = seal_out.end_lsn;
   assign seal_first_hdr_o   = seal_out.first_hdr;
+  assign seal_third_high_o  = seal_out.third_high;
+  assign seal_third_low_o   = seal_out.third_low;
   assign eob_end_o          = eob_end_q;
 
   // assertions
@@ -326,6 +351,8 @@ module rfdr_stripe_book
   assert property (start_q[4:0] == '0);
   assert property (seal_push |-> seal_in.valid_bytes != '0 && seal_in.valid_bytes <= capacity_i);
   assert property (seal_push |-> seal_fifo_ready);
+  assert property (seal_push |-> seal_in.third_high == 24'(seal_in.valid_bytes) * 24'(ThirdHigh) &&
+                   seal_in.third_low == 24'(seal_in.valid_bytes) * 24'(ThirdLow));
   assert property (seal_count <= 2'(SealDepth));
   assert property (step |-> stop_q == start_q + pos_t'(capacity_i));
   assert property (restart_i |-> !step);

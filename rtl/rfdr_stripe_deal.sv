@@ -23,6 +23,8 @@ module rfdr_stripe_deal
     input  logic     [            9:0]       groups_i,
     input  logic     [            9:0]       lines_i,
     input  logic                             withdraw_i,
+    input  logic                             withdraw_pass_i,
+    input  logic                             withdraw_lanes_i,
     output logic                             stg_valid_o,
     input  logic                             stg_ready_i,
     output stg_req_t                         stg_o,
@@ -97,6 +99,7 @@ module rfdr_stripe_deal
   logic                                           last_group_q;
   logic                                           group_ready;
   logic                                           extract;
+  logic                                           lane_extract;
   logic  [      MaxLanes-1:0]                     lane_ready;
   logic  [      MaxLanes-1:0][LaneCountWidth-1:0] lane_count;
   logic  [      MaxLanes-1:0]                     lane_valid;
@@ -216,7 +219,9 @@ module rfdr_stripe_deal
 
   assign group_ready = active_q && a_valid_q && (!need_b_q || b_valid_q) &&
       ((lane_ready | ~mask_q) == '1);
-  assign extract = group_ready && !withdraw_i;
+  // the pass registers and the lane queues each read their own copy of the withdraw
+  assign extract = group_ready && !withdraw_pass_i;
+  assign lane_extract = group_ready && !withdraw_lanes_i;
 
   // Pad bytes of each group are found a group ahead, from the pass size or from the count left
   // before this extract, so the extract reads them from a register.
@@ -317,11 +322,11 @@ module rfdr_stripe_deal
           active_q <= 1'b0;
         end
       end
-      if (withdraw_i) begin
+      if (withdraw_pass_i) begin
         active_q <= 1'b0;
       end
 
-      if (start_pass_i || (extract && last_group_q) || withdraw_i) begin
+      if (start_pass_i || (extract && last_group_q) || withdraw_pass_i) begin
         a_valid_q <= 1'b0;
         b_valid_q <= 1'b0;
       end else if (extract && shift_q) begin
@@ -343,7 +348,7 @@ module rfdr_stripe_deal
 
   always_comb begin
     fill_take = 1'b0;
-    if (active_q && !withdraw_i && !(extract && last_group_q)) begin
+    if (active_q && !withdraw_pass_i && !(extract && last_group_q)) begin
       if (extract && shift_q) begin
         fill_take = fill_valid;
       end else begin
@@ -383,7 +388,7 @@ module rfdr_stripe_deal
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
         .flush_i(lane_flush[l]),
-        .valid_i(extract && mask_q[l]),
+        .valid_i(lane_extract && mask_q[l]),
         .ready_o(lane_ready[l]),
         .data_i (lane_beat[l]),
         .valid_o(lane_valid[l]),
@@ -397,8 +402,8 @@ module rfdr_stripe_deal
         gate_q[l] <= 1'b0;
       end else if (start_lanes_i[l]) begin
         gate_q[l] <= 1'b0;
-      end else if (lane_count[l] + LaneCountWidth'(extract && mask_q[l]) >=
-                   prefill_q || (extract && last_group_q) ||
+      end else if (lane_count[l] + LaneCountWidth'(lane_extract && mask_q[l]) >=
+                   prefill_q || (lane_extract && last_group_q) ||
                    !(active_q && mask_q[l])) begin
         gate_q[l] <= 1'b1;
       end
@@ -465,6 +470,7 @@ module rfdr_stripe_deal
   end
 
   assert property (start_pass_i == start_i && start_mode_i == start_i);
+  assert property (withdraw_pass_i == withdraw_i && withdraw_lanes_i == withdraw_i);
   assert property (start_lanes_i == (start_i ? mask_i : '0));
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_o));
   assert property (line_push |-> line_ready);

@@ -82,6 +82,8 @@ module rfdr_stripe_writer
   lsn_t                      seal_last_lsn;
   lsn_t                      seal_end_lsn;
   logic      [         15:0] seal_first_hdr;
+  logic      [         23:0] seal_third_high;
+  logic      [         23:0] seal_third_low;
   pos_t                      eob_end;
 
   // stripe being prepared or held ahead
@@ -150,6 +152,9 @@ module rfdr_stripe_writer
   logic      [          9:0] deal_groups_q;
   logic      [          9:0] deal_lines_q;
   logic                      deal_withdraw_q;
+  logic                      deal_withdraw_read_q;
+  logic                      deal_withdraw_pass_q;
+  logic                      deal_withdraw_lanes_q;
   logic                      deal_hold_q;
   logic                      deal_running;
   logic                      replay_go;
@@ -228,11 +233,15 @@ module rfdr_stripe_writer
       .seal_last_lsn_o   (seal_last_lsn),
       .seal_end_lsn_o    (seal_end_lsn),
       .seal_first_hdr_o  (seal_first_hdr),
+      .seal_third_high_o (seal_third_high),
+      .seal_third_low_o  (seal_third_low),
       .eob_end_o         (eob_end)
   );
 
   // Unit sizes are taken from the seal head along with the stripe fields, and a cycle later for
-  // three lanes, whose products are registered. The second step reads only those products.
+  // three lanes, from the products that the bookkeeping queues with each stripe. The second step
+  // reads only those products. The products formed here from the seal head are only checked
+  // against the queued ones.
 
   rfdr_stripe_size u_size (
       .clk_i        (clk_i),
@@ -286,7 +295,9 @@ module rfdr_stripe_writer
   assign replay_go = run_q && !deal_busy && !dealt_q && (replay_pending_q != '0);
 
   // A pass starts in the cycle after the decision, so the location offer, which is a port, does
-  // not reach the dealer. The lanes wait for the prefill either way.
+  // not reach the dealer. The lanes wait for the prefill either way. keep holds the withdraw here
+  // apart from its copies for the dealer below.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deal_mask_q     <= '0;
@@ -313,9 +324,9 @@ module rfdr_stripe_writer
     end
   end
 
-  // The start is registered once here and once for each load group of the dealer, because one
-  // flop fanned out to over a hundred loads across the placed dealer. keep stops synthesis from
-  // merging the copies.
+  // The start and the withdraw are registered once here and once for each load group of the
+  // dealer, because one flop fanned out to over a hundred loads across the placed dealer. keep
+  // stops synthesis from merging the copies.
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -330,6 +341,19 @@ module rfdr_stripe_writer
       deal_start_pass_q  <= launch || redeal || replay_go;
       deal_start_mode_q  <= launch || redeal || replay_go;
       deal_start_lanes_q <= (launch || redeal) ? lane_mask_q : replay_pick & {MaxLanes{replay_go}};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deal_withdraw_read_q  <= 1'b0;
+      deal_withdraw_pass_q  <= 1'b0;
+      deal_withdraw_lanes_q <= 1'b0;
+    end else begin
+      deal_withdraw_read_q  <= withdraw;
+      deal_withdraw_pass_q  <= withdraw;
+      deal_withdraw_lanes_q <= withdraw;
     end
   end
 
@@ -465,8 +489,8 @@ module rfdr_stripe_writer
     end
 
     if (take_window) begin
-      third_high_q <= size_third_high;
-      third_low_q  <= size_third_low;
+      third_high_q <= seal_third_high;
+      third_low_q  <= seal_third_low;
       lines_q      <= size_lines;
     end
     if (take_window || state_q == StSize) begin
@@ -496,30 +520,32 @@ module rfdr_stripe_writer
   rfdr_stripe_deal #(
       .Cfg(Cfg)
   ) u_deal (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (deal_start_read_q),
-      .start_pass_i (deal_start_pass_q),
-      .start_mode_i (deal_start_mode_q),
-      .start_lanes_i(deal_start_lanes_q),
-      .start_hold_i (deal_hold_q),
-      .release_i    (go),
-      .mask_i       (deal_mask_q),
-      .lanes_i      (lanes_q),
-      .line_i       (deal_line_q),
-      .valid_bytes_i(deal_valid_bytes_q),
-      .groups_i     (deal_groups_q),
-      .lines_i      (deal_lines_q),
-      .withdraw_i   (deal_withdraw_q),
-      .stg_valid_o  (stg_valid_o),
-      .stg_ready_i  (stg_ready_i),
-      .stg_o        (stg_o),
-      .stg_rvalid_i (stg_rvalid_i),
-      .stg_rdata_i  (stg_rdata_i),
-      .wdata_valid_o(wdata_valid_o),
-      .wdata_ready_i(wdata_ready_i),
-      .wdata_o      (wdata_o),
-      .busy_o       (deal_running)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (deal_start_read_q),
+      .start_pass_i    (deal_start_pass_q),
+      .start_mode_i    (deal_start_mode_q),
+      .start_lanes_i   (deal_start_lanes_q),
+      .start_hold_i    (deal_hold_q),
+      .release_i       (go),
+      .mask_i          (deal_mask_q),
+      .lanes_i         (lanes_q),
+      .line_i          (deal_line_q),
+      .valid_bytes_i   (deal_valid_bytes_q),
+      .groups_i        (deal_groups_q),
+      .lines_i         (deal_lines_q),
+      .withdraw_i      (deal_withdraw_read_q),
+      .withdraw_pass_i (deal_withdraw_pass_q),
+      .withdraw_lanes_i(deal_withdraw_lanes_q),
+      .stg_valid_o     (stg_valid_o),
+      .stg_ready_i     (stg_ready_i),
+      .stg_o           (stg_o),
+      .stg_rvalid_i    (stg_rvalid_i),
+      .stg_rdata_i     (stg_rdata_i),
+      .wdata_valid_o   (wdata_valid_o),
+      .wdata_ready_i   (wdata_ready_i),
+      .wdata_o         (wdata_o),
+      .busy_o          (deal_running)
   );
 
   // release, fault and generation
@@ -624,6 +650,10 @@ module rfdr_stripe_writer
   assert property (deal_start_read_q == deal_start_q && deal_start_pass_q == deal_start_q &&
                    deal_start_mode_q == deal_start_q);
   assert property (deal_start_lanes_q == (deal_start_q ? deal_mask_q : '0));
+  assert property (deal_withdraw_read_q == deal_withdraw_q && deal_withdraw_pass_q == deal_withdraw_q &&
+                   deal_withdraw_lanes_q == deal_withdraw_q);
+  assert property (seal_valid |-> seal_third_high == size_third_high &&
+                   seal_third_low == size_third_low);
   assert property (launch |-> !$isunknown({loc_i, body_bytes_q, groups_q, lines_q}));
   assert property (launch |-> (prog_ready_i | ~lane_mask_q) == '1);
   assert property (launch |-> $signed(wr_pos_q - cur_end_q) >= 0);

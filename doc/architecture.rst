@@ -288,13 +288,18 @@ while the writer is idle, which it is again from the cycle after its
 predecessor starts on the lanes, and it is sized from the head of the sealed
 stripes in that cycle. At three lanes the division by three is a product by a
 reciprocal, whose two halves are registered before the rounding sum, so sizing
-takes a second cycle there. The stripe is launched once its data is staged, its
+takes a second cycle there. The two halves are formed from the valid count as
+the stripe is sealed and are queued with its other fields, so the sizing
+registers read them from the head of the sealed stripes without a multiplier
+in between. The stripe is launched once its data is staged, its
 location is offered and its lanes are ready. The data and lane checks are registered from their ports, and
 the dealer starts its pass in the cycle after the launch, so that the location
 offer does not reach the dealer. The start is registered once for each group of
 the dealer's loads (staging reads, pass counters, lane count and masks, and the
 lane gates), because a single register drove over a hundred loads spread across
-the placed block.
+the placed block. The withdraw is registered in the same way, once for the
+staging reads, the line queue and the owed count, once for the pass counters
+and the window, and once for the lane FIFOs and their gates.
 
 Stripes in series
 ~~~~~~~~~~~~~~~~~
@@ -425,10 +430,13 @@ end there from an empty stripe as well. That is the case at any lane count
 for a record whose size with its 12 bytes of overhead is 0 to 11 bytes short
 of a whole number of stripes, for example 4,041 to 4,052 payload bytes at one
 lane and 8,105 to 8,116 at one or two lanes. The size is taken modulo the
-stripe as the descriptor enters the head register, from its quotient by 4 KiB
-(a unit is 32 bytes short of 4 KiB, so that quotient is at most one unit
-low), and the check then needs only the room of the open stripe and of one
-more stripe, however many stripe ends the record crosses. On an idle log the open stripe is also
+stripe from its quotient by 4 KiB (a unit is 32 bytes short of 4 KiB, so that
+quotient is at most one unit low), and the check then needs only the room of
+the open stripe and of one more stripe, however many stripe ends the record
+crosses. The whole units and the bytes past them do not depend on the lane
+count, so they are worked out as the descriptor enters the input queue and are
+queued with it. The units left over past the last whole stripe are added for
+the lane count as the descriptor enters the head register. On an idle log the open stripe is also
 closed before a record that does not fit in it, which the sequencer takes to
 be the case whenever the stripe writer has nothing to program. The same close
 is made when a durable barrier follows the record in the input queue,

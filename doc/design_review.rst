@@ -387,3 +387,45 @@ later in reviews of the RTL follow them.
        set while any probe waits makes the issue unit's choice.
      - ``scanner*`` for the behaviour, with an assertion that the flag
        matches the push flops; ``make synth`` was not run on this change
+   * - After a global placement of the whole block, the head of the stripe
+       book's seal queue reached the stripe writer's three-lane product
+       registers through the read select and the two products of the valid
+       count (-0.177 ns).
+     - medium
+     - The product halves are formed before the seal queue, one pair from
+       the end-of-burst count and one from the capacity, and the close picks
+       a pair. They are queued with the stripe, so the product registers load
+       straight from the queue's head. With the stripe writer placed alone
+       (``make synth TOP=rfdr_stripe_writer``) that path went from +0.778 ns
+       to +7.666 ns, and the worst path into the queue went from +3.351 ns
+       to +2.825 ns.
+     - ``stripe_writer*``, with assertions that the queued products are
+       those of the stripe's valid count; the whole block was not
+       synthesized again
+   * - After a global placement of the whole block, the head of the
+       sequencer's input queue reached the head register through the size
+       modulo the stripe (-0.050 ns).
+     - medium
+     - The whole units and the bytes past them are worked out as the
+       descriptor enters the input queue and are queued with it, and only
+       the pick for the lane count and one short sum follow the queue. With
+       the sequencer placed alone (``make synth TOP=rfdr_sequencer``) the
+       worst path into the stripe tail of the head register went from
+       -0.124 ns to +5.534 ns. The worst path from the descriptor port into
+       the queue, timed with the port's input delay of 30% of the period,
+       went from +4.413 ns to +1.778 ns.
+     - ``sequencer*``, the sequencer proof, with an invariant that every
+       queued part belongs to its descriptor; the whole block was not
+       synthesized again
+   * - The dealer's withdraw came from one register that drove the staging
+       reads, the line queue, the pass counters, the window and the lane
+       FIFOs across the placed block. Its paths failed by 1.84 ns after a
+       global placement of the whole block on an earlier revision and moved
+       by more than 1 ns between revisions.
+     - medium
+     - The withdraw is registered once in the stripe writer and once for
+       each of three load groups of the dealer, as the start is. With the
+       stripe writer placed alone the worst path from a withdraw register
+       went from +4.926 ns to +6.055 ns.
+     - ``stripe_writer*``, the dealer proof; the whole block was not
+       synthesized again

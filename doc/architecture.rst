@@ -598,11 +598,29 @@ A unit that does not continue the log, or whose body CRC fails, is probed
 in the lane's next two unused spares, one after the other. The other lanes
 are judged against lane 0's first read while lane 0 is probed, and judged
 again from their own units if a spare moves its lane count, epoch or
-generation start. No read ahead is
-issued from a stripe's first probe until its verdict is taken, so that a
-probe never waits behind reads that a log end would discard. A clean log
-still costs up to six probe reads per lane at its end (the erased stripe,
-the next stripe and page 0 of the next segment). The gap list is kept in a
+generation start. Each lane is checked against both references in parallel,
+and lane 0's probe state only picks one of the two results, which keeps it
+off the compares. No stripe read ahead is issued from a stripe's first probe
+until its verdict is taken.
+
+A clean log ends with nine reads per lane: the erased stripe, the next stripe
+and page 0 of the next segment, each with both spares. When a lane's unit
+reads erased and the next stripe is already issued, the issue unit queues the
+six reads that a clean end takes next behind the lane's first probe, marked
+as held. The lane keeps a held page in the flash, with ``rd_ready`` low, until
+the controller's next read of that lane either equals the oldest held read,
+which then counts as issued, or differs from it, which drops every held read
+of the lane. A dropped page is read out and discarded, with no staging write
+and no unit report. The scan therefore reads and judges the same pages as
+with one read after another, and at a clean end each array time runs under
+the previous page's data-out. The compare of a stripe read with the oldest
+held read is registered to keep it off the stripe read's valid, so a stripe
+read waits a cycle after anything that the compare depends on changes, and a
+stripe read that goes to a spare block never takes a held read. The jump to
+the next segment waits for lanes that are idle apart from held reads. The
+finish drops every held read and waits until the lanes have read them out.
+
+The gap list is kept in a
 256 x 32 two-port macro, three words an entry, with the closed flags in
 flops. It is written once per gap and read once at the end. The result block
 is started only once every replay write has its response, so that its status

@@ -378,6 +378,33 @@ later in reviews of the RTL follow them.
        end are still read one after the other, so the target is not met.
      - ``scanner_held_reads``; ``scanner_scan_rate`` and
        ``scanner_scan_rate_s2`` remain listed known issues
+   * - After the steps above a clean four-lane 2 MiB log still scanned at
+       706.7 MB/s (seed 1) and 708.0 MB/s (seed 2) against 720, and at 698.1
+       to 700.3 MB/s as firmware sees it. The nine reads per lane at the
+       erased end of the log each waited for the check of the page before
+       them, about 3,136 cycles apart against 1,966.
+     - medium
+     - A lane whose unit reads erased queues the six reads that a clean end
+       takes next behind its first probe, held in the flash. The
+       controller's next read of the lane takes the oldest held read when
+       the two are the same and drops every held read otherwise, so the
+       pages judged and the results do not change. The scan takes 277,809
+       cycles (724.7 MB/s) on seed 1 and 277,298 (726.0 MB/s) on seed 2.
+     - ``scanner_scan_rate``, ``scanner_scan_rate_s2``,
+       ``top_perf_scan_user*``; dropped reads occur in ``scanner*``,
+       ``scanner_gen_resume``, ``scanner_random_faults``,
+       ``scanner_spare_alone`` and ``scanner_spare_reference``
+   * - The trailer check's path from its probe state to the registered lane
+       checks failed by -0.355 ns after a global placement of the whole
+       design, because the probe state chose the reference ahead of the
+       lane compares.
+     - medium
+     - Every lane is compared with both references, and the probe state
+       only picks one of the two results. The path has 7.431 ns of slack
+       before placement in the scan control alone (``make synth
+       TOP=rfdr_scan_ctrl``), against 6.693 ns before the change.
+     - ``scanner*`` and the planted faults of the trailer check; the
+       whole-design ``make synth`` was not run on this change
    * - The trailer check's state reached the write side of the lane read
        queues in one cycle, through the decode of the probe step into the
        probe valids and the issue unit's choice between probes and stripe

@@ -35,6 +35,7 @@ module rfdr_scan_check
     output logic          [MaxLanes-1:0]      probe_valid_o,
     input  logic          [MaxLanes-1:0]      probe_ready_i,
     output scan_rd_t      [MaxLanes-1:0]      probe_o,
+    output logic          [MaxLanes-1:0]      probe_end_o,
     output logic          [MaxLanes-1:0]      adopt_valid_o,
     output logic          [MaxLanes-1:0]      adopt_index_o
 );
@@ -100,14 +101,18 @@ module rfdr_scan_check
   logic                       gen;
   logic                       adopt;
   epoch_t                     target_epoch;
-  logic        [        15:0] capacity;
   logic        [MaxLanes-1:0] active;
 
-  // lanes 1 to 3 against the unit lane 0 settles on
-  logic                       others_first;
-  logic        [         1:0] others_n_m1;
-  epoch_t                     others_epoch;
-  logic        [        15:0] others_capacity;
+  // every lane against both references, lanes 1 to 3 against the unit lane 0 settles on
+  epoch_t                     slot_target;
+  logic        [        15:0] slot_capacity;
+  logic        [        15:0] first_capacity;
+  logic        [MaxLanes-1:0] at_pos;
+  logic        [MaxLanes-1:0] judge_first;
+  logic        [MaxLanes-1:0] slot_ok;
+  logic        [MaxLanes-1:0] slot_stale;
+  logic        [MaxLanes-1:0] first_ok;
+  logic        [MaxLanes-1:0] first_stale;
   logic                       ref_moved;
   logic                       ref_moved_q;
   logic                       rejudge;
@@ -130,6 +135,7 @@ module rfdr_scan_check
   logic        [MaxLanes-1:0] fin_stale_q;
   logic        [MaxLanes-1:0] fin_erased_q;
   logic        [MaxLanes-1:0] push_q;
+  logic        [MaxLanes-1:0] push_end_q;
   logic                       pushing_q;
   logic                       again_q;
   logic        [MaxLanes-1:0] own_q;
@@ -177,34 +183,36 @@ module rfdr_scan_check
     n_m1 = use_first ? first_n_m1_q : slot_n_m1;
     gen = use_first ? first_gen_q : slot_gen;
     adopt = use_first ? first_adopt_q : slot_adopt;
-    target_epoch = use_first ? first_target_q : (slot_adopt ? tf_q[0].epoch : epoch_i);
-    capacity = 16'(UnitBodyBytes) * ({14'd0, n_m1} + 16'd1);
+    slot_target = slot_adopt ? tf_q[0].epoch : epoch_i;
+    target_epoch = use_first ? first_target_q : slot_target;
+    ref_moved = (slot_n_m1 != first_n_m1_q) || (slot_gen != first_gen_q) ||
+        (slot_adopt != first_adopt_q) || (slot_target != first_target_q);
 
     // While lane 0 is still being probed, the other lanes are judged against its first read. If a
-    // spare then gives lane 0 another reference, they are judged again from their own units.
-    others_first = use_first || (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore});
-    others_n_m1 = others_first ? first_n_m1_q : slot_n_m1;
-    others_epoch = others_first ? first_target_q : (slot_adopt ? tf_q[0].epoch : epoch_i);
-    others_capacity = 16'(UnitBodyBytes) * ({14'd0, others_n_m1} + 16'd1);
-    ref_moved = (slot_n_m1 != first_n_m1_q) || (slot_gen != first_gen_q) ||
-        (slot_adopt != first_adopt_q) ||
-        ((slot_adopt ? tf_q[0].epoch : epoch_i) != first_target_q);
-
+    // spare then gives lane 0 another reference, they are judged again from their own units. Both
+    // judgements come from flops and the probe state only picks one, to keep it off the compares.
+    slot_capacity = 16'(UnitBodyBytes) * ({14'd0, slot_n_m1} + 16'd1);
+    first_capacity = 16'(UnitBodyBytes) * ({14'd0, first_n_m1_q} + 16'd1);
     for (int l = 0; l < MaxLanes; l++) begin
+      at_pos[l] = (l < Lanes) && t_dec_q[l] && t_pos_q[l];
+      slot_ok[l] = at_pos[l] && (2'(l) <= slot_n_m1) && (tf_q[l].lane_count_m1 == slot_n_m1) &&
+          (tf_q[l].valid_bytes != '0) && (tf_q[l].valid_bytes <= slot_capacity) &&
+          (tf_q[l].epoch == slot_target);
+      slot_stale[l] = at_pos[l] && (2'(l) <= slot_n_m1) &&
+          (tf_q[l].lane_count_m1 == slot_n_m1) && ($signed(tf_q[l].epoch - slot_target) < 0);
+      first_ok[l] = at_pos[l] && (2'(l) <= first_n_m1_q) &&
+          (tf_q[l].lane_count_m1 == first_n_m1_q) && (tf_q[l].valid_bytes != '0) &&
+          (tf_q[l].valid_bytes <= first_capacity) && (tf_q[l].epoch == first_target_q);
+      first_stale[l] = at_pos[l] && (2'(l) <= first_n_m1_q) &&
+          (tf_q[l].lane_count_m1 == first_n_m1_q) &&
+          ($signed(tf_q[l].epoch - first_target_q) < 0);
+      judge_first[l] = use_first || ((l != 0) && (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore}));
       active[l] = (l < Lanes) && (2'(l) <= n_m1);
-      cur_ok[l] = active[l] && t_dec_q[l] && t_pos_q[l] && (tf_q[l].lane_count_m1 == n_m1) &&
-          (tf_q[l].valid_bytes != '0) && (tf_q[l].valid_bytes <= capacity) &&
-          (tf_q[l].epoch == target_epoch);
-      cur_stale[l] = active[l] && t_dec_q[l] && t_pos_q[l] && (tf_q[l].lane_count_m1 == n_m1) &&
-          ($signed(tf_q[l].epoch - target_epoch) < 0);
       if ((l != 0) && (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore})) begin
-        active[l] = (l < Lanes) && (2'(l) <= others_n_m1);
-        cur_ok[l] = active[l] && t_dec_q[l] && t_pos_q[l] &&
-            (tf_q[l].lane_count_m1 == others_n_m1) && (tf_q[l].valid_bytes != '0) &&
-            (tf_q[l].valid_bytes <= others_capacity) && (tf_q[l].epoch == others_epoch);
-        cur_stale[l] = active[l] && t_dec_q[l] && t_pos_q[l] &&
-            (tf_q[l].lane_count_m1 == others_n_m1) && ($signed(tf_q[l].epoch - others_epoch) < 0);
+        active[l] = (l < Lanes) && (2'(l) <= first_n_m1_q);
       end
+      cur_ok[l] = judge_first[l] ? first_ok[l] : slot_ok[l];
+      cur_stale[l] = judge_first[l] ? first_stale[l] : slot_stale[l];
       cur_good[l] = cur_ok[l] && t_crc_q[l];
     end
   end
@@ -279,6 +287,7 @@ module rfdr_scan_check
   // reads ahead wait from a stripe's first probe until its verdict is taken
   assign probe_wait_o    = probed_q || pushing_q;
   assign probe_o = push_cmd_q;
+  assign probe_end_o = push_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,6 +308,7 @@ module rfdr_scan_check
       fin_stale_q   <= '0;
       fin_erased_q  <= '0;
       push_q        <= '0;
+      push_end_q    <= '0;
       pushing_q     <= 1'b0;
       again_q       <= 1'b0;
       own_q         <= '0;
@@ -355,13 +365,15 @@ module rfdr_scan_check
         // each lane ends final, or with a probe or a re-read of its own page queued
         ChClass: begin
           if (!(gen && !parser_ok_q)) begin
-            push_q    <= '0;
-            pushing_q <= 1'b0;
-            again_q   <= rejudge;
+            push_q     <= '0;
+            push_end_q <= '0;
+            pushing_q  <= 1'b0;
+            again_q    <= rejudge;
             for (int l = 0; l < MaxLanes; l++) begin
               push_cmd_q[l].slot         <= slot_i;
               push_cmd_q[l].cmd.page     <= slot_page_i;
               push_cmd_q[l].cmd.physical <= 1'b1;
+              push_cmd_q[l].hold         <= 1'b0;
               // a lane outside the lane count keeps its verdict, because the count changes while
               // lane 0 itself is being probed
               if ((l != 0) && rejudge) begin
@@ -395,6 +407,7 @@ module rfdr_scan_check
                   if ((slot_phys_i[l] == 2'd0) && spare_next_valid_i[l][0]) begin
                     probe_q[l]              <= PrSpare0;
                     push_q[l]               <= 1'b1;
+                    push_end_q[l]           <= t_erased_q[l];
                     pushing_q               <= 1'b1;
                     own_q[l]                <= 1'b0;
                     push_cmd_q[l].cmd.block <= spare_next_i[l][0];

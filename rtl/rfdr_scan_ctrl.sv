@@ -17,6 +17,8 @@ module rfdr_scan_ctrl
     output logic         [ MaxLanes-1:0]      lane_cmd_valid_o,
     input  logic         [ MaxLanes-1:0]      lane_cmd_ready_i,
     output scan_rd_t     [ MaxLanes-1:0]      lane_cmd_o,
+    output logic         [ MaxLanes-1:0]      lane_release_o,
+    output logic         [ MaxLanes-1:0]      lane_drop_o,
     input  logic         [ MaxLanes-1:0]      lane_done_valid_i,
     input  scan_unit_t   [ MaxLanes-1:0]      lane_done_i,
     input  logic         [ MaxLanes-1:0]      lane_idle_i,
@@ -54,7 +56,6 @@ module rfdr_scan_ctrl
   localparam int unsigned LogBlocks = Cfg.BlocksPerLane - Cfg.SpareBlocks;
   localparam int unsigned RingStripes = LogBlocks * Pages;
   localparam int unsigned PageBits = $clog2(Pages);
-  localparam int unsigned SearchLog2 = 4;
   localparam int unsigned LapBits = $clog2(RingStripes + 1) + 2;
   localparam block_t LastBlock = block_t'(LogBlocks - 1);
   localparam page_t LastPage = page_t'(Pages - 1);
@@ -104,6 +105,9 @@ module rfdr_scan_ctrl
   logic          [MaxLanes-1:0]      probe_valid;
   logic          [MaxLanes-1:0]      probe_ready;
   scan_rd_t      [MaxLanes-1:0]      probe;
+  logic          [MaxLanes-1:0]      probe_end;
+  logic                              held;
+  logic                              finishing;
   logic          [MaxLanes-1:0]      adopt_valid;
   logic          [MaxLanes-1:0]      adopt_index;
   slot_t                             ev_slot;
@@ -149,6 +153,7 @@ module rfdr_scan_ctrl
   logic                              cap_faulted_q;
   logic                              drained;
   logic                              quiet_q;
+  logic                              jump_quiet_q;
 
   // plan of one decision
   logic                              plan_gap;
@@ -213,45 +218,51 @@ module rfdr_scan_ctrl
   rfdr_scan_issue #(
       .Cfg(Cfg)
   ) u_issue (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .start_i          (issue_start),
-      .start_block_i    (start_block_i),
-      .start_page_i     (start_page_i),
-      .stop_i           (issue_stop),
-      .limit_i          (issue_limit),
-      .limit_seq_i      (eval_q + 3'd2),
-      .unlimit_i        (issue_unlimit),
-      .jump_i           (issue_jump),
-      .jump_block_i     (jump_block_q),
-      .lap_room_i       (lap_room),
-      .alloc_o          (alloc),
-      .alloc_seq_o      (alloc_seq),
-      .free_seq_o       (free_seq),
-      .free_i           (free_i),
-      .eval_seq_i       (eval_q),
-      .slot_wait_o      (slot_wait_o),
-      .spare_next_i     (spare_next_i),
-      .lane_cmd_valid_o (lane_cmd_valid_o),
-      .lane_cmd_ready_i (lane_cmd_ready_i),
-      .lane_cmd_o       (lane_cmd_o),
-      .lane_done_valid_i(lane_done_valid_i),
-      .lane_done_i      (lane_done_i),
-      .probe_wait_i     (probe_wait),
-      .probe_busy_i     (probe_busy),
-      .probe_valid_i    (probe_valid),
-      .probe_ready_o    (probe_ready),
-      .probe_i          (probe),
-      .adopt_valid_i    (adopt_valid),
-      .adopt_index_i    (adopt_index),
-      .adopt_block_i    (ev_block),
-      .slot_i           (ev_slot),
-      .slot_block_o     (ev_block),
-      .slot_page_o      (ev_page),
-      .slot_done_o      (slot_done),
-      .slot_fail_o      (slot_fail),
-      .slot_crc_ok_o    (slot_crc_ok),
-      .slot_phys_o      (slot_phys)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .start_i           (issue_start),
+      .start_block_i     (start_block_i),
+      .start_page_i      (start_page_i),
+      .stop_i            (issue_stop),
+      .limit_i           (issue_limit),
+      .limit_seq_i       (eval_q + 3'd2),
+      .unlimit_i         (issue_unlimit),
+      .jump_i            (issue_jump),
+      .jump_block_i      (jump_block_q),
+      .lap_room_i        (lap_room),
+      .finish_i          (finishing),
+      .held_o            (held),
+      .alloc_o           (alloc),
+      .alloc_seq_o       (alloc_seq),
+      .free_seq_o        (free_seq),
+      .free_i            (free_i),
+      .eval_seq_i        (eval_q),
+      .slot_wait_o       (slot_wait_o),
+      .spare_next_i      (spare_next_i),
+      .spare_next_valid_i(spare_next_valid_i),
+      .lane_cmd_valid_o  (lane_cmd_valid_o),
+      .lane_cmd_ready_i  (lane_cmd_ready_i),
+      .lane_cmd_o        (lane_cmd_o),
+      .lane_release_o    (lane_release_o),
+      .lane_drop_o       (lane_drop_o),
+      .lane_done_valid_i (lane_done_valid_i),
+      .lane_done_i       (lane_done_i),
+      .probe_wait_i      (probe_wait),
+      .probe_busy_i      (probe_busy),
+      .probe_valid_i     (probe_valid),
+      .probe_ready_o     (probe_ready),
+      .probe_i           (probe),
+      .probe_end_i       (probe_end),
+      .adopt_valid_i     (adopt_valid),
+      .adopt_index_i     (adopt_index),
+      .adopt_block_i     (ev_block),
+      .slot_i            (ev_slot),
+      .slot_block_o      (ev_block),
+      .slot_page_o       (ev_page),
+      .slot_done_o       (slot_done),
+      .slot_fail_o       (slot_fail),
+      .slot_crc_ok_o     (slot_crc_ok),
+      .slot_phys_o       (slot_phys)
   );
 
   rfdr_scan_check #(
@@ -288,6 +299,7 @@ module rfdr_scan_ctrl
       .probe_valid_o     (probe_valid),
       .probe_ready_i     (probe_ready),
       .probe_o           (probe),
+      .probe_end_o       (probe_end),
       .adopt_valid_o     (adopt_valid),
       .adopt_index_o     (adopt_index)
   );
@@ -405,20 +417,26 @@ module rfdr_scan_ctrl
       ((ev_q == EvWait) && (eval_q == alloc_seq) && !lap_room);
   assign issue_limit = (ev_q == EvDecide) && plan_end && !(plan_gap && !drain_ok_q);
   assign issue_unlimit = (ev_q == EvDecide) && plan_good && !(plan_gap && !drain_ok_q);
-  assign issue_jump = (ev_q == EvJump) && quiet_q && (jump_step_q == 3'd4) && (jump_rest_q > 0);
+  assign issue_jump = (ev_q == EvJump) && jump_quiet_q && (jump_step_q == 3'd4) && (jump_rest_q > 0);
+  assign finishing = (ev_q == EvFinish);
   assign check_clear = start_i || ((ev_q == EvRelease) && (!stripe_valid_o || stripe_ready_i));
 
-  // The jump and the finish wait on a registered quiet flag, which keeps the lane idle flags off
-  // the jump into the issue unit. A read offered in a cycle clears the flag for the next, and no
-  // read or stripe starts in the jump and finish steps, so the flag never runs ahead.
+  // The jump and the finish wait on registered quiet flags, which keep the lane idle flags off
+  // the jump into the issue unit. A read offered in a cycle clears the flags for the next, and no
+  // read or stripe starts in the jump and finish steps, so the flags never run ahead. Reads held
+  // for the next generation search may stay in the lanes at the jump, but the finish drops them
+  // and waits until they are read out.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drained_q <= '0;
-      quiet_q   <= 1'b0;
+      drained_q    <= '0;
+      quiet_q      <= 1'b0;
+      jump_quiet_q <= 1'b0;
     end else begin
       drained_q <= {drained_q[0], drained};
-      quiet_q   <= (&lane_idle_i[Lanes-1:0]) && (lane_cmd_valid_o[Lanes-1:0] == '0) && drained &&
-          (drained_q == 2'b11);
+      jump_quiet_q <= (&lane_idle_i[Lanes-1:0]) && (lane_cmd_valid_o[Lanes-1:0] == '0) &&
+          drained && (drained_q == 2'b11);
+      quiet_q <= (&lane_idle_i[Lanes-1:0]) && (lane_cmd_valid_o[Lanes-1:0] == '0) && drained &&
+          (drained_q == 2'b11) && !held;
     end
   end
 
@@ -667,7 +685,7 @@ module rfdr_scan_ctrl
           jump_left_q <= lap_left_q + lap_t'(inflight);
           jump_rest_q <= jump_left_q - jump_skip_q;
           if (jump_step_q != 3'd4) jump_step_q <= jump_step_q + 1'b1;
-          if (quiet_q && (jump_step_q == 3'd4)) begin
+          if (jump_quiet_q && (jump_step_q == 3'd4)) begin
             if (issue_jump) begin
               ev_q        <= EvWait;
               eval_q      <= '0;
@@ -721,7 +739,9 @@ module rfdr_scan_ctrl
                    ev_page_q == ev_page);
   assert property (1'b1 ##1 ((ev_q == EvRelease)) |-> verdict_q == verdict);
   assert property (1'b1 ##1 ((ev_q == EvDecide)) |-> !stripe_valid_o);
-  assert property (1'b1 ##1 (quiet_q && (ev_q inside {EvJump, EvFinish})) |->
+  assert property (1'b1 ##1 (jump_quiet_q && (ev_q == EvJump)) |-> (&lane_idle_i[Lanes-1:0]) &&
+                   drained);
+  assert property (1'b1 ##1 (quiet_q && (ev_q == EvFinish)) |-> !held &&
                    (&lane_idle_i[Lanes-1:0]) && drained);
 
 endmodule

@@ -22,10 +22,15 @@ module rfdr_scan_issue
     input  logic                            free_i,
     input  logic       [          2:0]      eval_seq_i,
     output logic       [ScanSlots-1:0]      slot_wait_o,
+    input  logic                            finish_i,
+    output logic                            held_o,
     input  block_t     [ MaxLanes-1:0][1:0] spare_next_i,
+    input  logic       [ MaxLanes-1:0][1:0] spare_next_valid_i,
     output logic       [ MaxLanes-1:0]      lane_cmd_valid_o,
     input  logic       [ MaxLanes-1:0]      lane_cmd_ready_i,
     output scan_rd_t   [ MaxLanes-1:0]      lane_cmd_o,
+    output logic       [ MaxLanes-1:0]      lane_release_o,
+    output logic       [ MaxLanes-1:0]      lane_drop_o,
     input  logic       [ MaxLanes-1:0]      lane_done_valid_i,
     input  scan_unit_t [ MaxLanes-1:0]      lane_done_i,
     input  logic                            probe_wait_i,
@@ -33,6 +38,7 @@ module rfdr_scan_issue
     input  logic       [ MaxLanes-1:0]      probe_valid_i,
     output logic       [ MaxLanes-1:0]      probe_ready_o,
     input  scan_rd_t   [ MaxLanes-1:0]      probe_i,
+    input  logic       [ MaxLanes-1:0]      probe_end_i,
     input  logic       [ MaxLanes-1:0]      adopt_valid_i,
     input  logic       [ MaxLanes-1:0]      adopt_index_i,
     input  block_t                          adopt_block_i,
@@ -52,30 +58,60 @@ module rfdr_scan_issue
   localparam page_t LastPage = page_t'(Pages - 1);
 
   typedef logic [2:0] seq_t;
+  typedef logic [AheadBits-1:0] ahead_t;
 
-  logic                        issuing_q;
-  logic                        limited_q;
-  seq_t                        stop_seq_q;
-  block_t                      block_q;
-  page_t                       page_q;
-  seq_t                        alloc_q;
-  seq_t                        free_q;
-  logic                        probing;
-  logic                        can_alloc;
-  logic                        past_stop;
-  logic                        lanes_ready_q;
-  logic   [ MaxLanes-1:0][1:0] alloc_phys;
-  block_t [ MaxLanes-1:0]      alloc_block;
-  logic   [ MaxLanes-1:0][1:0] remap_valid_q;
-  logic   [ScanSlots-1:0]      wait_q;
-  block_t [ MaxLanes-1:0][1:0] remap_block_q;
+  logic                          issuing_q;
+  logic                          limited_q;
+  seq_t                          stop_seq_q;
+  block_t                        block_q;
+  page_t                         page_q;
+  seq_t                          alloc_q;
+  seq_t                          free_q;
+  logic                          probing;
+  logic                          can_alloc;
+  logic                          alloc_wanted;
+  logic                          past_stop;
+  logic     [ MaxLanes-1:0]      lanes_ready_q;
+  logic     [ MaxLanes-1:0]      alloc_ready;
+  scan_rd_t [ MaxLanes-1:0]      alloc_cmd;
+  logic     [ MaxLanes-1:0][1:0] alloc_phys;
+  block_t   [ MaxLanes-1:0]      alloc_block;
+  logic     [ MaxLanes-1:0][1:0] remap_valid_q;
+  logic     [ScanSlots-1:0]      wait_q;
+  block_t   [ MaxLanes-1:0][1:0] remap_block_q;
 
-  block_t                      slot_block_q  [ScanSlots];
-  page_t                       slot_page_q   [ScanSlots];
-  logic   [ MaxLanes-1:0][1:0] slot_phys_q   [ScanSlots];
-  logic   [ MaxLanes-1:0]      unit_done_q   [ScanSlots];
-  logic   [ MaxLanes-1:0]      unit_fail_q   [ScanSlots];
-  logic   [ MaxLanes-1:0]      unit_crc_ok_q [ScanSlots];
+  // reads queued ahead at the end of a log
+  logic     [ MaxLanes-1:0]      ahead_q;
+  ahead_t   [ MaxLanes-1:0]      ahead_next_q;
+  ahead_t   [ MaxLanes-1:0]      ahead_used_q;
+  slot_t    [ MaxLanes-1:0]      ahead_slot_q;
+  page_t    [ MaxLanes-1:0]      ahead_page_q;
+  page_t    [ MaxLanes-1:0]      ahead_page_next_q;
+  block_t   [ MaxLanes-1:0]      ahead_seg_q;
+  block_t   [ MaxLanes-1:0][1:0] ahead_spare_q;
+  scan_rd_t [ MaxLanes-1:0]      ahead_head;
+  scan_rd_t [ MaxLanes-1:0]      ahead_offer;
+  logic     [ MaxLanes-1:0]      want;
+  logic     [ MaxLanes-1:0]      held;
+  logic     [ MaxLanes-1:0]      match;
+  logic     [ MaxLanes-1:0]      hit;
+  logic     [ MaxLanes-1:0]      alloc_match;
+  logic     [ MaxLanes-1:0]      alloc_take_q;
+  logic     [ MaxLanes-1:0]      alloc_miss_q;
+  logic     [ MaxLanes-1:0]      ahead_moved;
+  logic     [ MaxLanes-1:0]      taken;
+  logic     [ MaxLanes-1:0]      ahead_start;
+  logic     [ MaxLanes-1:0]      ahead_stop;
+  logic     [ MaxLanes-1:0]      offer;
+  block_t                        end_block;
+  block_t                        seg_block;
+
+  block_t                        slot_block_q      [ScanSlots];
+  page_t                         slot_page_q       [ScanSlots];
+  logic     [ MaxLanes-1:0][1:0] slot_phys_q       [ScanSlots];
+  logic     [ MaxLanes-1:0]      unit_done_q       [ScanSlots];
+  logic     [ MaxLanes-1:0]      unit_fail_q       [ScanSlots];
+  logic     [ MaxLanes-1:0]      unit_crc_ok_q     [ScanSlots];
 
   // lanes remapped by a probe read that block from the spare
   always_comb begin
@@ -100,18 +136,120 @@ module rfdr_scan_issue
   // A read can go out one stripe ahead of the free slots once the stripe in its slot has its
   // verdict. Its lanes then hold the page in the flash until the slot is freed, so its array time
   // runs while the de-striper empties the slot.
-  assign can_alloc = issuing_q && !probing && !probe_wait_i &&
+  assign alloc_wanted = issuing_q && !probing && !probe_wait_i &&
       ((alloc_q - free_q) <= seq_t'(ScanSlots)) && ((alloc_q - eval_seq_i) < seq_t'(ScanSlots)) &&
-      lap_room_i && lanes_ready_q && !past_stop;
+      lap_room_i && !past_stop;
+  assign can_alloc = alloc_wanted && (&alloc_ready[Lanes-1:0]);
 
   // The lane queues' readiness is registered, so no lane ready reaches a lane valid. A queue that
   // had room and took nothing still has room, and any command offered clears the flag for a
-  // cycle, so a stripe read goes out at most every other cycle.
+  // cycle, so a stripe read goes out at most every other cycle. A lane whose read is already
+  // held in it needs no room.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lanes_ready_q <= 1'b0;
+      lanes_ready_q <= '0;
     end else begin
-      lanes_ready_q <= (&lane_cmd_ready_i[Lanes-1:0]) && (lane_cmd_valid_o[Lanes-1:0] == '0);
+      lanes_ready_q <= lane_cmd_ready_i & ~lane_cmd_valid_o;
+    end
+  end
+
+  // stripe read of each lane
+  always_comb begin
+    for (int l = 0; l < MaxLanes; l++) begin
+      alloc_cmd[l]              = '0;
+      alloc_cmd[l].cmd.block    = alloc_block[l];
+      alloc_cmd[l].cmd.page     = page_q;
+      alloc_cmd[l].cmd.physical = (alloc_phys[l] != 2'd0);
+      alloc_cmd[l].slot         = alloc_q[SlotBits-1:0];
+    end
+  end
+
+  // First block of the next generation search, as the controller works it out after the end of
+  // the log.
+  always_comb begin
+    logic [16:0] next_seg;
+    end_block = slot_block_q[eval_seq_i[SlotBits-1:0]];
+    next_seg  = ((({1'b0, end_block} >> SearchLog2) + 17'd1) << SearchLog2);
+    seg_block = (next_seg >= 17'(LogBlocks)) ? '0 : next_seg[15:0];
+  end
+
+  // Reads ahead at the end of a log. A lane whose unit reads erased is probed, and it then reads
+  // on, held, what a clean log end reads next: the second spare, both spares at the next stripe,
+  // page 0 of the next generation search and both its spares. The controller's next read of the
+  // lane takes the oldest held read when they are the same, and drops every held read otherwise,
+  // so the scan reads what it read before and only the time changes.
+  function automatic scan_rd_t ahead_read(ahead_t index, slot_t slot, page_t page, page_t page_next,
+                                          block_t seg, block_t spare0, block_t spare1);
+    scan_rd_t read;
+    read              = '0;
+    read.cmd.physical = 1'b1;
+    case (index)
+      ahead_t'(1): begin
+        read.cmd.block = spare1;
+        read.cmd.page  = page;
+        read.slot      = slot;
+      end
+      ahead_t'(2): begin
+        read.cmd.block = spare0;
+        read.cmd.page  = page_next;
+        read.slot      = slot + 1'b1;
+      end
+      ahead_t'(3): begin
+        read.cmd.block = spare1;
+        read.cmd.page  = page_next;
+        read.slot      = slot + 1'b1;
+      end
+      ahead_t'(4): begin
+        read.cmd.block    = seg;
+        read.cmd.physical = 1'b0;
+      end
+      ahead_t'(5): read.cmd.block = spare0;
+      default: read.cmd.block = spare1;
+    endcase
+    return read;
+  endfunction
+
+  always_comb begin
+    for (int l = 0; l < MaxLanes; l++) begin
+      ahead_head[l] = ahead_read(
+        ahead_used_q[l],
+        ahead_slot_q[l],
+        ahead_page_q[l],
+        ahead_page_next_q[l],
+        ahead_seg_q[l],
+        ahead_spare_q[l][0],
+        ahead_spare_q[l][1]
+      );
+      ahead_offer[l] = ahead_read(
+        ahead_next_q[l],
+        ahead_slot_q[l],
+        ahead_page_q[l],
+        ahead_page_next_q[l],
+        ahead_seg_q[l],
+        ahead_spare_q[l][0],
+        ahead_spare_q[l][1]
+      );
+      ahead_offer[l].hold = 1'b1;
+      want[l] = (l < Lanes) && (probing ? probe_valid_i[l] : alloc_wanted);
+      held[l] = ahead_q[l] && (ahead_next_q[l] != ahead_used_q[l]);
+      match[l] = ahead_q[l] && (ahead_used_q[l] != ahead_t'(AheadReads)) &&
+          (probe_i[l].cmd == ahead_head[l].cmd) && (probe_i[l].slot == ahead_head[l].slot);
+      alloc_match[l] = ahead_q[l] && (ahead_used_q[l] != ahead_t'(AheadReads)) &&
+          (alloc_phys[l] == 2'd0) && !ahead_head[l].cmd.physical &&
+          (block_q == ahead_head[l].cmd.block) && (page_q == ahead_head[l].cmd.page) &&
+          (alloc_q[SlotBits-1:0] == ahead_head[l].slot);
+      hit[l] = probing ? match[l] : alloc_take_q[l];
+      alloc_ready[l] = (lanes_ready_q[l] && (!held[l] || alloc_miss_q[l])) || alloc_take_q[l];
+      lane_drop_o[l] = held[l] && ((want[l] && !hit[l] && (probing || alloc_miss_q[l])) ||
+                                   finish_i);
+      offer[l] = ahead_q[l] && (ahead_next_q[l] != ahead_t'(AheadReads)) && !want[l] &&
+          !finish_i && lane_cmd_ready_i[l];
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < MaxLanes; l++) begin
+      lane_release_o[l] = (probing ? probe_valid_i[l] : can_alloc) && hit[l] && held[l];
     end
   end
 
@@ -120,21 +258,82 @@ module rfdr_scan_issue
       lane_cmd_valid_o[l] = 1'b0;
       lane_cmd_o[l]       = '0;
       probe_ready_o[l]    = 1'b0;
+      taken[l]            = 1'b0;
       if (l < Lanes) begin
-        if (probing) begin
-          lane_cmd_valid_o[l] = probe_valid_i[l];
+        if (offer[l]) begin
+          lane_cmd_valid_o[l] = 1'b1;
+          lane_cmd_o[l]       = ahead_offer[l];
+        end else if (probing) begin
+          lane_cmd_valid_o[l] = probe_valid_i[l] && !lane_release_o[l];
           lane_cmd_o[l]       = probe_i[l];
-          probe_ready_o[l]    = lane_cmd_ready_i[l];
+          probe_ready_o[l]    = lane_cmd_ready_i[l] || lane_release_o[l];
+          taken[l]            = probe_valid_i[l] && probe_ready_o[l];
         end else begin
-          lane_cmd_valid_o[l]        = can_alloc;
-          lane_cmd_o[l].cmd.block    = alloc_block[l];
-          lane_cmd_o[l].cmd.page     = page_q;
-          lane_cmd_o[l].cmd.physical = (alloc_phys[l] != 2'd0);
-          lane_cmd_o[l].slot         = alloc_q[SlotBits-1:0];
+          lane_cmd_valid_o[l] = can_alloc && !lane_release_o[l];
+          lane_cmd_o[l]       = alloc_cmd[l];
+          taken[l]            = can_alloc;
+        end
+      end
+      ahead_start[l] = taken[l] && probing && probe_end_i[l] && !ahead_q[l] &&
+          ((alloc_q - eval_seq_i) >= seq_t'(2)) && (spare_next_valid_i[l] == 2'b11);
+      ahead_stop[l] = lane_drop_o[l] || (taken[l] && !hit[l]) || finish_i;
+      ahead_moved[l] = can_alloc || start_i || jump_i || (adopt_valid_i != '0) || taken[l] ||
+          offer[l] || ahead_stop[l] || ahead_start[l];
+    end
+  end
+
+  // The compare of a stripe read with the oldest held read is registered, to keep it off the
+  // stripe read's valid. It is left out for a cycle after anything that it depends on moves, so
+  // a stripe read waits a cycle after such a change.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_take_q <= '0;
+      alloc_miss_q <= '0;
+    end else begin
+      alloc_take_q <= ~ahead_moved & held & alloc_match;
+      alloc_miss_q <= ~ahead_moved & held & ~alloc_match;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q      <= '0;
+      ahead_next_q <= '0;
+      ahead_used_q <= '0;
+    end else begin
+      for (int l = 0; l < MaxLanes; l++) begin
+        if (offer[l]) begin
+          ahead_next_q[l] <= ahead_next_q[l] + 1'b1;
+        end
+        if (taken[l] && hit[l]) begin
+          ahead_used_q[l] <= ahead_used_q[l] + 1'b1;
+          if (!held[l]) ahead_next_q[l] <= ahead_next_q[l] + 1'b1;
+        end
+        if (ahead_stop[l] || start_i) begin
+          ahead_q[l] <= 1'b0;
+        end
+        if (ahead_start[l]) begin
+          ahead_q[l]      <= 1'b1;
+          ahead_next_q[l] <= ahead_t'(1);
+          ahead_used_q[l] <= ahead_t'(1);
         end
       end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < MaxLanes; l++) begin
+      if (ahead_start[l]) begin
+        ahead_slot_q[l]      <= probe_i[l].slot;
+        ahead_page_q[l]      <= probe_i[l].cmd.page;
+        ahead_page_next_q[l] <= slot_page_q[probe_i[l].slot+1'b1];
+        ahead_seg_q[l]       <= seg_block;
+        ahead_spare_q[l]     <= spare_next_i[l];
+      end
+    end
+  end
+
+  assign held_o = (held[Lanes-1:0] != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -247,11 +446,16 @@ module rfdr_scan_issue
   assert property (1'b1 ##1 (free_i) |-> alloc_q != free_q);
   assert property (1'b1 ##1 (!(start_i && jump_i)));
   assert property (probe_busy_i == (probe_valid_i[Lanes-1:0] != '0));
-  assert property (1'b1 ##1 (can_alloc) |-> (&lane_cmd_ready_i[Lanes-1:0]));
+  assert property (1'b1 ##1 (can_alloc) |-> (&(lane_cmd_ready_i[Lanes-1:0] |
+                                                  lane_release_o[Lanes-1:0])));
+  assert property (1'b1 ##1 ((lane_release_o & lane_drop_o) == '0));
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
     assert property (lane_cmd_valid_o[l] && !lane_cmd_ready_i[l] |=> lane_cmd_valid_o[l] && $stable(
         lane_cmd_o[l]
     ));
+    assert property (1'b1 ##1 (offer[l]) |-> !want[l] && lane_cmd_ready_i[l]);
+    assert property (1'b1 ##1 (ahead_q[l]) |-> ((ahead_next_q[l] - ahead_used_q[l]) <=
+                                                 ahead_t'(AheadReads - 1)));
   end
 
 endmodule

@@ -11,6 +11,8 @@ module rfdr_scan_lane
     input  logic                       cmd_valid_i,
     output logic                       cmd_ready_o,
     input  scan_rd_t                   cmd_i,
+    input  logic                       release_i,
+    input  logic                       drop_i,
     output logic                       rd_cmd_valid_o,
     input  logic                       rd_cmd_ready_i,
     output read_cmd_t                  rd_cmd_o,
@@ -37,47 +39,58 @@ module rfdr_scan_lane
     logic crc_ok;
   } unit_sts_t;
 
-  logic                            queue_valid;
-  logic                            queue_ready;
-  scan_rd_t                        queue_head;
+  logic                             queue_valid;
+  logic                             queue_ready;
+  scan_rd_t                         queue_head;
 
-  // reads per lane are bounded by the controller, so the queue count is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [        1:0]       queue_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [         1:0]       queue_count;
 
-  logic                            issue;
+  logic                             issue;
 
-  slot_t                           tag_q         [TagDepth];
-  logic        [TagBits-1:0]       tag_wr_q;
-  logic        [TagBits-1:0]       tag_beat_q;
-  logic        [TagBits-1:0]       tag_done_q;
-  logic        [  TagBits:0]       outstanding_q;
+  slot_t                            tag_q          [TagDepth];
+  logic                             tag_hold_q     [TagDepth];
+  logic        [ TagBits-1:0]       tag_index_q    [TagDepth];
+  logic        [TagDepth-1:0]       tag_drop_q;
+  logic        [ TagBits-1:0]       tag_wr_q;
+  logic        [ TagBits-1:0]       tag_beat_q;
+  logic        [ TagBits-1:0]       tag_done_q;
+  logic        [   TagBits:0]       outstanding_q;
 
-  logic        [        9:0]       beat_q;
-  logic        [        7:0][31:0] fill_q;
-  logic                            beat_fire;
-  logic                            line_full;
-  logic                            pend_valid_q;
-  scan_line_t                      pend_line_q;
-  logic                            pend_last_q;
-  logic                            pend_fire;
+  logic        [         9:0]       beat_q;
+  logic        [         7:0][31:0] fill_q;
+  logic                             beat_fire;
+  logic                             line_full;
+  logic                             pend_valid_q;
+  scan_line_t                       pend_line_q;
+  logic                             pend_last_q;
+  logic                             pend_fire;
 
-  logic        [        1:0]       written_q;
-  unit_sts_t                       sts_q         [       2];
-  logic                            sts_wr_q;
-  logic                            sts_rd_q;
-  logic        [        1:0]       sts_count_q;
-  logic                            done_fire;
+  // held reads, numbered in the order they enter the queue
+  logic        [ TagBits-1:0]       hold_in_q;
+  logic        [ TagBits-1:0]       hold_issued_q;
+  logic        [ TagBits-1:0]       decided_q;
+  logic        [TagDepth-1:0]       drop_q;
+  logic        [ TagBits-1:0]       undecided;
+  logic        [ TagBits-1:0]       beat_index;
+  logic                             beat_undecided;
+  logic                             beat_drop;
+  logic                             drop_last;
+
+  logic        [         1:0]       written_q;
+  unit_sts_t                        sts_q          [       2];
+  logic                             sts_wr_q;
+  logic                             sts_rd_q;
+  logic        [         1:0]       sts_count_q;
+  logic                             done_fire;
 
   // body crc word of the last trailer line, whose flags the trailer check looks at instead
   /* verilator lint_off UNUSEDSIGNAL */
-  secded_dec_t                     crc_word;
+  secded_dec_t                      crc_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            trl_line;
-  logic                            trl_crc_beat;
-  logic        [       31:0]       trl_crc_q;
-  logic                            trl_pending_q;
+  logic                             trl_line;
+  logic                             trl_crc_beat;
+  logic        [        31:0]       trl_crc_q;
+  logic                             trl_pending_q;
 
   if (Lane >= Cfg.Lanes) begin : gen_lane_check
     $error("rfdr_scan_lane is placed for a lane that is not built");
@@ -108,7 +121,41 @@ module rfdr_scan_lane
   // slots of the reads in flight
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      tag_q[tag_wr_q] <= queue_head.slot;
+      tag_q[tag_wr_q]       <= queue_head.slot;
+      tag_hold_q[tag_wr_q]  <= queue_head.hold;
+      tag_index_q[tag_wr_q] <= hold_issued_q;
+    end
+  end
+
+  // A held read waits in the flash until it is taken or dropped, in order. A dropped read is
+  // still read out, because the flash sends every page it has read, but nothing of it is kept.
+  assign undecided = hold_in_q - decided_q;
+  assign beat_index = tag_index_q[tag_beat_q];
+  assign beat_undecided = tag_hold_q[tag_beat_q] && ((beat_index - decided_q) < undecided);
+  assign beat_drop = tag_hold_q[tag_beat_q] && !beat_undecided && drop_q[beat_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_in_q     <= '0;
+      hold_issued_q <= '0;
+      decided_q     <= '0;
+      drop_q        <= '0;
+    end else begin
+      if (cmd_valid_i && cmd_ready_o && cmd_i.hold) begin
+        hold_in_q <= hold_in_q + 1'b1;
+      end
+      if (issue && queue_head.hold) begin
+        hold_issued_q <= hold_issued_q + 1'b1;
+      end
+      if (drop_i) begin
+        for (int k = 0; k < TagDepth; k++) begin
+          if ((TagBits'(k) - decided_q) < undecided) drop_q[k] <= 1'b1;
+        end
+        decided_q <= hold_in_q;
+      end else if (release_i) begin
+        drop_q[decided_q] <= 1'b0;
+        decided_q <= decided_q + 1'b1;
+      end
     end
   end
 
@@ -129,10 +176,12 @@ module rfdr_scan_lane
   end
 
   // beats into lines, the read pauses while a full line waits for staging
-  assign line_full  = (beat_q[2:0] == 3'd7);
-  assign rd_ready_o = !pend_valid_q && (tag_beat_q != tag_wr_q) && !slot_wait_i[tag_q[tag_beat_q]];
-  assign beat_fire  = rd_valid_i && rd_ready_o;
-  assign pend_fire  = pend_valid_q && stg_ready_i;
+  assign line_full = (beat_q[2:0] == 3'd7);
+  assign rd_ready_o = !pend_valid_q && (tag_beat_q != tag_wr_q) && !beat_undecided &&
+      (beat_drop || !slot_wait_i[tag_q[tag_beat_q]]);
+  assign beat_fire = rd_valid_i && rd_ready_o;
+  assign pend_fire = pend_valid_q && stg_ready_i;
+  assign drop_last = beat_fire && beat_drop && (beat_q == 10'd1023);
 
   always_ff @(posedge clk_i) begin
     if (beat_fire) begin
@@ -148,15 +197,17 @@ module rfdr_scan_lane
     if (!rst_ni) begin
       beat_q       <= '0;
       tag_beat_q   <= '0;
+      tag_drop_q   <= '0;
       pend_valid_q <= 1'b0;
     end else begin
       if (beat_fire) begin
         beat_q <= beat_q + 1'b1;
+        tag_drop_q[tag_beat_q] <= beat_drop;
         if (beat_q == 10'd1023) begin
           tag_beat_q <= tag_beat_q + 1'b1;
         end
       end
-      if (beat_fire && line_full) begin
+      if (beat_fire && line_full && !beat_drop) begin
         pend_valid_q <= 1'b1;
       end else if (pend_fire) begin
         pend_valid_q <= 1'b0;
@@ -208,8 +259,8 @@ module rfdr_scan_lane
         sts_rd_q <= !sts_rd_q;
       end
       sts_count_q  <= sts_count_q + 2'(rd_sts_valid_i) - 2'(done_fire);
-      written_q    <= written_q + 2'(pend_fire && pend_last_q) - 2'(done_fire);
-      done_valid_o <= done_fire;
+      written_q    <= written_q + 2'(pend_fire && pend_last_q) + 2'(drop_last) - 2'(done_fire);
+      done_valid_o <= done_fire && !tag_drop_q[tag_done_q];
     end
   end
 
@@ -221,7 +272,9 @@ module rfdr_scan_lane
     end
   end
 
-  assign idle_o = (outstanding_q == '0) && !queue_valid && !pend_valid_q;
+  // reads that wait for a decision do not keep the lane busy
+  assign idle_o = ((TagBits + 2)'(outstanding_q) + (TagBits + 2)'(queue_count) ==
+                   (TagBits + 2)'(undecided)) && !pend_valid_q;
 
   // assertions, each one cycle late because the first edge can come before reset
   default clocking @(posedge clk_i);
@@ -232,7 +285,11 @@ module rfdr_scan_lane
   assert property (1'b1 ##1 (rd_sts_valid_i) |-> sts_count_q != 2'd2);
   assert property (1'b1 ##1 (rd_sts_valid_i) |-> outstanding_q != '0);
   assert property (1'b1 ##1 (rd_valid_i && rd_ready_o && rd_i.last) |-> beat_q == 10'd1023);
-  assert property (1'b1 ##1 (beat_q != '0) |-> !slot_wait_i[tag_q[tag_beat_q]]);
+  assert property (1'b1 ##1 (beat_q != '0) && !beat_drop |-> !slot_wait_i[tag_q[tag_beat_q]]);
+  assert property (1'b1 ##1 (beat_q != '0) |-> !beat_undecided);
+  assert property (1'b1 ##1 (release_i) |-> (undecided != '0) && !drop_i);
+  assert property (1'b1 ##1 (drop_i) |-> !(cmd_valid_i && cmd_i.hold));
+  assert property (1'b1 ##1 (pend_fire) |-> !drop_last);
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_line_o));
   assert property (stg_valid_o && !stg_ready_i |=> $stable(stg_data_o));
   assert property (rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(rd_cmd_o));

@@ -10,13 +10,22 @@ package rfdr_scan_pkg;
   localparam int unsigned ScanLineBits = 11;
   localparam logic [UnitLineBits-1:0] TrailerLine = 7'd127;
 
+  // a new generation is searched for at multiples of 2^SearchLog2 blocks
+  localparam int unsigned SearchLog2 = 4;
+
+  // reads queued ahead per lane at the end of a log
+  localparam int unsigned AheadReads = 7;
+  localparam int unsigned AheadBits = 3;
+
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [ScanLineBits-1:0] scan_line_t;
 
-  // one read for a lane, with the slot its unit lands in
+  // one read for a lane, with the slot its unit lands in. A held read keeps its page in the flash
+  // until the controller either takes it or drops it.
   typedef struct packed {
     read_cmd_t cmd;
     slot_t     slot;
+    logic      hold;
   } scan_rd_t;
 
   // a unit fully written to staging, with its read status and whether its body crc matches the

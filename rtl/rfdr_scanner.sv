@@ -76,6 +76,8 @@ module rfdr_scanner
   logic         [ MaxLanes-1:0]        lane_cmd_valid;
   logic         [ MaxLanes-1:0]        lane_cmd_ready;
   scan_rd_t     [ MaxLanes-1:0]        lane_cmd;
+  logic         [ MaxLanes-1:0]        lane_release;
+  logic         [ MaxLanes-1:0]        lane_drop;
   logic         [ MaxLanes-1:0]        lane_done_valid;
   scan_unit_t   [ MaxLanes-1:0]        lane_done;
   logic         [ MaxLanes-1:0]        lane_idle;
@@ -260,6 +262,8 @@ module rfdr_scanner
       .lane_cmd_valid_o  (lane_cmd_valid),
       .lane_cmd_ready_i  (lane_cmd_ready),
       .lane_cmd_o        (lane_cmd),
+      .lane_release_o    (lane_release),
+      .lane_drop_o       (lane_drop),
       .lane_done_valid_i (lane_done_valid),
       .lane_done_i       (lane_done),
       .lane_idle_i       (lane_idle),
@@ -300,6 +304,8 @@ module rfdr_scanner
           .cmd_valid_i   (lane_cmd_valid[lane]),
           .cmd_ready_o   (lane_cmd_ready[lane]),
           .cmd_i         (lane_cmd[lane]),
+          .release_i     (lane_release[lane]),
+          .drop_i        (lane_drop[lane]),
           .rd_cmd_valid_o(rd_cmd_valid_o[lane]),
           .rd_cmd_ready_i(rd_cmd_ready_i[lane]),
           .rd_cmd_o      (rd_cmd_o[lane]),

@@ -390,8 +390,11 @@ later in reviews of the RTL follow them.
        the two are the same and drops every held read otherwise, so the
        pages judged and the results do not change. The scan takes 277,809
        cycles (724.7 MB/s) on seed 1 and 277,298 (726.0 MB/s) on seed 2.
-     - ``scanner_scan_rate``, ``scanner_scan_rate_s2``,
-       ``top_perf_scan_user*``; dropped reads occur in ``scanner*``,
+       As firmware sees it the scan reads 715.4 to 717.8 MB/s over five
+       seeds, so the target is still missed at the top level.
+     - ``scanner_scan_rate``, ``scanner_scan_rate_s2``;
+       ``top_perf_scan_user*`` remain listed known issues. Dropped reads
+       occur in ``scanner``, ``scanner_s2``, ``scanner_s3``,
        ``scanner_gen_resume``, ``scanner_random_faults``,
        ``scanner_spare_alone`` and ``scanner_spare_reference``
    * - The trailer check's path from its probe state to the registered lane

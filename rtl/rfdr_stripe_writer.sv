@@ -39,6 +39,7 @@ module rfdr_stripe_writer
     input  logic                             erase_fault_i,
     output pos_t                             prog_pos_o,
     output logic                             media_fault_o,
+    output logic                             seq_fault_o,
     output logic                             idle_o
 );
 
@@ -67,6 +68,7 @@ module rfdr_stripe_writer
   lsn_t                      prev_last_lsn_q;
   logic                      gen_pending_q;
   logic                      fault_q;
+  logic                      seq_fault_q;
   logic                      stale_q;
   logic                      idle_q;
 
@@ -605,6 +607,20 @@ module rfdr_stripe_writer
     end
   end
 
+  // The sequencer takes its own copy of the fault, because the one flop reached every LSN and
+  // record queue enable of the sequencer across the placed block. keep stops synthesis from
+  // merging the two.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_fault_q <= 1'b0;
+    end else if (mode_set_i) begin
+      seq_fault_q <= 1'b0;
+    end else if ((release_now && fail_q) || (erase_fault_i && !run_q)) begin
+      seq_fault_q <= 1'b1;
+    end
+  end
+
   // lane commands carry their own lane index
   always_comb begin
     for (int unsigned l = 0; l < MaxLanes; l++) begin
@@ -619,6 +635,7 @@ module rfdr_stripe_writer
   assign loc_take_o    = loc_take_q;
   assign prog_pos_o    = prog_pos_q;
   assign media_fault_o = fault_q;
+  assign seq_fault_o   = seq_fault_q;
   assign idle_o        = idle_q;
 
   // assertions
@@ -665,6 +682,7 @@ module rfdr_stripe_writer
                    4 * 32'(lanes_q) * 32'(groups_q) < 32'(cur_valid_bytes_q) + 4 * 32'(lanes_q));
   assert property (launch |-> LineBytes * 32'(lines_q) >= 4 * 32'(lanes_q) * 32'(groups_q) &&
                    LineBytes * 32'(lines_q) < 4 * 32'(lanes_q) * 32'(groups_q) + LineBytes);
+  assert property (seq_fault_q == fault_q);
   assert property (mode_set_i |-> (state_q == StIdle && !run_q && !seal_valid) || fault_q);
   assert property (mode_set_i |-> !held && !run_q);
   assert property (mode_set_i |-> seq_pos_i[4:0] == '0);

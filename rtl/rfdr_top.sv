@@ -31,6 +31,7 @@ module rfdr_top
   logic quiesced_now;
   logic command_quiesced;
   logic media_fault;
+  logic seq_fault;
   logic log_full;
   logic erase_fault;
   logic [IrqCount-1:0] irq_event;
@@ -431,7 +432,7 @@ module rfdr_top
       .desc_i          (desc),
       .mode_i          (mode),
       .quiesced_i      (command_quiesced),
-      .media_fault_i   (media_fault),
+      .media_fault_i   (seq_fault),
       .next_lsn_o      (next_lsn),
       .lsn_wr_i        (lsn_wr),
       .lsn_wdata_i     (lsn_wdata),
@@ -555,6 +556,7 @@ module rfdr_top
       .erase_fault_i(erase_fault),
       .prog_pos_o   (prog_pos),
       .media_fault_o(media_fault),
+      .seq_fault_o  (seq_fault),
       .idle_o       (writer_idle)
   );
 

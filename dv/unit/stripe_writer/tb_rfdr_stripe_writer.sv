@@ -44,6 +44,7 @@ module tb_rfdr_stripe_writer;
   logic        [Lanes-1:0]               replay_req;
   pos_t                                  prog_pos;
   logic                                  media_fault;
+  logic                                  seq_fault;
   logic                                  erase_fault;
   logic                                  writer_idle;
 
@@ -248,6 +249,7 @@ module tb_rfdr_stripe_writer;
       .erase_fault_i(erase_fault),
       .prog_pos_o   (prog_pos),
       .media_fault_o(media_fault),
+      .seq_fault_o  (seq_fault),
       .idle_o       (writer_idle)
   );
 

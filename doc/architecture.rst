@@ -511,9 +511,11 @@ cycle from which an erase step, a conversion or a spare allocation can start
 within two cycles, which covers a checkpoint write or a head move into the next
 block from its own cycle, while the refusal is still registered from before
 it. The register file accepts table and head writes on that flag of the
-write's own cycle, and they land two cycles later. A table write needs the
-flag in media fault too, where the log counts as quiesced, because an erase
-on another lane can still fail and take a spare after the fault is raised. ``mode_busy`` is high
+write's own cycle, and they land two cycles later. A table or head write
+needs the flag in media fault too, where the log counts as quiesced, because
+an erase on another lane can still fail and take a spare after the fault is
+raised, and that remap records the erase pointer, which a head write moves, as
+its log block. ``mode_busy`` is high
 from the cycle after a mode command until the new generation is placed,
 except while only a checkpoint in the generation's first segment holds it,
 because that holds the log as at any segment the head enters. Firmware writes to the table and

@@ -284,7 +284,7 @@ written).
      - RW
      - 0
      - [15:0] block, [23:16] page of the log head. Writable only while
-       quiesced.
+       quiesced and the bad-block table is at rest (see Register rules).
    * - 0x050
      - CKPT_BLOCK
      - RW
@@ -411,17 +411,21 @@ Mode and scan commands and writes to NEXT_LSN, HEAD and BBT_SPARE are
 accepted only while the log is quiesced. Otherwise a command completes with
 NOT_QUIESCED and a write completes with ``pslverr``, and nothing changes.
 
-A BBT_SPARE write also needs the bad-block table at rest in its setup phase.
-The table is not at rest while a lane waits for a spare after a program fail,
-while an erase is under way on any lane, including the erase of a spare after
-a failed erase, or while the erase-ahead is ready to start an erase. Outside
-media fault a quiesced log always has its table at rest. In media fault it
-may not, because an erase on another lane can still fail and take a spare
-after the fault is raised, and after a program fail the erase-ahead goes on
-with the blocks it has left. STATUS.QUIESCED does not show this condition.
-A refused write completes with ``pslverr`` and changes nothing, and firmware
-writes it again. A remap that comes after an accepted write takes its spare
-and its entry from the table that holds the write.
+A BBT_SPARE or HEAD write also needs the bad-block table at rest in its setup
+phase. The table is not at rest while a lane waits for a spare after a program
+fail, while an erase is under way on any lane, including the erase of a spare
+after a failed erase, or while the erase-ahead is ready to start an erase.
+Outside media fault a quiesced log always has its table at rest. In media
+fault it may not, because an erase on another lane can still fail and take a
+spare after the fault is raised, and after a program fail the erase-ahead goes
+on with the blocks it has left. HEAD is included because a HEAD write restarts
+the erase-ahead at the written block, and a remap after a failed erase takes
+its log block from the erase-ahead. STATUS.QUIESCED does not show this
+condition. A refused write completes with ``pslverr`` and changes nothing, and
+firmware writes it again. A remap that comes after an accepted write takes its
+spare and its entry from the table that holds the write, and its log block is
+the block whose erase failed. NEXT_LSN has no such condition, because it
+changes no state of the erase-ahead or the bad-block table.
 
 A write to SQ_BASE, SQ_SIZE, CQ_BASE or CQ_SIZE is accepted only while
 CTRL.ENABLE is 0 and the rings are idle. The rings are idle when no

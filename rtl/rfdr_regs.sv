@@ -108,6 +108,7 @@ module rfdr_regs
   logic                           guarded;
   logic                           ring_register;
   logic                           refused;
+  logic                           space_guarded;
   logic                           table_busy;
   logic                           store;
   logic                           read_hit;
@@ -181,8 +182,10 @@ module rfdr_regs
       || (word_addr == RegCqBase) || (word_addr == RegCqSize);
   // A media fault counts as quiesced while the space manager may still take a spare for an erase
   // that fails on another lane, so a table write also waits for the space manager's own flag
-  // (bit 3 of unit_idle_i). Outside media fault the quiescence already includes it.
-  assign table_busy = (word_addr == RegBbtSpare) && !unit_idle_i[SpaceUnit];
+  // (bit 3 of unit_idle_i). So does a HEAD write, because it moves the erase pointer that such a
+  // remap records as its block. Outside media fault the quiescence already includes the flag.
+  assign space_guarded = (word_addr == RegBbtSpare) || (word_addr == RegHead);
+  assign table_busy = space_guarded && !unit_idle_i[SpaceUnit];
   assign refused = (guarded && !write_quiesced) || (ring_register && !ring_writable) || table_busy;
   assign store = write && !refused;
 
@@ -511,6 +514,7 @@ module rfdr_regs
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> $stable(apb_req_i.paddr));
   assert property (lsn_wr_o || head_wr_o || bbt_wr_o |-> $past(write_quiesced));
   assert property (bbt_wr_o |-> $past(unit_idle_i[SpaceUnit]));
+  assert property (head_wr_o |-> $past(unit_idle_i[SpaceUnit]));
   assert property (ring_cfg_o.sq_restart || ring_cfg_o.cq_restart |-> $past(
       ring_writable
   ) && !ring_cfg_o.enable);

@@ -277,6 +277,7 @@ module tb_rfdr_regs;
 
   localparam logic [11:0] Starts[3] = '{CkptBlock, SqTail, Ctrl};
   localparam logic [11:0] Targets[4] = '{NextLsn, Head, BbtSpare, CqBase};
+  localparam logic [11:0] FaultTargets[3] = '{NextLsn, Head, BbtSpare};
 
   // the count that an accepted write to the target moves
   function automatic int unsigned target_pulses(input logic [11:0] addr);
@@ -346,6 +347,7 @@ module tb_rfdr_regs;
 
   initial begin
     int unsigned first_lsn_pulses;
+    int unsigned first_bbt_pulses;
 
     errors = 0;
     checks = 0;
@@ -570,6 +572,32 @@ module tb_rfdr_regs;
     wait_cycles(2);
     check(lsn_pulses == first_lsn_pulses + 2, "NEXT_LSN write in media fault refused");
 
+    // in media fault HEAD and BBT_SPARE still need the space manager idle in the setup phase
+    unit_idle_i = 9'h1FF;
+    desc_idle_i = 1'b1;
+    for (int lead = -2; lead <= 2; lead++) begin
+      foreach (FaultTargets[target_index]) begin
+        logic slverr;
+        int unsigned earlier;
+        int unsigned later;
+        logic expect_refused;
+        earlier = target_pulses(FaultTargets[target_index]);
+        write_near_busy(FaultTargets[target_index],
+                        target_word(FaultTargets[target_index], 32'(lead + 40)), SpaceUnit, lead,
+                        slverr);
+        wait_cycles(2);
+        later = target_pulses(FaultTargets[target_index]);
+        expect_refused = (lead == 0) && (FaultTargets[target_index] != NextLsn);
+        check(slverr == expect_refused && (later == earlier + 1) == !expect_refused,
+              $sformatf("write to 0x%03x in media fault with the space manager busy %0d cycles before it %s",
+                        FaultTargets[target_index], lead,
+                        expect_refused ? "accepted" : "refused"));
+      end
+    end
+    unit_idle_i = '0;
+    desc_idle_i = 1'b0;
+    wait_cycles(2);
+
     // a ring move needs idle rings also in media fault
     expect_error(1'b1, CqBase);
     desc_idle_i = 1'b1;
@@ -599,16 +627,17 @@ module tb_rfdr_regs;
     expect_read("CKPT_LSN reads the current checkpoint", CkptLsn, 32'h0000_2A41);
 
     // bad-block entries through the index, shadow and spare registers
+    first_bbt_pulses = bbt_pulses;
     write_ok(BbtIndex, 32'hFFFF_FE05);
     expect_read("BBT_INDEX", BbtIndex, 32'h0000_0205);
     check(bbt_lane_o == 2'd2 && bbt_index_o == 4'd5, "BBT selection wrong");
     expect_read("BBT_LOGICAL", BbtLogical, {
                 bbt_model[2][5].valid, 7'd0, bbt_model[2][5].first_page, bbt_model[2][5].logical});
     write_ok(BbtLogical, 32'h8017_0099);
-    check(bbt_pulses == 0, "BBT shadow write pulsed");
+    check(bbt_pulses == first_bbt_pulses, "BBT shadow write pulsed");
     write_ok(BbtSpare, 32'hFFFF_00F3);
     wait_cycles(2);
-    check(bbt_pulses == 1, "BBT_SPARE write did not pulse once");
+    check(bbt_pulses == first_bbt_pulses + 1, "BBT_SPARE write did not pulse once");
     expect_read("BBT_LOGICAL", BbtLogical, 32'h8017_0099);
     expect_read("BBT_SPARE", BbtSpare, 32'h0000_00F3);
     write_ok(BbtLogical, 32'h0003_0005);

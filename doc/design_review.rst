@@ -450,3 +450,17 @@ later in reviews of the RTL follow them.
        testbench's reference table), the space manager proof (table write
        property). No test builds the program fail case, in which the
        erase-ahead goes on in media fault
+   * - In media fault a HEAD write is accepted while the erase of another
+       lane is still under way. The write moves the erase pointer, and when
+       that erase fails the remap records the new pointer as its log block
+       instead of the block that failed, so the lane's table names the wrong
+       block.
+     - medium
+     - A HEAD write also needs the space manager's idle flag in its setup
+       phase, in media fault as well, as a BBT_SPARE write does. NEXT_LSN
+       does not, because it changes no state of the space manager.
+     - ``regs_map*`` (HEAD refused in media fault with the flag low in the
+       setup phase only), ``top_head_fault_sweep`` (writes around lane 1's
+       remap after lane 0's erase fault, the table and a scan after a power
+       cut against the testbench's reference), the register file's
+       assertion that a HEAD write follows the flag

@@ -331,7 +331,11 @@ Features and cases
        2 cycles after to 10 cycles before the setup phase, the quiescence
        that mode and scan commands see after each of those writes, ring
        moves refused while enabled or while the rings hold anything, also in
-       media fault, and accepted while other units are busy
+       media fault, and accepted while other units are busy. In media fault,
+       HEAD and BBT_SPARE writes with the space manager's flag low in a
+       single cycle from 2 cycles after to 2 cycles before the setup phase,
+       refused only when it is low in the setup phase, and NEXT_LSN writes
+       accepted throughout
      - ``regs_map*``
    * - a CQ_BASE write at every cycle from 4 before a completion is offered
        to well after its second beat, with the write port taking the entry at
@@ -649,6 +653,17 @@ Features and cases
        back against that reference in media fault and after a generation
        with passing erases
      - ``top_bbt_fault_sweep``
+   * - the same media fault, with HEAD writes back to back from 24 cycles
+       before lane 1's failed erase status to 24 cycles after its spare's
+       erase command, in a generation on block 0 whose writes move the head
+       to block 64 and one on block 64 whose writes move it back, so that the
+       two cover the even and odd offsets. Each write, and one after the
+       spare is erased, is judged against the reference bad-block table of
+       the testbench, and the table is read back against it after each
+       generation. A third generation with passing erases takes 24 records
+       on block 0, which lane 1 holds in its first spare, and after a power
+       cut the table is loaded from the reference and the log is scanned
+     - ``top_head_fault_sweep``
    * - lane 0 of a stripe in its first spare through a remap that was never
        saved, over an older lap of another lane count in its own block, cut
        and scanned at one, two and four lanes

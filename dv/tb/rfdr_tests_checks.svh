@@ -804,6 +804,199 @@ class rfdr_test_bbt_fault_sweep extends rfdr_fault_test;
   endtask
 endclass
 
+// HEAD writes in media fault in every cycle around the remap of a failed erase on a second lane.
+// A HEAD write moves the erase pointer, which the remap takes as its log block, so the table is
+// read back against the reference table, and after a power cut the table is loaded from the
+// reference and the log scanned. The first generation fails its erase of block 0 and the second
+// that of block 64, and each sweep moves the head to where the next generation starts.
+class rfdr_test_head_fault_sweep extends rfdr_test_bbt_fault_sweep;
+  logic [15:0] head_block = 16'd64;
+  lsn_t first_lsn = 32'h0000_0100;
+
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 1_500_000;
+  endfunction
+
+  // one generation on block, ending in the media fault, with HEAD writes of target back to back
+  // from before lane 1's failed status until after its spare's erase
+  task head_sweep(int unsigned epoch, int unsigned parity, logic [15:0] block,
+                  logic [15:0] target, output bit done);
+    int unsigned statuses_before;
+    int unsigned commands_before;
+    longint unsigned anchor;
+    longint unsigned status_at;
+    longint unsigned command_at;
+    longint unsigned issued[$];
+    bit refused[$];
+    bit expected[$];
+    logic [31:0] unused;
+    int wrong;
+    int accepted;
+    int command_offset;
+    bit slverr;
+    bit dropped;
+    bit accept;
+    bit seen;
+
+    done = 1'b0;
+    statuses_before = watches[1].status_at.size();
+    commands_before = watches[1].command_at.size();
+    start_log(lanes, 256, 0, epoch);
+    apb.check(RegStatus, 32'h0, 32'h1 << StatusMediaFault, "STATUS.MEDIA_FAULT after the mode command");
+    wait_status(StatusMediaFault, 200000, seen);
+    if (!seen) begin
+      rfdr_log::error($sformatf("scenario not reached: no media fault after lane 0's failed erase of block %0d",
+                                block));
+      return;
+    end
+    if (!env.lanes[1].erase_active) begin
+      rfdr_log::error("scenario not reached: lane 1 is not erasing at the media fault");
+      return;
+    end
+    anchor = env.lanes[1].erase_sts_at;
+    env.wait_until(anchor - before_status + parity);
+
+    forever begin
+      issued.push_back(rfdr_log::now());
+      expected.push_back(table_model.write_accepted(1'b1));
+      apb.access(1'b1, RegHead, {16'd0, target}, unused, slverr, dropped);
+      refused.push_back(slverr);
+      if (watches[1].command_at.size() > commands_before + 1 &&
+          rfdr_log::now() > watches[1].command_at[commands_before + 1] + after_command)
+        break;
+      if (rfdr_log::now() > anchor + 20000) break;
+    end
+
+    if (watches[1].status_at.size() <= statuses_before ||
+        !watches[1].status_fail[statuses_before] ||
+        watches[1].command_block[commands_before] != block ||
+        watches[1].command_at.size() <= commands_before + 1) begin
+      rfdr_log::error($sformatf("scenario not reached: no failed erase of block %0d and spare erase on lane 1",
+                                block));
+      return;
+    end
+    status_at = watches[1].status_at[statuses_before];
+    command_at = watches[1].command_at[commands_before + 1];
+    wrong = 0;
+    accepted = 0;
+    foreach (issued[i]) begin
+      int offset;
+      offset = int'(issued[i]) - int'(status_at);
+      reached[offset] = 1'b1;
+      if (!refused[i]) accepted++;
+      if (refused[i] == expected[i]) begin
+        if (wrong == 0)
+          rfdr_log::error($sformatf("HEAD write set up %0d cycles from lane 1's failed erase status %s, the reference table %s it",
+                                    offset, refused[i] ? "refused" : "accepted",
+                                    expected[i] ? "accepts" : "refuses"));
+        wrong++;
+      end
+    end
+    if (wrong > 1)
+      rfdr_log::error($sformatf("%0d of %0d HEAD writes judged wrongly against the reference table",
+                                wrong, issued.size()));
+    command_offset = int'(command_at) - int'(status_at);
+    if (window_end == 0 || command_offset + int'(after_command) < window_end)
+      window_end = command_offset + int'(after_command);
+    rfdr_log::info($sformatf("lane 1: erase of %0d failed at %0d in media fault, spare %0d erased %0d cycles later; %0d HEAD writes from %0d to %0d cycles, %0d accepted",
+                             watches[1].command_block[commands_before], status_at,
+                             watches[1].command_block[commands_before + 1], command_offset,
+                             issued.size(), int'(issued[0]) - int'(status_at),
+                             int'(issued[issued.size()-1]) - int'(status_at), accepted));
+    if (accepted == 0) apb.check(RegHead, {16'd0, block}, 32'h00FF_FFFF, "HEAD after the refused writes");
+
+    // once lane 1's spare is erased, the write in media fault goes through
+    while (table_model.table_busy() && rfdr_log::now() < command_at + 4 * lag + 20000)
+      @(posedge env.sys.clk_i);
+    env.idle(50);
+    apb.check(RegStatus, 32'h1 << StatusMediaFault, 32'h1 << StatusMediaFault,
+              "STATUS.MEDIA_FAULT after lane 1's spare erase");
+    accept = table_model.write_accepted(1'b1);
+    apb.access(1'b1, RegHead, {16'd0, target}, unused, slverr, dropped);
+    if (slverr == accept)
+      rfdr_log::error($sformatf("HEAD write after the spare erase %s, the reference table %s it",
+                                slverr ? "refused" : "accepted", accept ? "accepts" : "refuses"));
+    apb.check(RegHead, {16'd0, target}, 32'h00FF_FFFF, "HEAD after the spare erase");
+    model.set_head(target, 0);
+    check_table($sformatf("generation %0d in media fault", epoch));
+    done = 1'b1;
+  endtask
+
+  virtual task run();
+    bit done;
+    int unsigned commands_before;
+    rfdr_cmd cmd;
+    rfdr_cmd scan;
+    lanes = 2;
+    foreach (watches[i])
+      fork
+        automatic int unsigned lane = i;
+        watches[lane].run();
+      join_none
+    fw.init();
+
+    for (int unsigned entry = 0; entry < RfdrDefaultCfg.BbtEntries; entry++) begin
+      logic [15:0] block;
+      block = first_spare - 1 - entry;
+      load_bbt_entry(0, entry, block, 8'd0, 16'(first_spare + entry));
+      table_model.write(0, entry, 1'b1, block, 0, first_spare + entry);
+    end
+    check_table("after the load");
+    env.lanes[1].erase_cycles = env.lanes[0].erase_cycles + lag;
+
+    // lane 1 remaps block 0 with the head moving to head_block, then head_block with it moving back
+    env.lanes[0].erase_fails_at[0] = 1'b1;
+    env.lanes[1].erase_fails_at[0] = 1'b1;
+    head_sweep(1, 0, 0, head_block, done);
+    if (!done) return;
+    env.lanes[0].erase_fails_at.delete();
+    env.lanes[1].erase_fails_at.delete();
+    env.lanes[0].erase_fails_at[head_block] = 1'b1;
+    env.lanes[1].erase_fails_at[head_block] = 1'b1;
+    head_sweep(2, 1, head_block, 0, done);
+    if (!done) return;
+    for (int offset = -int'(before_status) + 1; offset < window_end; offset++)
+      if (!reached.exists(offset))
+        rfdr_log::error($sformatf("scenario not reached: no HEAD write %0d cycles from lane 1's failed erase status",
+                                  offset));
+    check_irq(IrqBadBlock, 1'b1, "IRQ_STATUS.BAD_BLOCK");
+
+    // records on block 0, which lane 1 holds in its first spare
+    env.lanes[0].erase_fails_at.delete();
+    env.lanes[1].erase_fails_at.delete();
+    commands_before = watches[1].command_at.size();
+    start_log(lanes, 256, 0, 3);
+
+    // The reference media check matches a generation by its lanes, segment and LSNs, and the two
+    // empty generations before would match one from LSN 0, so this one starts from first_lsn.
+    fw.wait_quiesced();
+    apb.write(RegNextLsn, first_lsn);
+    apb.check(RegNextLsn, first_lsn, 32'hFFFF_FFFF, "NEXT_LSN");
+    sb.resume(first_lsn);
+    for (int i = 0; i < 24; i++)
+      fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(16, 3000), cmd);
+    flush();
+    apb.check(RegStatus, 32'h0, 32'h1 << StatusMediaFault, "STATUS.MEDIA_FAULT at the end");
+    if (watches[1].command_at.size() <= commands_before ||
+        watches[1].command_block[commands_before] != first_spare)
+      rfdr_log::error($sformatf("lane 1: block 0 not erased in spare %0d in the last generation",
+                                first_spare));
+    check_table("after the last generation");
+
+    // the table from the reference after a power cut, then a scan of the log
+    env.power_cut(8);
+    after_cut();
+    for (int unsigned lane = 0; lane < lanes; lane++)
+      for (int unsigned entry = 0; entry < RfdrDefaultCfg.BbtEntries; entry++)
+        if (table_model.valid[lane][entry])
+          load_bbt_entry(lane, entry, 16'(table_model.logical[lane][entry]),
+                         8'(table_model.first_page[lane][entry]),
+                         16'(table_model.spare[lane][entry]));
+    scan_check(scan, 1'b1, first_lsn);
+  endtask
+endclass
+
 function automatic rfdr_test rfdr_make_check_test(string name, rfdr_env env);
   case (name)
     "perf_scan_user": begin
@@ -820,6 +1013,10 @@ function automatic rfdr_test rfdr_make_check_test(string name, rfdr_env env);
     end
     "bbt_fault_sweep": begin
       rfdr_test_bbt_fault_sweep test = new(env);
+      return test;
+    end
+    "head_fault_sweep": begin
+      rfdr_test_head_fault_sweep test = new(env);
       return test;
     end
     default: return rfdr_make_recovery_test(name, env);

@@ -1354,6 +1354,15 @@ table write assertion, M123 still fails ``top_bbt_fault_sweep``: the writes
 accepted every second cycle hold off lane 1's allocation, and no spare is
 erased within 20,000 cycles of its failed status.
 
+Row M124 was placed by hand in the register file's list of writes that wait
+for the space manager in media fault, and drops HEAD from it. M123 now names
+the refusal line that uses that list. ``python3 dv/mutants.py run`` caught
+M124 with ``top_head_fault_sweep``, which stops on the register file's
+assertion that a HEAD write follows the space manager's idle flag, and caught
+M111 to M113 with their listed tests. M123 was not run after the change,
+because a build of the mutated top-level testbench did not fit in the time
+left, and M124 was not run without the assertion.
+
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for
 them, and rows M43 and M46 are proved equivalent by their miters. A run of

@@ -56,6 +56,15 @@ module rfdr_scan_lane
   logic        [ TagBits-1:0]       tag_done_q;
   logic        [   TagBits:0]       outstanding_q;
 
+  // read beats after the input skid, and the status of a page held until its last beat is out
+  logic                             beat_valid;
+  logic                             beat_ready;
+  fl_beat_t                         beat;
+  logic                             last_in_skid_q;
+  logic                             sts_hold_q;
+  read_sts_t                        sts_held_q;
+  logic                             sts_valid;
+
   logic        [         9:0]       beat_q;
   logic        [         7:0][31:0] fill_q;
   logic                             beat_fire;
@@ -175,17 +184,59 @@ module rfdr_scan_lane
     end
   end
 
+  // The read beats pass a skid, so the ready that the lane engine sees is a register and not the
+  // choice of the tag and slot below. A page's status leaves the lane engine after its last beat
+  // and can overtake that beat in the skid, so it is held until the beat is out.
+  rfdr_skid #(
+      .data_t(fl_beat_t)
+  ) u_rd_skid (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(rd_valid_i),
+      .ready_o(rd_ready_o),
+      .data_i (rd_i),
+      .valid_o(beat_valid),
+      .ready_i(beat_ready),
+      .data_o (beat)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_in_skid_q <= 1'b0;
+      sts_hold_q     <= 1'b0;
+    end else begin
+      if (rd_valid_i && rd_ready_o && rd_i.last) begin
+        last_in_skid_q <= 1'b1;
+      end else if (beat_fire && beat.last) begin
+        last_in_skid_q <= 1'b0;
+      end
+      if (rd_sts_valid_i) begin
+        sts_hold_q <= 1'b1;
+      end else if (sts_valid) begin
+        sts_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_sts_valid_i) begin
+      sts_held_q <= rd_sts_i;
+    end
+  end
+
+  assign sts_valid = sts_hold_q && !last_in_skid_q;
+
   // beats into lines, the read pauses while a full line waits for staging
   assign line_full = (beat_q[2:0] == 3'd7);
-  assign rd_ready_o = !pend_valid_q && (tag_beat_q != tag_wr_q) && !beat_undecided &&
+  assign beat_ready = !pend_valid_q && (tag_beat_q != tag_wr_q) && !beat_undecided &&
       (beat_drop || !slot_wait_i[tag_q[tag_beat_q]]);
-  assign beat_fire = rd_valid_i && rd_ready_o;
+  assign beat_fire = beat_valid && beat_ready;
   assign pend_fire = pend_valid_q && stg_ready_i;
   assign drop_last = beat_fire && beat_drop && (beat_q == 10'd1023);
 
   always_ff @(posedge clk_i) begin
     if (beat_fire) begin
-      fill_q[beat_q[2:0]] <= rd_i.data;
+      fill_q[beat_q[2:0]] <= beat.data;
     end
     if (beat_fire && line_full) begin
       pend_line_q <= {tag_q[tag_beat_q], LaneIndex, beat_q[9:3]};
@@ -219,8 +270,8 @@ module rfdr_scan_lane
   assign stg_line_o = pend_line_q;
   assign stg_data_o = fill_q;
 
-  // The status can come with the last beat, so the trailer's crc word is taken at the beat
-  // before, once both of its halves are in the line.
+  // The held status is taken no earlier than the cycle after the last beat, and the trailer's crc
+  // word is taken at the beat before that, once both of its halves are in the line.
   assign crc_word = secded_decode({fill_q[5], fill_q[4]});
   assign trl_line = beat_fire && line_full && (beat_q[9:3] == TrailerLine);
   assign trl_crc_beat = beat_fire && (beat_q == {TrailerLine, 3'd6});
@@ -232,9 +283,9 @@ module rfdr_scan_lane
     if (trl_crc_beat) begin
       trl_crc_q <= crc_word.data[31:0];
     end
-    if (rd_sts_valid_i) begin
-      sts_q[sts_wr_q].fail   <= rd_sts_i.fail;
-      sts_q[sts_wr_q].crc_ok <= (rd_sts_i.body_crc == trl_crc_q);
+    if (sts_valid) begin
+      sts_q[sts_wr_q].fail   <= sts_held_q.fail;
+      sts_q[sts_wr_q].crc_ok <= (sts_held_q.body_crc == trl_crc_q);
     end
   end
 
@@ -249,16 +300,16 @@ module rfdr_scan_lane
     end else begin
       if (trl_line) begin
         trl_pending_q <= 1'b1;
-      end else if (rd_sts_valid_i) begin
+      end else if (sts_valid) begin
         trl_pending_q <= 1'b0;
       end
-      if (rd_sts_valid_i) begin
+      if (sts_valid) begin
         sts_wr_q <= !sts_wr_q;
       end
       if (done_fire) begin
         sts_rd_q <= !sts_rd_q;
       end
-      sts_count_q  <= sts_count_q + 2'(rd_sts_valid_i) - 2'(done_fire);
+      sts_count_q  <= sts_count_q + 2'(sts_valid) - 2'(done_fire);
       written_q    <= written_q + 2'(pend_fire && pend_last_q) + 2'(drop_last) - 2'(done_fire);
       done_valid_o <= done_fire && !tag_drop_q[tag_done_q];
     end
@@ -282,9 +333,12 @@ module rfdr_scan_lane
   default disable iff (!rst_ni);
 
   assert property (1'b1 ##1 (outstanding_q <= (TagBits + 1)'(TagDepth)));
-  assert property (1'b1 ##1 (rd_sts_valid_i) |-> sts_count_q != 2'd2);
-  assert property (1'b1 ##1 (rd_sts_valid_i) |-> outstanding_q != '0);
-  assert property (1'b1 ##1 (rd_valid_i && rd_ready_o && rd_i.last) |-> beat_q == 10'd1023);
+  assert property (1'b1 ##1 (sts_valid) |-> sts_count_q != 2'd2);
+  assert property (1'b1 ##1 (sts_valid) |-> outstanding_q != '0);
+  assert property (1'b1 ##1 (beat_fire && beat.last) |-> beat_q == 10'd1023);
+  // one page's status at a time: the next page's last beat cannot pass the skid before it
+  assert property (1'b1 ##1 (rd_sts_valid_i) |-> !sts_hold_q);
+  assert property (1'b1 ##1 (rd_valid_i && rd_ready_o && rd_i.last) |-> !last_in_skid_q);
   assert property (1'b1 ##1 (beat_q != '0) && !beat_drop |-> !slot_wait_i[tag_q[tag_beat_q]]);
   assert property (1'b1 ##1 (beat_q != '0) |-> !beat_undecided);
   assert property (1'b1 ##1 (release_i) |-> (undecided != '0) && !drop_i);
@@ -293,7 +347,7 @@ module rfdr_scan_lane
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_line_o));
   assert property (stg_valid_o && !stg_ready_i |=> $stable(stg_data_o));
   assert property (rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(rd_cmd_o));
-  assert property (1'b1 ##1 (rd_sts_valid_i) |-> trl_pending_q || trl_line);
-  assert property (1'b1 ##1 (trl_line) |-> !trl_pending_q || rd_sts_valid_i);
+  assert property (1'b1 ##1 (sts_valid) |-> trl_pending_q);
+  assert property (1'b1 ##1 (trl_line) |-> !trl_pending_q || sts_valid);
 
 endmodule

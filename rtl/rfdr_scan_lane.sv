@@ -56,6 +56,14 @@ module rfdr_scan_lane
   logic        [ TagBits-1:0]       tag_done_q;
   logic        [   TagBits:0]       outstanding_q;
 
+  // copy of the tag entry that the beat pointer names
+  slot_t                            beat_slot_q;
+  logic                             beat_hold_q;
+  logic        [ TagBits-1:0]       beat_index_q;
+  logic                             beat_advance;
+  logic        [ TagBits-1:0]       beat_tag_next;
+  logic        [ TagBits-1:0]       beat_tag_after;
+
   // read beats after the input skid, and the status of a page held until its last beat is out
   logic                             beat_valid;
   logic                             beat_ready;
@@ -139,9 +147,32 @@ module rfdr_scan_lane
   // A held read waits in the flash until it is taken or dropped, in order. A dropped read is
   // still read out, because the flash sends every page it has read, but nothing of it is kept.
   assign undecided = hold_in_q - decided_q;
-  assign beat_index = tag_index_q[tag_beat_q];
-  assign beat_undecided = tag_hold_q[tag_beat_q] && ((beat_index - decided_q) < undecided);
-  assign beat_drop = tag_hold_q[tag_beat_q] && !beat_undecided && drop_q[beat_index];
+  assign beat_index = beat_index_q;
+  assign beat_undecided = beat_hold_q && ((beat_index - decided_q) < undecided);
+  assign beat_drop = beat_hold_q && !beat_undecided && drop_q[beat_index];
+
+  // The entry at the beat pointer is kept in registers, because the choice out of the tag table
+  // sat in front of the ready and the line write. It is taken from the issue when the pointer
+  // names the entry being written, and from the table when the pointer moves on.
+  assign beat_advance = beat_fire && (beat_q == 10'd1023);
+  assign beat_tag_after = tag_beat_q + 1'b1;
+  assign beat_tag_next = beat_advance ? beat_tag_after : tag_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_slot_q  <= '0;
+      beat_hold_q  <= 1'b0;
+      beat_index_q <= '0;
+    end else if (issue && (tag_wr_q == beat_tag_next)) begin
+      beat_slot_q  <= queue_head.slot;
+      beat_hold_q  <= queue_head.hold;
+      beat_index_q <= hold_issued_q;
+    end else if (beat_advance) begin
+      beat_slot_q  <= tag_q[beat_tag_after];
+      beat_hold_q  <= tag_hold_q[beat_tag_after];
+      beat_index_q <= tag_index_q[beat_tag_after];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,7 +260,7 @@ module rfdr_scan_lane
   // beats into lines, the read pauses while a full line waits for staging
   assign line_full = (beat_q[2:0] == 3'd7);
   assign beat_ready = !pend_valid_q && (tag_beat_q != tag_wr_q) && !beat_undecided &&
-      (beat_drop || !slot_wait_i[tag_q[tag_beat_q]]);
+      (beat_drop || !slot_wait_i[beat_slot_q]);
   assign beat_fire = beat_valid && beat_ready;
   assign pend_fire = pend_valid_q && stg_ready_i;
   assign drop_last = beat_fire && beat_drop && (beat_q == 10'd1023);
@@ -239,7 +270,7 @@ module rfdr_scan_lane
       fill_q[beat_q[2:0]] <= beat.data;
     end
     if (beat_fire && line_full) begin
-      pend_line_q <= {tag_q[tag_beat_q], LaneIndex, beat_q[9:3]};
+      pend_line_q <= {beat_slot_q, LaneIndex, beat_q[9:3]};
       pend_last_q <= (beat_q[9:3] == TrailerLine);
     end
   end
@@ -254,8 +285,8 @@ module rfdr_scan_lane
       if (beat_fire) begin
         beat_q <= beat_q + 1'b1;
         tag_drop_q[tag_beat_q] <= beat_drop;
-        if (beat_q == 10'd1023) begin
-          tag_beat_q <= tag_beat_q + 1'b1;
+        if (beat_advance) begin
+          tag_beat_q <= beat_tag_after;
         end
       end
       if (beat_fire && line_full && !beat_drop) begin
@@ -340,6 +371,8 @@ module rfdr_scan_lane
   assert property (1'b1 ##1 (rd_sts_valid_i) |-> !sts_hold_q);
   assert property (1'b1 ##1 (rd_valid_i && rd_ready_o && rd_i.last) |-> !last_in_skid_q);
   assert property (1'b1 ##1 (beat_q != '0) && !beat_drop |-> !slot_wait_i[tag_q[tag_beat_q]]);
+  assert property (1'b1 ##1 (tag_beat_q != tag_wr_q) |-> beat_slot_q == tag_q[tag_beat_q] &&
+                   beat_hold_q == tag_hold_q[tag_beat_q] && beat_index_q == tag_index_q[tag_beat_q]);
   assert property (1'b1 ##1 (beat_q != '0) |-> !beat_undecided);
   assert property (1'b1 ##1 (release_i) |-> (undecided != '0) && !drop_i);
   assert property (1'b1 ##1 (drop_i) |-> !(cmd_valid_i && cmd_i.hold));

@@ -174,6 +174,7 @@ module rfdr_sequencer
 
   // dispatch
   dispatch_t decided;
+  logic decided_none;
   dispatch_t dispatch;
   logic [7:0] complete_status;
   logic catching_up;
@@ -274,6 +275,7 @@ module rfdr_sequencer
       .commit_close_i (commit_close),
       .header_ok_i    (header_admitted),
       .dispatch_o     (decided),
+      .dispatch_none_o(decided_none),
       .status_o       (complete_status)
   );
 
@@ -579,7 +581,7 @@ module rfdr_sequencer
   assign stripe_tight_o   = stripe_tight_q;
   assign admit_pos_o      = admit_pos;
   assign fetch_pos_o      = fetch_pos;
-  assign idle             = idle_q && decided == '0;
+  assign idle             = idle_q && decided_none;
   assign idle_o           = idle;
 
   // assertions

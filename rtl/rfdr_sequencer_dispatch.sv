@@ -38,12 +38,14 @@ module rfdr_sequencer_dispatch
     input  logic            commit_close_i,
     input  logic            header_ok_i,
     output dispatch_t       dispatch_o,
+    output logic            dispatch_none_o,
     output logic      [7:0] status_o
 );
 
   action_e         decision;
   logic      [7:0] decision_status;
   dispatch_t       dispatch_q;
+  logic            none_q;
   logic      [7:0] status_q;
   logic            fresh_q;
   logic            cover_next_q;
@@ -152,19 +154,24 @@ module rfdr_sequencer_dispatch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dispatch_q   <= '0;
+      none_q       <= 1'b1;
       status_q     <= StsOk;
       fresh_q      <= 1'b0;
       cover_next_q <= 1'b0;
     end else begin
       dispatch_q <= dispatch_of(decision);
+      none_q <= dispatch_of(decision) == '0;
       status_q <= decision_status;
       fresh_q <= dispatch_q == '0 && decision == ActNone && !head_load_i && !stepping_i && !lsn_wr_i;
       cover_next_q <= next_durable_i;
     end
   end
 
-  assign dispatch_o = dispatch_q;
-  assign status_o   = status_q;
+  // The idle flag to the register file takes the empty dispatch from its own flop, because the
+  // reduction of the dispatch flags fanned out into every register write of the block.
+  assign dispatch_o      = dispatch_q;
+  assign dispatch_none_o = none_q;
+  assign status_o        = status_q;
 
   // assertions
 `ifndef FORMAL
@@ -173,6 +180,7 @@ module rfdr_sequencer_dispatch
   default disable iff (!rst_ni);
 
   assert property ($onehot0(dispatch_q));
+  assert property (none_q == (dispatch_q == '0));
   assert property (decision != ActNone |-> dispatch_q == '0);
   assert property (dispatch_q != '0 |-> $past(fresh_q));
   assert property (dispatch_q.append |-> $past(rec_space_i && header_ok_i) && rec_space_i);

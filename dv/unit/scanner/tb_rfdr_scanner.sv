@@ -233,8 +233,10 @@ module tb_rfdr_scanner;
   longint unsigned held_cycles;
 
   always @(posedge clk) begin
-    if (rd_valid[0] && !rd_ready[0] && !u_dut.g_lane[0].g_used.u_lane.pend_valid_q &&
-        (u_dut.g_lane[0].g_used.u_lane.tag_beat_q != u_dut.g_lane[0].g_used.u_lane.tag_wr_q))
+    if (u_dut.g_lane[0].g_used.u_lane.beat_valid && !u_dut.g_lane[0].g_used.u_lane.beat_ready &&
+        !u_dut.g_lane[0].g_used.u_lane.pend_valid_q &&
+        (u_dut.g_lane[0].g_used.u_lane.tag_beat_q != u_dut.g_lane[0].g_used.u_lane.tag_wr_q) &&
+        !u_dut.g_lane[0].g_used.u_lane.beat_undecided && !u_dut.g_lane[0].g_used.u_lane.beat_drop)
       held_cycles++;
   end
 

@@ -610,11 +610,15 @@ queue of bursts waiting for a response write their free slot in every cycle,
 so the command take and the address issue reach only their pointers and
 counts.
 
-Each lane gathers eight read beats into one line and pauses its read while
-that line waits for staging. It decodes the body CRC word of each trailer at
-the line's seventh beat, one beat before the read status can arrive, and
-reports only whether it matches the CRC of the read status, so the slots keep
-one bit per unit instead of the CRC. The lanes, the trailer check and the
+Each lane takes the lane engine's read beats through a skid buffer, so the
+lane engine sees a registered ready, and keeps the tag of the page being read
+in registers rather than choosing it from the tag table in front of the
+ready. The lane gathers eight read beats into one line and pauses its read
+while that line waits for staging. A page's read status can pass its last
+beats while they wait in the skid buffer, so the lane holds the status until
+the last beat is out. It decodes the body CRC word of each trailer at the
+line's seventh beat and reports only whether it matches the CRC of the read
+status, so the slots keep one bit per unit instead of the CRC. The lanes, the trailer check and the
 de-striper share the scanner's staging port round robin. The choice goes
 into a request register, which drives staging straight from flops and holds
 the request until staging takes it, because staging needs a stable request.
@@ -634,7 +638,8 @@ A clean log ends with nine reads per lane: the erased stripe, the next stripe
 and page 0 of the next segment, each with both spares. When a lane's unit
 reads erased and the next stripe is already issued, the issue unit queues the
 six reads that a clean end takes next behind the lane's first probe, marked
-as held. The lane keeps a held page in the flash, with ``rd_ready`` low, until
+as held. The lane keeps a held page in the flash, but for the first beats
+that wait in its own skid buffer and the lane engine's, until
 the controller's next read of that lane either equals the oldest held read,
 which then counts as issued, or differs from it, which drops every held read
 of the lane. A dropped page is read out and discarded, with no staging write

@@ -1077,15 +1077,16 @@ are judged against the unit that is used for lane 0, with its lane count,
 epoch and generation start, also where that differs from lane 0's first read.
 
 A stripe read can be issued before the scanner has room for its pages, up to
-one stripe ahead. The scanner then keeps ``rd_ready`` low before the first
-beat of such a page until room is free, which is when the oldest stripe that
-the scanner holds has been replayed.
+one stripe ahead. The scanner then holds back such a page with ``rd_ready``
+low, after at most its first four beats, until room is free, which is when
+the oldest stripe that the scanner holds has been replayed.
 
 Where a unit reads erased, the scanner issues on that lane, behind the unit's
 first spare probe, the reads that a clean end of the log takes next: the
 second spare, both spares at the next stripe, and page 0 of the next multiple
-of 16 blocks with both its spares. It keeps ``rd_ready`` low before the first
-beat of each of these pages until the scan needs the page. A page that the
+of 16 blocks with both its spares. It holds back each of these pages with
+``rd_ready`` low, after at most its first four beats, until the scan needs the
+page. A page that the
 scan does not need is read out and discarded, so the pages that the scan
 judges, and everything it reports, are the same as when each read waits for
 the one before it.

@@ -271,8 +271,14 @@ later in reviews of the RTL follow them.
      - low
      - The sequencer takes the register file's quiet window together with a
        quiesced flag formed from the idle flags of the decision's own cycle.
-     - no test builds the race. The top-level tests listed in the
-       verification plan for mode commands run with the change
+     - no test builds the race of the erase step. The top-level tests listed
+       in the verification plan for mode commands run with the change. In
+       media fault the quiesced flag is set whatever the units hold, so the
+       sequencer's own idle flag is then the only idle term that holds a mode
+       command back. A decision without that flag fails
+       ``top_fault_mode_handoff_l1``, ``top_fault_mode_handoff_l2``,
+       ``top_fault_mode_handoff_l4`` and ``top_l2_fault_mode_handoff``, on
+       the sequencer's assertion only (planted fault M110)
    * - The barrier tracker proof leaves the media fault free and counts a
        barrier as pending only from its arrival, so it does not show that a
        barrier held in the sequencer's handoff register while a fault starts
@@ -282,9 +288,10 @@ later in reviews of the RTL follow them.
        its first offer and lets the fault fall only with no barrier held, and
        the sequencer proof shows that none is held around a mode command.
      - ``make formal`` (barrier tracker and sequencer),
-       ``top_fault_mode_handoff_*`` (a mode command in media fault behind a
-       barrier held in the handoff register, against the sequencer's
-       assertion at the top level)
+       ``top_fault_mode_handoff_l1``, ``top_fault_mode_handoff_l2``,
+       ``top_fault_mode_handoff_l4`` and ``top_l2_fault_mode_handoff`` (a
+       mode command in media fault behind a barrier held in the handoff
+       register, against the sequencer's assertion at the top level)
    * - A HEAD or NEXT_LSN write is judged on the units' idle flags as they
        stood about two cycles earlier, so a CKPT_BLOCK write that releases a
        refused erase on a full, quiesced log can start an erase step in the
@@ -320,7 +327,8 @@ later in reviews of the RTL follow them.
        or conversion until it has landed.
      - ``regs_map*`` (write refused with the space manager busy in any of
        the 8 cycles before it, accepted once idle), ``top_bbt_write_sweep``,
-       and in media fault the row below
+       and in media fault ``space_mgr_bbt_fault`` and ``top_bbt_fault_sweep``
+       (the BBT_SPARE row for media fault further down)
    * - After a global placement of the whole block, ``sg13g2_buf_1`` cells
        that ABC put behind registers drive 10 loads against the cell
        library's fanout limit of 8, and ``repair_design`` leaves them.
@@ -375,11 +383,12 @@ later in reviews of the RTL follow them.
      - medium
      - A read can go out one stripe ahead of the free slots once the stripe
        in its slot has its verdict, and its lanes hold the page in the flash
-       until the slot is freed. The scan now takes 284,866 cycles (706.7
-       MB/s) on seed 1 and 284,353 (708.0 MB/s) on seed 2. The probes at the
-       end are still read one after the other, so the target is not met.
-     - ``scanner_held_reads``; ``scanner_scan_rate`` and
-       ``scanner_scan_rate_s2`` remain listed known issues
+       until the slot is freed. With this change alone the scan took 284,866
+       cycles (706.7 MB/s) on seed 1 and 284,353 (708.0 MB/s) on seed 2,
+       because the probes at the end of the log were still read one after
+       the other. The next row removes that wait.
+     - ``scanner_held_reads``, and for the rate ``scanner_scan_rate`` and
+       ``scanner_scan_rate_s2`` as given in the next row
    * - After the steps above a clean four-lane 2 MiB log still scanned at
        706.7 MB/s (seed 1) and 708.0 MB/s (seed 2) against 720, and at 698.1
        to 700.3 MB/s as firmware sees it. The nine reads per lane at the
@@ -394,9 +403,10 @@ later in reviews of the RTL follow them.
        cycles (724.7 MB/s) on seed 1 and 277,298 (726.0 MB/s) on seed 2.
        As firmware sees it the scan reads 715.4 to 717.8 MB/s over five
        seeds, so the target is still missed at the top level.
-     - ``scanner_scan_rate``, ``scanner_scan_rate_s2``;
-       ``top_perf_scan_user*`` remain listed known issues. Dropped reads
-       occur in ``scanner``, ``scanner_s2``, ``scanner_s3``,
+     - ``scanner_scan_rate`` and ``scanner_scan_rate_s2`` (the scanner
+       alone), and ``top_perf_scan_user`` and ``top_perf_scan_user_s131`` to
+       ``top_perf_scan_user_s134``, which remain listed known issues.
+       Dropped reads occur in ``scanner``, ``scanner_s2``, ``scanner_s3``,
        ``scanner_gen_resume``, ``scanner_random_faults``,
        ``scanner_spare_alone`` and ``scanner_spare_reference``
    * - The trailer check's path from its probe state to the registered lane
@@ -428,8 +438,11 @@ later in reviews of the RTL follow them.
        passes on its write response, 2 cycles after the handshake, and the
        completion side reads busy until then. At most 16 entries wait for a
        response. A ring write is refused up to 10 cycles after the handshake.
-     - ``regs_ring_move_answer*``, ``regs_ring_move*``, ``rings_traffic*``,
-       ``make formal`` (rings, rule tasks), ``top_cq_move_sweep``
+     - ``regs_ring_move_answer`` and ``regs_ring_move_answer_s2`` (a CQ_SIZE
+       write set up in each cycle around the response), ``regs_ring_move``,
+       ``regs_ring_move_s2``, ``rings_traffic*``, ``make formal`` (rings,
+       rule tasks), ``top_cq_move_sweep`` (writes from 12 cycles before to 14
+       after the response of a durable barrier's completion)
    * - The APB read data register was loaded through one select over the
        whole register map, decoded from the address port in the setup
        phase, and missed the clock by 0.412 ns on 9 bits after the global
@@ -474,12 +487,14 @@ later in reviews of the RTL follow them.
        setup phase, in media fault as well. The flag is low while a lane
        erases or waits for a spare and while the erase-ahead can start an
        erase.
-     - ``space_mgr_bbt_fault`` (both cycles of the race after an erase
-       fault, for a spare request and for a conversion), ``top_bbt_fault_sweep`` (writes
-       around lane 1's remap after lane 0's erase fault, against the
-       testbench's reference table), the space manager proof (table write
-       property). No test builds the program fail case, in which the
-       erase-ahead goes on in media fault
+     - ``regs_map*`` (BBT_SPARE refused in media fault with the flag low in
+       the setup phase only), ``space_mgr_bbt_fault`` (both cycles of the
+       race after an erase fault, and the same race outside a fault for a
+       spare request and for a conversion),
+       ``top_bbt_fault_sweep`` (writes around lane 1's remap after lane 0's
+       erase fault, against the testbench's reference table), the space
+       manager proof (table write property). No test builds the program fail
+       case, in which the erase-ahead goes on in media fault
    * - After a global placement of the whole block, the head of the stripe
        book's seal queue reached the stripe writer's three-lane product
        registers through the read select and the two products of the valid

@@ -3,8 +3,8 @@ Verification plan
 
 The block is verified at the top level against one transaction-level
 reference model, and the hardest units also have testbenches of their own.
-The reference model and the top-level tests were written from
-``doc/interface.rst`` without reading the RTL bodies. Expected values come from
+The reference model and the top-level tests were written from the interface
+specification without reading the RTL bodies. Expected values come from
 the reference model, from zlib's ``crc32`` through DPI-C, or from independent
 implementations in the unit testbenches, never from the design.
 
@@ -55,8 +55,7 @@ Environment
      - completion matching, barrier order, throughput, barrier latency and
        scan rate against their targets
    * - tests
-     - ``dv/tb/rfdr_tests.svh``, ``dv/tb/rfdr_ref_tests.svh``,
-       ``dv/tb/rfdr_tests_faults.svh``, ``dv/tb/rfdr_tests_corners.svh``
+     - ``dv/tb/rfdr_tests*.svh``, ``dv/tb/rfdr_ref_tests.svh``
      - directed and random top-level tests, selected by ``+test=``
 
 The testbench builds the block with four lanes. ``dv/tb/rfdr_tb_top_l2.f``
@@ -259,8 +258,8 @@ scans.
        by an acknowledged durable barrier, bit-exact and in LSN order.
      - ``top_power_cut_*``, ``top_power_cut_ack_*``, ``top_power_cut_twice_*``,
        ``top_reset_mid_traffic*``, ``top_program_fail*``,
-       ``top_power_cut_erase``, ``top_power_cut_retry``,
-       ``top_media_fault_*``, ``top_spare_exhausted``, ``top_lsn_wrap_cut_*``,
+       ``top_power_cut_erase*``, ``top_power_cut_retry*``,
+       ``top_media_fault_*``, ``top_spare_exhausted*``, ``top_lsn_wrap_cut_*``,
        ``top_l2_power_cut``
    * - The scan recovers nothing past the first gap.
      - the same, ``top_flip_header_two_*``, ``top_flip_trailer_two_*``,
@@ -292,6 +291,10 @@ Features and cases
      - ``top_desc_read_error``
    * - payload read error in mid-record, record and abort marker in the scan
      - ``top_payload_read_error*``, ``framer_random*``
+   * - 48 failing 8-byte host beats among the payload buffers under random
+       traffic, then a power cut at a random cycle (two lanes) or just after
+       a barrier's completion (four lanes) and a scan
+     - ``top_power_cut_rderr_l2``, ``top_power_cut_rderr_l4``
    * - mode or scan while not quiesced, mode changes
      - ``top_mode_not_quiesced``
    * - durable and lazy barriers interleaved with appends under backpressure
@@ -315,8 +318,21 @@ Features and cases
        responses discarded with ERR_CODE 3 and their ID, no interrupt, APB
        access in the first cycle after reset
      - ``top_reset_mid_burst_*``
+   * - reset of the block alone with a write response pending and at least
+       two read bursts open in mid-traffic, or two replay writes open while a
+       scan replays: no valid or ready output at the two edges after
+       ``rst_ni`` rises, a first APB write set up in the first cycle out of
+       reset that takes a wait state and lands, and the firmware set-up and a
+       scan posted inside the quiet time. The scan is checked, and after the
+       mid-traffic reset the log is resumed, extended and scanned again
+     - ``top_reset_first_access_s1``, ``top_reset_first_access_s2``,
+       ``top_reset_during_scan_s1``, ``top_reset_during_scan_s2``
    * - register map, reset values, W1C, PSLVERR, PREADY in reset
      - ``regs_map*``, ``top_regs_reset``
+   * - the offsets, bits and codes of the software register header against
+       the testbench's register package, with every mapped offset named in
+       the header
+     - ``regs_header``
    * - STATUS at its reset value and NEXT_LSN and HEAD writes accepted in the
        first access after reset, STATUS in accesses started one to six
        cycles after the release
@@ -354,6 +370,12 @@ Features and cases
      - ``top_power_cut_l1_*`` to ``top_power_cut_l4_*``,
        ``top_power_cut_ack_l1`` to ``top_power_cut_ack_l4``,
        ``top_power_cut_basic*``
+   * - a power cut while one lane still programs a page of a stripe that
+       another lane has finished, with program statuses from 1 cycle to
+       twice the usual tail after the last write beat and command ready
+       withheld in 20% of the cycles, at two, three and four lanes
+     - ``top_power_cut_skew_l2``, ``top_power_cut_skew_l3``,
+       ``top_power_cut_skew_l4``
    * - two power cuts with a resume between them
      - ``top_power_cut_twice_*``
    * - LSN wrap with an epoch advance beside a stale segment with valid CRCs
@@ -373,7 +395,8 @@ Features and cases
      - ``top_media_fault_*``, ``top_l2_media_fault``, ``stripe_writer_faults*``
    * - a mode command in media fault while records sequenced before the
        fault may still be framed
-     - ``top_media_fault_early``, ``stripe_writer_fault_mode*``
+     - ``top_media_fault_early``, ``top_media_fault_early_s2``,
+       ``stripe_writer_fault_mode*``
    * - a barrier in flight at a media fault whose cover's append completion
        is held by a full completion ring until after a mode command has
        cleared the fault (a durable barrier with its commit placed, one
@@ -409,8 +432,9 @@ Features and cases
        the table saved over APB and loaded before the scan (with eight
        entries and 16 spares per lane the table runs out before the spare
        pool, so the pool itself cannot be emptied)
-     - ``top_spare_exhausted``; ``space_mgr_ring*`` for an erase fail with
-       no entry left (unit level only)
+     - ``top_spare_exhausted``, ``top_spare_exhausted_s2``;
+       ``space_mgr_ring*`` for an erase fail with no entry left (unit level
+       only)
    * - spare pool of one lane emptied by earlier retries in that lane
      - ``stripe_writer_spare_pool*`` (unit level only)
    * - reset while a unit is replayed or programmed on its spare
@@ -460,8 +484,11 @@ Features and cases
        taking its location, and no stripe is taken until the mode command
      - ``stripe_writer_erase_fault*``, ``top_series_held_erase_fault_*``
    * - a stripe started in the cycle an erase fault is decided: its take of
-       the withdrawn offer is accepted a cycle later and moves the head
-     - ``space_mgr_take_fault_race`` (unit level only)
+       the withdrawn offer is accepted a cycle later and moves the head. The
+       same erase fault, with the table full, is also raised with every offer
+       taken as it comes
+     - ``space_mgr_take_fault_race``, ``space_mgr_take_fault`` (unit level
+       only)
    * - erase fail: the block remapped whole to a spare that is erased
        before use, BAD_BLOCK, the table entry read back over APB
      - ``top_erase_fail_*``, ``space_mgr_ring*``
@@ -485,7 +512,7 @@ Features and cases
      - ``space_mgr_bbt_fault`` (unit level only)
    * - a failed program whose trailer survives over a bad body, the retry
        passing in the spare, a power cut before the table is saved
-     - ``top_program_fail_trailer``
+     - ``top_program_fail_trailer``, ``top_program_fail_trailer_s2``
    * - log full at the checkpoint's segment with the staging ring full and
        a durable barrier waiting, released by a checkpoint write, a second
        checkpoint write during the erase, refused writes (backward and past
@@ -510,16 +537,17 @@ Features and cases
        checkpoint write releases the erase
      - ``space_mgr_ring*``, ``make formal`` (space manager)
    * - mode commands with a lane count or segment size out of range
-     - ``top_bad_mode``, ``top_l2_bad_mode``
+     - ``top_bad_mode``, ``top_bad_mode_s2``, ``top_l2_bad_mode``
    * - host write error in the scan's replay: the scan runs to its end,
        WRITE_ERROR, ERR_CODE and ERR_ADDR
-     - ``top_scan_write_error``
+     - ``top_scan_write_error``, ``top_scan_write_error_s2``
    * - uncorrectable trailer word: dropped unit at the top level
      - ``top_flip_trailer_two_*``
    * - page reads that fail during a scan (status fail, the data unusable)
        on one lane and on several: the units are lost and classified as
        dropped units or a torn tail
-     - ``top_scan_read_fail``, ``top_scan_read_fail_several``
+     - ``top_scan_read_fail``, ``top_scan_read_fail_s2``,
+       ``top_scan_read_fail_several``
    * - durable barrier whose cover ends within 24 bytes of a stripe end, at
        every lane count, against two program times plus 30 cycles
      - ``top_barrier_stripe_end``
@@ -530,7 +558,8 @@ Features and cases
        CRC, each followed by a mode command and a scan over both generations
      - ``top_gap_closed_*``
    * - power cut during an erase-ahead and during a program retry
-     - ``top_power_cut_erase``, ``top_power_cut_retry``
+     - ``top_power_cut_erase``, ``top_power_cut_erase_s2``,
+       ``top_power_cut_retry``, ``top_power_cut_retry_s2``
    * - faults that meet a stripe while the next one is staged: a program
        fail that takes a spare, two fails on one stripe, a fail on the
        stripe right after a retried one, a program fail with no bad-block
@@ -561,6 +590,12 @@ Features and cases
        records, every burst length mod N, records spanning stripes, close
        before a record that does not fit
      - ``stripe_writer_*``
+   * - the padding example of the requirements at the top level: a 178-byte
+       burst over three lanes gives 60-byte units, the header bytes dealt
+       byte k to lane k mod 3, two zero pad bytes in the last group and fill
+       bytes of 0xFF after it, no second stripe after the one durable
+       barrier, and the record read back by a scan
+     - ``top_pad_three_lanes``
    * - out-of-order read return, unaligned addresses, 256 bytes at offset 4,
        4 KiB crossings, read errors, reset in mid-burst with the slave's
        bursts returned after it as stray beats, requests in the first cycle
@@ -695,6 +730,10 @@ Figures
      - Test
    * - payload throughput, four and one lanes
      - ``top_perf_throughput_4*``, ``top_perf_throughput_1*``
+   * - payload throughput, four lanes, over a window that erases a whole
+       segment
+     - ``top_perf_segments_4_erase_1ms`` (96,000-cycle erase),
+       ``top_perf_segments_4`` (188,000-cycle erase, a listed known issue)
    * - barrier latency, idle log, every lane count and record size
      - ``top_perf_barrier_idle*``, ``top_barrier_room_idle_*``
    * - barrier latency under the throughput load
@@ -706,16 +745,22 @@ Figures
        the first read), ``scanner_scan_rate*`` (log bytes over the whole
        scan, unit lane model)
 
-``top_perf_scan_user*`` write the log of ``top_perf_scan*`` on the same seeds.
+``top_perf_scan_user*`` write the log of ``top_perf_scan*`` on the same seeds
+(24 and 131 to 134).
 They count the log as the pages of its stripes found by the stored walk
 (4,096 bytes on each of four lanes) and time the scan from the cycle its
 descriptor is posted to the cycle its completion lands in host memory.
 
 Each figure is measured on five seeds, and the worst seed is the one
-reported. The idle-latency test also measures, without holding them to the
-target, a record that leaves no room for its commit in its stripe, a record
-larger than the room left behind a partly filled stripe and a record larger
-than a stripe. Each of them needs a second program time, and they are listed
+reported. The segment tests are the exception, with one seed each. They
+measure over 560,000 cycles with 512 KiB segments, require the erase time to
+lie within the first-segment bound of the architecture, and fail with the
+scenario not reached unless lane 0 erases a whole segment in the window.
+
+The idle-latency test also measures, without holding them to the target, a
+record that leaves no room for its commit in its stripe, a record larger than
+the room left behind a partly filled stripe and a record larger than a
+stripe. Each of them needs a second program time, and they are listed
 as known issues with their figures.
 
 The throughput tests place a durable barrier after every 256 KiB of payload.
@@ -789,7 +834,7 @@ on the media at the end of the test instead of by a scan.
 Design review
 -------------
 
-``doc/design_review.rst`` names the test or run that covers each finding.
+The design review names the test or run that covers each finding.
 The protocol model counterexamples are covered by ``make model`` and, for the
 checkpoint at the head of a full ring, by ``space_mgr_ring``.
 

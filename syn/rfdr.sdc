@@ -25,6 +25,10 @@ set_output_delay -clock clk -min 0.0 -reference_pin $io_reference_pin [all_outpu
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $input_ports
 set_load 0.006 [all_outputs]
 
-# rst_ni is asserted asynchronously and released through the reset synchronizer, so it has no
-# single-cycle path to any flop
-set_false_path -from [get_ports rst_ni]
+# At the block's top, rst_ni drives the reset synchronizer alone and is released through it, so
+# it has no single-cycle path. A unit laid out on its own receives the synchronizer's output at
+# its rst_ni port, a single-cycle path to every reset pin, which keeps its input delay and is
+# timed for recovery and removal.
+if {[current_design] eq "rfdr_top"} {
+  set_false_path -from [get_ports rst_ni]
+}

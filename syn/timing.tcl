@@ -21,8 +21,9 @@ proc write_area {file} {
   close $out
 }
 
-# data pins only, because resets are not buffered before placement
-set sta_recovery_removal_checks_enabled 0
+# Before placement the reset tree is not buffered, so only data pins are timed. After placement
+# and repair_design the release of the reset is timed too (recovery and removal).
+set sta_recovery_removal_checks_enabled $placed
 
 if {$placed} {
   set_thread_count $::env(RFDR_THREADS)
@@ -113,6 +114,23 @@ close $endpoints
 
 set setup_slack [worst_slack -max]
 set hold_slack [worst_slack -min]
+
+# the release of the reset, on its own
+proc async_slack {min_max} {
+  set paths [find_timing_paths -path_group asynchronous -path_delay $min_max -group_path_count 1]
+  if {[llength $paths] == 0} {
+    return ""
+  }
+  return [get_property [lindex $paths 0] slack]
+}
+if {$placed} {
+  set recovery_slack [async_slack max]
+  set removal_slack [async_slack min]
+  if {$recovery_slack eq "" || $removal_slack eq ""} {
+    puts "no recovery or removal check was timed"
+    exit 1
+  }
+}
 
 # get_nets takes no port, so the net of a port is found through its block terminal, whose name
 # is escaped as a pattern already
@@ -295,6 +313,11 @@ puts $summary [format "failing endpoints   %d" $failing]
 puts $summary [format "worst hold slack    %.3f ns (ideal clock, before hold fixing)" $hold_slack]
 puts $summary [format "worst setup slack before repair_design %.3f ns" $unrepaired_slack]
 puts $summary [format "slew, load and fanout violations left by repair_design %d" $violations]
+if {$placed} {
+  puts $summary [format "worst recovery slack %.3f ns (counted in the setup figures above)" \
+    $recovery_slack]
+  puts $summary [format "worst removal slack %.3f ns (ideal clock)" $removal_slack]
+}
 if {$placed} {
   puts $summary [format "the same after its first pass, tie cells included %d" $first_pass_violations]
 }

@@ -6,8 +6,9 @@ import sys
 from pathlib import Path
 
 CORNERS = ("slow", "fast")
+CHECKS = ("setup", "hold", "recovery", "removal")
 SIGNOFF_FIELDS = {
-    **{f"corner {corner} {check}": float for corner in CORNERS for check in ("setup", "hold")},
+    **{f"corner {corner} {check}": float for corner in CORNERS for check in CHECKS},
     "clock tree latency fast earliest": float,
     "clock tree latency slow latest": float,
     **{f"io reference latency {corner}": float for corner in CORNERS},
@@ -76,7 +77,7 @@ def main():
 
     problems = []
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             slack = figures[f"corner {corner} {check}"]
             if slack < 0:
                 problems.append(f"{check} slack {slack:.3f} ns at the {corner} corner")
@@ -87,8 +88,8 @@ def main():
 
     line = (f"{args.unit:24} cells {figures['cells']:6d}  area {figures['cell area']:10.1f} um2  "
             f"macros {figures['macros']}  "
-            + "  ".join(f"{corner} setup {figures[f'corner {corner} setup']:.3f} "
-                        f"hold {figures[f'corner {corner} hold']:.3f}" for corner in CORNERS)
+            + "  ".join(f"{corner} " + " ".join(f"{check} {figures[f'corner {corner} {check}']:.3f}"
+                                                 for check in CHECKS) for corner in CORNERS)
             + f"  io clock {figures['io reference latency fast']:.2f}/"
             f"{figures['io reference latency slow']:.2f} tree "
             f"{figures['clock tree latency fast earliest']:.2f}..{figures['clock tree latency slow latest']:.2f}"

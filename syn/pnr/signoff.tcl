@@ -7,9 +7,22 @@ if {[llength $macro_cells] > 0} {
   unset_clock_uncertainty -hold [get_pins -of_objects $macro_cells -filter "is_clock"]
 }
 
+# setup and hold include the release of the reset, which is also given on its own; a unit with
+# no reset pin would have no such path, and every unit has one
+set sta_recovery_removal_checks_enabled 1
+proc async_slack {corner min_max} {
+  set paths [find_timing_paths -path_group asynchronous -corner $corner -path_delay $min_max \
+               -group_path_count 1]
+  if {[llength $paths] == 0} {
+    error "no recovery or removal path at the $corner corner"
+  }
+  return [get_property [lindex $paths 0] slack]
+}
 foreach corner $::env(CORNERS) {
   puts $report [format "corner %s setup %.3f" $corner [worst_slack -corner $corner -max]]
   puts $report [format "corner %s hold %.3f" $corner [worst_slack -corner $corner -min]]
+  puts $report [format "corner %s recovery %.3f" $corner [async_slack $corner max]]
+  puts $report [format "corner %s removal %.3f" $corner [async_slack $corner min]]
 }
 
 # the ports are timed against the clock at one register (see the sdc), so the spread of the tree

@@ -750,8 +750,12 @@ launch at the port would turn every input into a hold path as long as the
 whole tree and shorten every output's setup by the same amount. The error
 left is the unit's own skew around the reference register, and the layout
 report gives that register's latency beside the tree's earliest and latest
-arrival. The only timing exception is ``rst_ni``, which is false from the
-port because it is released through ``rfdr_reset_sync``.
+arrival. The only timing exception is ``rst_ni`` at the block's top, which
+drives ``rfdr_reset_sync`` alone and is false from the port. A unit laid out
+on its own receives the synchronized reset at its ``rst_ni`` port, which keeps
+its input delay, so the release of its reset is timed for recovery and removal
+at every reset pin. ``make synth`` times the release after placement and
+``repair_design``, when the reset net is buffered, and not before.
 
 ``make pnr`` takes the units through the stock OpenROAD flow on SG13G2 with
 its SRAM macros, one unit at a time and each at its full configuration, from
@@ -769,23 +773,25 @@ joined to the core grid by Metal5 stripes.
 
 The core is sized for 30% utilization, macros included, at a placement
 density of 0.6. Hold is repaired after clock tree synthesis and again after
-global routing, with a margin of 0.2 ns at every register and 0.5 ns at the
+global routing, with a margin of 0.2 ns at every register and 0.9 ns at the
 SRAM macros' inputs. The macros are clocked through their own balancing
-buffers, and in a fetch DMA run the routed skew between the register tree and
-a macro came out 0.3 ns worse for hold than estimated before routing, which
-left the slow-corner hold 0.114 ns short. The extra 0.3 ns is therefore set
-as a hold uncertainty on the macros' clock pins (``syn/pnr/hold.tcl``) and
+buffers, and the register tree came out faster than estimated before routing:
+the fetch DMA lost 0.31 ns of hold slack into a macro this way and the staging
+unit 0.59 ns into its macros' data pins. The extra 0.7 ns is therefore set as
+a hold uncertainty on the macros' clock pins (``syn/pnr/hold.tcl``) and
 removed again before the sign-off figures are taken, so that those are at the
 SDC alone. A margin of 0.25 ns or more at every register needs more hold
 buffers than the resizer allows (a fifth of the instances) on most units.
 
 ``syn/pnr/signoff.tcl`` takes the figures from the routed design with
-extracted parasitics: worst setup and hold slack at each corner, cells and
+extracted parasitics: worst setup and hold slack at each corner, the worst
+recovery and removal slack of the reset release on its own, cells and
 their area (fill, decap, tap and antenna cells apart), macros, and routed and
 unrouted signal nets, and the clock latency of the register the ports are
 timed against beside the tree's earliest and latest arrival.
 ``syn/pnr/check_pnr.py`` adds the router's violation
-count and the flow's wall time, and fails the unit on any negative slack,
+count and the flow's wall time, and fails the unit on any negative slack
+(recovery and removal included),
 unrouted net or violation.
 
 The two-port 256x32 macro is 703 um wide, which is more than the side of the

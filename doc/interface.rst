@@ -161,7 +161,9 @@ The lane model that the figures are measured with has this timing contract.
      - A model parameter, 96,000 cycles (1 ms) by default.
 
 The block keeps ``wr_valid`` high from the first to the last data beat of a
-unit, so a program takes 1966 cycles.
+unit while every active lane takes a beat each cycle, as the lane model does,
+so a program takes 1966 cycles. The lanes are fed in step, so a lane that
+holds ``wr_ready`` low pauses the others.
 
 Registers
 ---------
@@ -206,7 +208,9 @@ written).
      - CTRL
      - RW
      - 0
-     - [0] ENABLE: the submission ring is fetched while set
+     - [0] ENABLE: the submission ring is fetched while set. A clear lets a
+       fetch under way finish, both bursts of one that the ring end or a
+       4 KiB boundary splits, and its descriptors are run.
    * - 0x00C
      - STATUS
      - RO
@@ -380,9 +384,13 @@ Interrupt causes
      - SCAN_DONE
      - A scan completed.
 
-A cause sets its bit in the cycle after the event. When a hardware set and a
-software clear of the same bit meet in one cycle (the setup phase of the
-write), the bit stays set.
+A cause sets its bit at the end of the cycle after its event, so a read sees
+it from the second cycle after the event, and ``irq_o`` rises one cycle later.
+The event of CKPT_REFUSED is the access phase of the refused CKPT_BLOCK write.
+The event of COMPLETION and WRITE_ERROR is the taking of the entry's response,
+2 cycles after its handshake on the B channel. When the hardware set and a
+software clear of the same bit meet in one cycle (the setup phase of the write
+falling in the cycle after the event), the bit stays set.
 
 Register rules
 ~~~~~~~~~~~~~~
@@ -464,10 +472,11 @@ is still in the checkpoint's lap, and it is the whole ring once the head has
 come a full lap around to the checkpoint block. The head is in the
 checkpoint's lap from the moment the checkpoint and the head are on the same
 block (after reset, a checkpoint write, a HEAD write or the start of a
-generation) until the head leaves that block. A submission is judged against
-the head as it stood before the cycle of the write, so a submission for the
-block that the head enters in that cycle leaves the head a full lap ahead of
-the checkpoint and the whole ring live. So with the checkpoint on the
+generation) until the head leaves that block. A submission is judged in the
+access phase of its write, against the head that a HEAD read with its setup
+phase in that cycle returns. One accepted for the block that HEAD first shows
+in the next cycle leaves the head a full lap ahead of the checkpoint and the
+whole ring live. So with the checkpoint on the
 head block, a submission for the head block is always accepted, and one for
 any other log block is accepted only after the head has come a full lap
 around (for example the checkpoint at block 0 and the head wrapped from the
@@ -567,9 +576,10 @@ A completion entry is 16 bytes at ``CQ_BASE + 16 * index``.
      - 0
      - 0
    * - mode
-     - previous mode {segment_kib[31:16], lanes[2:0]}
-     - previous group-commit window
-     - previous epoch
+     - previous mode {segment_kib[31:16], lanes[2:0]}, or 0 when refused
+       (NOT_QUIESCED, BAD_MODE)
+     - previous group-commit window, or 0 when refused
+     - previous epoch, or 0 when refused
    * - scan
      - durable tail LSN
      - last recovered LSN
@@ -641,7 +651,9 @@ the record's CRC is in staging.
 Barriers
 ~~~~~~~~
 
-A barrier's cover is the LSN of the last append sequenced before it. A lazy
+A barrier's cover is the LSN of the last append sequenced before it. A
+barrier with no append sequenced since reset or the last accepted NEXT_LSN
+write has no cover. A lazy
 barrier completes once its cover is staged and every earlier barrier has
 completed. A durable barrier completes once a commit record sequenced after it
 has been programmed on every active lane and every earlier barrier has
@@ -671,7 +683,11 @@ write moves the checkpoint on. Its completion is written once it stops
 waiting, the commands posted behind it wait with it, and STATUS.QUIESCED
 stays low meanwhile. A checkpoint in the first segment itself does not hold
 the command. It holds the log with STATUS.LOG_FULL, as at any segment that
-the head enters (see Flash layout).
+the head enters (see Flash layout). Until the new generation's first segment
+is free of the checkpoint, HEAD reads the old head and checkpoint submissions
+are judged against it. HEAD then reads that segment's first block, page 0.
+The generation takes the mode command's epoch, also where its first block is
+block 0 after the ring end.
 
 The trailers of the generation's first stripe carry the generation-start flag
 and the last LSN of the previous generation. Two events set that LSN, and the
@@ -776,7 +792,9 @@ payload has CRC 0.
      -
 
 Only host records take LSNs, so host LSNs are consecutive. The LSN field of
-the records in the log never decreases (modulo 2^32). When a payload read
+the records in the log never decreases (modulo 2^32). A commit or end-of-burst
+record with no append sequenced since reset or the last accepted NEXT_LSN write
+carries NEXT_LSN minus one. When a payload read
 fails, the record stays in the log at its full length, with zeros in place of
 the 8-byte beats that failed and a CRC that matches the stored bytes, and an
 abort marker naming its LSN follows it. The marker is sequenced as soon as the
@@ -881,8 +899,8 @@ by default). The last ``SpareBlocks`` blocks (16) of each lane form the spare
 pool. The others are log blocks. Stripe ``s`` of the log uses the same page of
 the same logical block on every active lane. A segment is 2^k blocks on each
 active lane (``segment_kib`` = 256 KiB x 2^k). The log is a ring of log blocks
-in ascending order. The epoch advances by one when the head wraps from the last
-log block to block 0.
+in ascending order. Within a generation, the epoch advances by one when the
+head wraps from the last log block to block 0.
 
 Erase-ahead: when the head enters a segment, the blocks of the next segment
 are erased on every active lane, one block at a time per lane, beside the
@@ -908,9 +926,12 @@ the first remapped page of a valid entry's logical block is read and
 programmed in the spare block. On a program fail at page p the block takes the
 lane's next unused spare (the lowest spare block not in the table), adds an
 entry with first page p, raises IRQ_STATUS.BAD_BLOCK and programs the unit
-again at page p of the spare. At most two spares are tried for one unit. After
-the second failure, or with no spare or entry left, the block enters media
-fault. An erase fail remaps the whole block (first page 0) to the lane's next
+again at page p of the spare. At most two spares are tried for one unit.
+After the second spare fails (the unit's third program fail), or with no spare
+or entry left, the block enters media fault. A failed spare stays in the
+table, and the next spare gets an entry of its own with the same logical block
+and first page. Where several valid entries match a page, the one with the
+highest index is used, so firmware reloads each entry at its own index. An erase fail remaps the whole block (first page 0) to the lane's next
 unused spare, which is erased before use, and raises IRQ_STATUS.BAD_BLOCK. An
 erase fail on that spare takes the next one in the same way. With no spare or
 entry left the block enters media fault, and the failed block is never

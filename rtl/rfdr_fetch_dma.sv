@@ -164,6 +164,9 @@ module rfdr_fetch_dma
   logic                                pay_push_ready;
   rd_beat_t                            pay_push;
 
+  // idle
+  logic                                idle_q;
+
   // descriptor beats
   logic                                desc_push;
   logic                                desc_push_ready;
@@ -650,10 +653,20 @@ module rfdr_fetch_dma
   end
 
   // Idle covers payload reads only, so a mode or scan command is not refused while the next
-  // descriptor batch is read. A payload address or beat still in a skid buffer keeps its id busy.
-  assign idle_o = !prep_valid_q && !split_valid_q && !cand_valid_q && (id_busy_q == '0) &&
-      (rob_free_q == (RobAddrWidth + 1)'(RobBeats)) && (pipe_valid_q == '0) && (pay_count == '0) &&
-      (!resp_valid || resp_desc);
+  // descriptor batch is read. A payload address or beat still in a skid buffer keeps its id busy,
+  // so the returned beat itself is left out, and a stray one changes nothing. The flag is a flop
+  // that falls with the command taken and rises a cycle after the last beat leaves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= !(pay_cmd_valid_i && pay_cmd_ready_o) && !prep_valid_q && !split_valid_q &&
+          !cand_valid_q && (id_busy_q == '0) && (rob_free_q == (RobAddrWidth + 1)'(RobBeats)) &&
+          (pipe_valid_q == '0) && (pay_count == '0);
+    end
+  end
+
+  assign idle_o = idle_q;
 
   // assertions, left out of proofs of the units that use this one
 `ifndef FORMAL

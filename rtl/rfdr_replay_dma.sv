@@ -169,6 +169,7 @@ module rfdr_replay_dma
   addr_t                                 write_error_addr_q;
   logic                                  stray_q;
   logic       [                     3:0] stray_id_q;
+  logic                                  idle_q;
 
   function automatic logic [7:0] tail_strobe(input logic [2:0] tail_bytes);
     return (tail_bytes == 3'd0) ? 8'hFF : (8'h01 << tail_bytes) - 8'h01;
@@ -574,9 +575,21 @@ module rfdr_replay_dma
   assign stray_o = stray_q;
   assign stray_id_o = stray_id_q;
 
-  assign idle_o = !(|cmd_skid_valid) && !(|beat_skid_valid) && !(|split_valid_q) &&
-      !aw_valid_o && !order_valid && !w_valid_o && (outstanding_q == '0) && !resp_valid &&
-      !(|rsp_valid_q) && !addr_valid_q && !write_error_q;
+  // A response of a burst waiting is covered by outstanding_q, and a stray one changes nothing,
+  // so the response register is left out. The flag is a flop that falls with the command or beat
+  // taken and rises a cycle after the work is done.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= 1'b1;
+    end else begin
+      idle_q <= !(|(cmd_valid & cmd_ready)) && !(|(beat_valid & beat_ready)) &&
+          !(|cmd_skid_valid) && !(|beat_skid_valid) && !(|split_valid_q) && !aw_valid_o &&
+          !order_valid && !w_valid_o && (outstanding_q == '0) && !(|rsp_valid_q) &&
+          !addr_valid_q && !write_error_q;
+    end
+  end
+
+  assign idle_o = idle_q;
 
   // assertions, left out of proofs of the units that use this one
 `ifndef FORMAL

@@ -82,12 +82,13 @@ module rfdr_fetch_dma_formal
   );
 
   // reset and quiet counter
+  logic first_cycle;
   logic reset_seen;
 
   rfdr_formal_reset u_reset (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .first_cycle_o(),
+      .first_cycle_o(first_cycle),
       .reset_seen_o (reset_seen)
   );
 
@@ -327,6 +328,13 @@ module rfdr_fetch_dma_formal
     end
   end
 
+  // idle falls only with a payload command taken, whatever beats the bus returns
+  always_ff @(posedge clk_i) begin
+    if (!first_cycle && rst_ni && $past(rst_ni)) begin
+      if ($past(idle && !cmd_take)) assert (idle);
+    end
+  end
+
   // reachability of the cases the properties are about
   logic later_first;
 
@@ -354,6 +362,7 @@ module rfdr_fetch_dma_formal
       cover (pay_take && watch_q && delivered_q == watch_index_q && reset_seen);
       cover (watch_q && watch_written_q && !watch_drained_q && dut.rob_write);
       cover (idle && dut.resp_valid && dut.resp_desc);
+      cover (idle && dut.resp_valid && dut.resp_stray);
     end
   end
 

@@ -106,6 +106,7 @@ module rfdr_replay_dma_formal
 
   // handshakes
   logic [Clients-1:0] cmd_take;
+  logic [Clients-1:0] beat_take;
   logic               aw_take;
   logic               w_take;
   logic               b_take;
@@ -113,6 +114,7 @@ module rfdr_replay_dma_formal
   logic               b_known;
 
   assign cmd_take = cmd_valid_i & cmd_ready;
+  assign beat_take = beat_valid_i & beat_ready;
   assign aw_take = aw_valid && aw_ready_i;
   assign w_take = w_valid && w_ready_i;
   assign b_take = b_valid && b_ready;
@@ -269,6 +271,9 @@ module rfdr_replay_dma_formal
   always_ff @(posedge clk_i) begin
     if (!first_cycle && rst_ni && $past(rst_ni)) begin
       if ($past(w_valid && !w_ready_i)) assert (w_valid && w == $past(w));
+
+      // idle falls only with a command or beat taken, whatever responses the bus returns
+      if ($past(idle && cmd_take == '0 && beat_take == '0)) assert (idle);
     end
   end
 
@@ -285,6 +290,7 @@ module rfdr_replay_dma_formal
       cover (rsp_valid[1] && rsps_q[1] == 16'd1 && bursts_q[1] == 16'd1 && cmds_q[1] == 16'd2);
       cover (aw_valid && aw.id == AxiIdScanWrite && dut.split_valid_q[0]);
       cover (reset_seen && rsp_valid[0]);
+      cover (idle && dut.resp_valid && !dut.resp_known);
     end
   end
 

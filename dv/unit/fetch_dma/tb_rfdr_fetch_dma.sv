@@ -440,10 +440,10 @@ module tb_rfdr_fetch_dma;
         flight_q.push_back(burst);
       end
 
-      // read data taken
+      // read data taken, where a stray beat changes nothing and leaves idle_o alone
       other_beat = 1'b0;
       if (r_valid && r_ready) begin
-        other_beat = r_burst.stale || !r_burst.desc;
+        other_beat = !r_burst.stale && !r_burst.desc;
         r_burst.sent++;
         if (r_burst.stale) begin
           expect_stray(r_burst.id);
@@ -544,7 +544,7 @@ module tb_rfdr_fetch_dma;
         last_progress = cycle;
       end
 
-      // cycles since the last payload work or stray beat
+      // cycles since the last payload work
       if (exp_pay_q.size() == 0 && pay_order_q.size() == 0 && !other_beat) begin
         if (payload_clear < 2) payload_clear++;
       end else begin
@@ -778,6 +778,49 @@ module tb_rfdr_fetch_dma;
     drain("throughput");
   endtask
 
+  longint stray_idle_beats;
+  longint stray_idle_low;
+
+  // Payload bursts are left owed by the slave across a reset, and no work is offered after it.
+  // The slave returns every beat in the quiet time, and idle_o must stay high in every cycle.
+  task automatic stray_after_reset();
+    longint strays_before;
+    ph.name = "stray";
+    ph.lat_min = 400;
+    ph.lat_max = 400;
+    ph.ar_ready_pct = 100;
+    ph.r_valid_pct = 100;
+    ph.r_stick_pct = 100;
+    ph.err_permille = 0;
+    ph.err_burst_pct = 0;
+    ph.pay_ready_pct = 100;
+    ph.desc_ready_pct = 100;
+    ph.desc_stall_pct = 0;
+    ph.cmd_pct = 100;
+    ph.desc_pct = 0;
+    ph.cmd_kind = 6;
+    ph.window = 65472;
+    ph.admit_pct = 100;
+    ph.admit_exact = 1'b0;
+    ph.keep_bursts = 1'b1;
+    ph.first_access = 1'b0;
+    repeat (300) @(negedge clk);
+    stop_traffic = 1'b1;
+    strays_before = stray_beats;
+    do_reset();
+    @(negedge clk);
+    while (stale_pending()) begin
+      if (!idle) stray_idle_low++;
+      @(negedge clk);
+    end
+    repeat (10) begin
+      if (!idle) stray_idle_low++;
+      @(negedge clk);
+    end
+    stray_idle_beats = stray_beats - strays_before;
+    drain("stray");
+  endtask
+
   initial begin
     int unsigned phases;
     init_common();
@@ -822,6 +865,9 @@ module tb_rfdr_fetch_dma;
     measure_rate(7, 100, 100, 100, record_whole_rate);
     measure_rate(7, 90, 90, 100, record_loaded_rate);
     measure_rate(1, 100, 100, 50, small_rate);
+    stray_idle_beats = 0;
+    stray_idle_low = 0;
+    stray_after_reset();
 
     $display("payload: %0d beats checked (%0d with error), %0d bursts, %0d records",
              pay_beats_checked, pay_err_beats, bursts_checked, records_done);
@@ -833,15 +879,18 @@ module tb_rfdr_fetch_dma;
         "slave: %0d interleaved returns, %0d cycles with a burst held by admission, %0d limits on a burst's last byte",
         reorders, admit_stalls, admit_exact_hits);
     $display("idle: %0d cycles idle with a descriptor read in flight", desc_idle_cycles);
+    $display("stray: %0d beats owed from before a reset with nothing in flight, idle_o low in %0d cycles",
+             stray_idle_beats, stray_idle_low);
     $display(
         "throughput at 200 cycles latency: aligned %.2f B/cycle, unaligned %.2f B/cycle, aligned with 10%% AR and R backpressure %.2f B/cycle, 256 B to 4 KiB records %.2f B/cycle (%.2f with each burst returned whole, %.2f whole with 10%% AR and R backpressure), 1 B to 24 B records %.2f B/cycle",
         aligned_rate, unaligned_rate, loaded_rate, record_rate, record_whole_rate,
         record_loaded_rate, small_rate);
 
     if (aligned_rate < 7.92) error("aligned throughput below 8 B/cycle less 1%");
+    if (stray_idle_low != 0) error("idle_o low while stray beats returned");
     if (pay_err_beats == 0 || desc_err_beats == 0 || cross_4k_cmds == 0 || offset4_cmds == 0 ||
         resets == 0 || stray_beats == 0 || first_cycle_cmds == 0 || admit_stalls == 0 || admit_exact_hits == 0 || reorders == 0 ||
-        desc_idle_cycles == 0 || max_len < 60000) begin
+        desc_idle_cycles == 0 || max_len < 60000 || stray_idle_beats < 64) begin
       error("stimulus missed a required case");
     end
     tb_unit_pkg::finish_test(errors);

@@ -714,6 +714,46 @@ module tb_rfdr_replay_dma;
     drain();
   endtask
 
+  longint stray_idle_responses;
+  longint stray_idle_low;
+
+  // Write responses are left owed by the slave across a reset, and no work is offered after it.
+  // The slave returns every response in the quiet time, and idle_o must stay high in every cycle.
+  task automatic stray_after_reset();
+    longint strays_before;
+    ph.cycles = 0;
+    ph.cmd_pct[ClientCq] = 20;
+    ph.cmd_pct[ClientScan] = 100;
+    ph.beat_pct[ClientCq] = 100;
+    ph.beat_pct[ClientScan] = 100;
+    ph.beats_after_cmd = 1'b0;
+    ph.aw_ready_pct = 100;
+    ph.w_ready_pct = 100;
+    ph.b_valid_pct = 100;
+    ph.lat_max = 2000;
+    ph.err_pct = 0;
+    ph.scan_kind = 1;
+    ph.reset = 1'b0;
+    ph.keep_bursts = 1'b1;
+    ph.first_access = 1'b0;
+    ph.hold_scan_b = 1'b0;
+    repeat (400) @(negedge clk);
+    stop_traffic = 1'b1;
+    strays_before = stray_responses;
+    do_reset();
+    @(negedge clk);
+    while (stale_pending()) begin
+      if (!idle) stray_idle_low++;
+      @(negedge clk);
+    end
+    repeat (10) begin
+      if (!idle) stray_idle_low++;
+      @(negedge clk);
+    end
+    stray_idle_responses = stray_responses - strays_before;
+    drain();
+  endtask
+
   initial begin
     int unsigned phases;
     init_common();
@@ -758,6 +798,9 @@ module tb_rfdr_replay_dma;
     measure_scan(1, scan_rate, throughput_outstanding);
     measure_scan(2, record_rate, record_outstanding);
     measure_scan(3, small_rate, small_outstanding);
+    stray_idle_responses = 0;
+    stray_idle_low = 0;
+    stray_after_reset();
 
     $display(
         "responses: %0d completion, %0d scan, %0d with error; %0d bursts, %0d partial beats, %0d empty commands, %0d data bursts ahead of their address, %0d resets",
@@ -773,7 +816,11 @@ module tb_rfdr_replay_dma;
     $display(
         "reset: %0d stray responses after it, %0d commands in the first cycle after it; scan responses held: %0d completions answered, at most %0d cycles after the command, %0d waiting longer",
         stray_responses, first_cycle_cmds, cq_hold_responses, cq_hold_worst, cq_hold_stalled);
+    $display(
+        "stray: %0d write responses owed from before a reset with nothing in flight, idle_o low in %0d cycles",
+        stray_idle_responses, stray_idle_low);
     if (cq_wait > 1500) error("completion writes starved behind the scan stream");
+    if (stray_idle_low != 0) error("idle_o low while stray write responses returned");
     if (cq_hold_responses == 0 || cq_hold_worst > 1000 || cq_hold_stalled != 0) begin
       error("completion writes stalled while the scan client had no response room");
     end
@@ -781,7 +828,7 @@ module tb_rfdr_replay_dma;
     if (throughput_outstanding < 8) error("fewer than 8 writes outstanding");
     if (error_responses == 0 || partial_beats == 0 || empty_commands == 0 || resets == 0 ||
         stray_responses == 0 || first_cycle_cmds == 0 || !scan_full_in_hold ||
-        early_w_beats == 0 ||
+        early_w_beats == 0 || stray_idle_responses < 8 ||
         responses[ClientCq] == 0) begin
       error("stimulus missed a required case");
     end

@@ -865,9 +865,6 @@ module tb_rfdr_fetch_dma;
     measure_rate(7, 100, 100, 100, record_whole_rate);
     measure_rate(7, 90, 90, 100, record_loaded_rate);
     measure_rate(1, 100, 100, 50, small_rate);
-    stray_idle_beats = 0;
-    stray_idle_low = 0;
-    stray_after_reset();
 
     $display("payload: %0d beats checked (%0d with error), %0d bursts, %0d records",
              pay_beats_checked, pay_err_beats, bursts_checked, records_done);
@@ -879,20 +876,26 @@ module tb_rfdr_fetch_dma;
         "slave: %0d interleaved returns, %0d cycles with a burst held by admission, %0d limits on a burst's last byte",
         reorders, admit_stalls, admit_exact_hits);
     $display("idle: %0d cycles idle with a descriptor read in flight", desc_idle_cycles);
-    $display("stray: %0d beats owed from before a reset with nothing in flight, idle_o low in %0d cycles",
-             stray_idle_beats, stray_idle_low);
     $display(
         "throughput at 200 cycles latency: aligned %.2f B/cycle, unaligned %.2f B/cycle, aligned with 10%% AR and R backpressure %.2f B/cycle, 256 B to 4 KiB records %.2f B/cycle (%.2f with each burst returned whole, %.2f whole with 10%% AR and R backpressure), 1 B to 24 B records %.2f B/cycle",
         aligned_rate, unaligned_rate, loaded_rate, record_rate, record_whole_rate,
         record_loaded_rate, small_rate);
 
     if (aligned_rate < 7.92) error("aligned throughput below 8 B/cycle less 1%");
-    if (stray_idle_low != 0) error("idle_o low while stray beats returned");
     if (pay_err_beats == 0 || desc_err_beats == 0 || cross_4k_cmds == 0 || offset4_cmds == 0 ||
         resets == 0 || stray_beats == 0 || first_cycle_cmds == 0 || admit_stalls == 0 || admit_exact_hits == 0 || reorders == 0 ||
-        desc_idle_cycles == 0 || max_len < 60000 || stray_idle_beats < 64) begin
+        desc_idle_cycles == 0 || max_len < 60000) begin
       error("stimulus missed a required case");
     end
+
+    // after the counts above, which judge the random phases alone
+    stray_idle_beats = 0;
+    stray_idle_low = 0;
+    stray_after_reset();
+    $display("stray: %0d beats owed from before a reset with nothing in flight, idle_o low in %0d cycles",
+             stray_idle_beats, stray_idle_low);
+    if (stray_idle_low != 0) error("idle_o low while stray beats returned");
+    if (stray_idle_beats < 64) error("too few stray beats after the directed reset");
     tb_unit_pkg::finish_test(errors);
   end
 

@@ -798,9 +798,6 @@ module tb_rfdr_replay_dma;
     measure_scan(1, scan_rate, throughput_outstanding);
     measure_scan(2, record_rate, record_outstanding);
     measure_scan(3, small_rate, small_outstanding);
-    stray_idle_responses = 0;
-    stray_idle_low = 0;
-    stray_after_reset();
 
     $display(
         "responses: %0d completion, %0d scan, %0d with error; %0d bursts, %0d partial beats, %0d empty commands, %0d data bursts ahead of their address, %0d resets",
@@ -816,11 +813,7 @@ module tb_rfdr_replay_dma;
     $display(
         "reset: %0d stray responses after it, %0d commands in the first cycle after it; scan responses held: %0d completions answered, at most %0d cycles after the command, %0d waiting longer",
         stray_responses, first_cycle_cmds, cq_hold_responses, cq_hold_worst, cq_hold_stalled);
-    $display(
-        "stray: %0d write responses owed from before a reset with nothing in flight, idle_o low in %0d cycles",
-        stray_idle_responses, stray_idle_low);
     if (cq_wait > 1500) error("completion writes starved behind the scan stream");
-    if (stray_idle_low != 0) error("idle_o low while stray write responses returned");
     if (cq_hold_responses == 0 || cq_hold_worst > 1000 || cq_hold_stalled != 0) begin
       error("completion writes stalled while the scan client had no response room");
     end
@@ -828,10 +821,20 @@ module tb_rfdr_replay_dma;
     if (throughput_outstanding < 8) error("fewer than 8 writes outstanding");
     if (error_responses == 0 || partial_beats == 0 || empty_commands == 0 || resets == 0 ||
         stray_responses == 0 || first_cycle_cmds == 0 || !scan_full_in_hold ||
-        early_w_beats == 0 || stray_idle_responses < 8 ||
+        early_w_beats == 0 ||
         responses[ClientCq] == 0) begin
       error("stimulus missed a required case");
     end
+
+    // after the counts above, which judge the random phases alone
+    stray_idle_responses = 0;
+    stray_idle_low = 0;
+    stray_after_reset();
+    $display(
+        "stray: %0d write responses owed from before a reset with nothing in flight, idle_o low in %0d cycles",
+        stray_idle_responses, stray_idle_low);
+    if (stray_idle_low != 0) error("idle_o low while stray write responses returned");
+    if (stray_idle_responses < 8) error("too few stray write responses after the directed reset");
     tb_unit_pkg::finish_test(errors);
   end
 

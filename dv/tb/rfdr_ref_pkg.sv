@@ -1659,8 +1659,16 @@ package rfdr_ref_pkg;
         segment_kib = w1[31:16];
         group_commit = w2;
         epoch = w3[15:0];
-        if (current != null) current.closed = 1'b1;
-        current = open_generation(1'b1);
+        if (current != null && !current.placed && !current.faulted) begin
+          // records staged while no generation was open start this one
+          current.placed = 1'b1;
+          current.lanes = lanes;
+          current.seg_log2 = seg_log2_of(segment_kib);
+          current.epoch = epoch;
+        end else begin
+          if (current != null) current.closed = 1'b1;
+          current = open_generation(1'b1);
+        end
         if (generations.size() > 1 && generations[generations.size()-2].faulted &&
             !start_known(generations[generations.size()-2]))
           current.prev_unknown = 1'b1;

@@ -327,6 +327,13 @@ Features and cases
        mid-traffic reset the log is resumed, extended and scanned again
      - ``top_reset_first_access_s1``, ``top_reset_first_access_s2``,
        ``top_reset_during_scan_s1``, ``top_reset_during_scan_s2``
+   * - reset for 3 cycles with 96 payload read beats open at 400 cycles of
+       host latency, or with replay write responses open during a scan, on
+       a host bus that answers them in the quiet time: STATUS reads 0x01 and
+       a BBT_SPARE write is accepted in every round of a read and a write
+       about every 25 cycles
+     - ``top_stray_quiesced_read``, ``top_stray_quiesced_read_s2``,
+       ``top_stray_quiesced_replay``, ``top_stray_quiesced_replay_s2``
    * - register map, reset values, W1C, PSLVERR, PREADY in reset
      - ``regs_map*``, ``top_regs_reset``
    * - the offsets, bits and codes of the software register header against
@@ -712,6 +719,18 @@ Features and cases
        that stopped at a corrupted record
      - ``top_gen_fault_lsn_before``, ``top_gen_fault_lsn_after``,
        ``top_gen_fault_lsn_after_corrupt``
+   * - four appends and a durable barrier before the first mode command
+       after reset, which logs them in the first generation 20,000 cycles
+       later, then a power cut and a scan
+     - ``top_gen_staged_before_mode``, ``top_gen_staged_before_mode_s2``
+   * - a HEAD write of the value it reads, or a NEXT_LSN write 2 to 1,000
+       above it, in a running generation at one to four lanes, then appends
+       and a durable barrier. The barrier completes, or where the write ends
+       the generation the next mode command is accepted and logs the records
+       that wait. A NEXT_LSN write may be refused instead. A power cut and a
+       scan then recover every acknowledged record
+     - ``top_gen_head_write_l1`` to ``_l4``, ``top_gen_next_lsn_l1`` to
+       ``_l4``
 
 LSNs are carried past 2^32 by writing NEXT_LSN while the log is quiesced.
 Stream byte positions cannot be set from the ports: HEAD and NEXT_LSN are the

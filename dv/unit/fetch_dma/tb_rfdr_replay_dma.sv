@@ -714,6 +714,46 @@ module tb_rfdr_replay_dma;
     drain();
   endtask
 
+  longint stray_idle_responses;
+  longint stray_idle_low;
+
+  // Write responses are left owed by the slave across a reset, and no work is offered after it.
+  // The slave returns every response in the quiet time, and idle_o must stay high in every cycle.
+  task automatic stray_after_reset();
+    longint strays_before;
+    ph.cycles = 0;
+    ph.cmd_pct[ClientCq] = 20;
+    ph.cmd_pct[ClientScan] = 100;
+    ph.beat_pct[ClientCq] = 100;
+    ph.beat_pct[ClientScan] = 100;
+    ph.beats_after_cmd = 1'b0;
+    ph.aw_ready_pct = 100;
+    ph.w_ready_pct = 100;
+    ph.b_valid_pct = 100;
+    ph.lat_max = 2000;
+    ph.err_pct = 0;
+    ph.scan_kind = 1;
+    ph.reset = 1'b0;
+    ph.keep_bursts = 1'b1;
+    ph.first_access = 1'b0;
+    ph.hold_scan_b = 1'b0;
+    repeat (400) @(negedge clk);
+    stop_traffic = 1'b1;
+    strays_before = stray_responses;
+    do_reset();
+    @(negedge clk);
+    while (stale_pending()) begin
+      if (!idle) stray_idle_low++;
+      @(negedge clk);
+    end
+    repeat (10) begin
+      if (!idle) stray_idle_low++;
+      @(negedge clk);
+    end
+    stray_idle_responses = stray_responses - strays_before;
+    drain();
+  endtask
+
   initial begin
     int unsigned phases;
     init_common();
@@ -785,6 +825,16 @@ module tb_rfdr_replay_dma;
         responses[ClientCq] == 0) begin
       error("stimulus missed a required case");
     end
+
+    // after the counts above, which judge the random phases alone
+    stray_idle_responses = 0;
+    stray_idle_low = 0;
+    stray_after_reset();
+    $display(
+        "stray: %0d write responses owed from before a reset with nothing in flight, idle_o low in %0d cycles",
+        stray_idle_responses, stray_idle_low);
+    if (stray_idle_low != 0) error("idle_o low while stray write responses returned");
+    if (stray_idle_responses < 8) error("too few stray write responses after the directed reset");
     tb_unit_pkg::finish_test(errors);
   end
 

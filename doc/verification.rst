@@ -11,8 +11,13 @@ implementations in the unit testbenches, never from the design.
 Every test runs in Verilator 5.052 with assertions on, from a random initial
 state (``+verilator+rand+reset+2``) on a fixed seed, with a cycle watchdog. A
 test passes only if it exits normally and prints ``TEST PASSED``. The tests are
-listed in ``dv/tests.list``, and ``dv/known_issues.list`` names the ones that
-fail on a known cause.
+listed in ``dv/tests.list``. A test that fails on a known cause is listed in
+``dv/known_issues.list`` with its reason and the checks that its entry waives
+(``check=perf:barrier_latency``, for example). The top-level testbench prints
+the error count of every named check ahead of its verdict, and a listed test
+counts as a known issue only while it passes, or while every one of its errors
+comes from its waived checks and each of those checks fails. Any other error,
+an assertion, a crash or a time-out fails the suite.
 
 Environment
 -----------

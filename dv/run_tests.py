@@ -31,6 +31,9 @@ VERILATOR_FLAGS = [
 ]
 BUILD_THREADS = 2
 ERROR_PATTERN = re.compile(r"%Error|%Fatal|Assertion failed|TEST FAILED")
+VERDICT = re.compile(r"^TEST FAILED: .* \((\d+) errors\)$")
+CHECK_COUNT = re.compile(r"^errors of check (\S+): (\d+)$")
+WAIVED = "check="
 CPU_TIME = re.compile(r"Verilator: cpu ([0-9.]+) s")
 RESULTS = "results.json"
 SLOWEST = 12
@@ -71,14 +74,73 @@ def read_tests(path):
     return tests
 
 
+def known_entries(path):
+    """Yield (line number, name, waived checks, reason) of each known issue.
+
+    An entry for a test names the checks it waives as check=<name>[,<name>...] ahead of its
+    reason; the other entries (idle_latency:..., coverage:..., synth:... and the like) have none.
+    """
+    if not Path(path).exists():
+        return
+    for number, fields in read_table(path):
+        checks = []
+        if len(fields) > 1 and fields[1].startswith(WAIVED):
+            checks = fields[1][len(WAIVED):].split(",")
+            fields = fields[:1] + fields[2:]
+            if not all(checks):
+                sys.exit(f"{path}:{number}: empty check name")
+        if len(fields) < 2:
+            sys.exit(f"{path}:{number}: a known issue needs a reason")
+        yield number, fields[0], checks, " ".join(fields[1:])
+
+
 def read_known_issues(path):
-    issues = {}
-    if Path(path).exists():
-        for number, fields in read_table(path):
-            if len(fields) < 2:
-                sys.exit(f"{path}:{number}: a known issue needs a reason")
-            issues[fields[0]] = " ".join(fields[1:])
-    return issues
+    return {name: reason for _, name, _, reason in known_entries(path)}
+
+
+def read_waived_checks(path, tests):
+    """{test: checks} of the entries that name a registered test; every such entry must name the
+    checks it waives, and no other entry may."""
+    waived = {}
+    for number, name, checks, _ in known_entries(path):
+        if name in tests and not checks:
+            sys.exit(f"{path}:{number}: {name} is a test, so its entry must name the check it "
+                     f"waives ({WAIVED}<name>)")
+        if checks and name not in tests:
+            sys.exit(f"{path}:{number}: {name} is not a registered test and cannot waive a check")
+        if checks:
+            waived[name] = checks
+    return waived
+
+
+def waived_failure(log, checks):
+    """Return None when a failed run failed on the waived checks alone, else what else failed.
+
+    The top-level testbench prints the error count of every named check ahead of its TEST FAILED
+    line. A run that ends without that line (an assertion, a crash, a time-out) is never waived.
+    """
+    lines = [line.strip() for line in
+             Path(log).read_text(errors="replace").splitlines()[1:]] if Path(log).exists() else []
+    verdicts = [i for i, line in enumerate(lines) if VERDICT.match(line)]
+    if not verdicts:
+        return "the run did not end on the testbench's error count"
+    end = verdicts[-1]
+    other = [line for line in lines[:end] if ERROR_PATTERN.search(line)]
+    if other:
+        return other[0]
+    total = int(VERDICT.match(lines[end]).group(1))
+    counts = {}
+    for line in lines[:end]:
+        found = CHECK_COUNT.match(line)
+        if found:
+            counts[found.group(1)] = int(found.group(2))
+    silent = [check for check in checks if not counts.get(check)]
+    if silent:
+        return f"check {', '.join(silent)} did not fail ({lines[end]})"
+    waived = sum(counts[check] for check in checks)
+    if waived != total:
+        return f"{total - waived} of {total} errors are from other checks ({lines[end]})"
+    return None
 
 
 class Slots:
@@ -365,6 +427,7 @@ def main():
 
     tests = read_tests(Path(args.root) / args.list)
     known = read_known_issues(Path(args.root) / args.known)
+    waived = read_waived_checks(Path(args.root) / args.known, tests)
     if args.only:
         missing = [name for name in args.only if name not in tests]
         if missing:
@@ -380,13 +443,22 @@ def main():
     results, builds = run_all(args.root, tests.values(), args.build, args.jobs, args.timeout,
                               cache=args.cache)
 
+    # a listed test is a known issue only while it passes or fails on the checks its entry waives
     counts = {"passed": 0, "failed": 0, "known passed": 0, "known failed": 0}
+    excused = set()
     for name in tests:
         passed, reason, log, _ = results[name]
-        if name in known:
+        unwaived = None if passed or name not in waived else waived_failure(log, waived[name])
+        if name in waived and unwaived is None:
+            excused.add(name)
             verdict = "known issue, passes now" if passed else "known issue, fails"
             counts["known passed" if passed else "known failed"] += 1
-            print(f"{verdict}: {name} ({reason}); listed as: {known[name]}")
+            print(f"{verdict}: {name} ({reason}); waives {','.join(waived[name])}; "
+                  f"listed as: {known[name]}")
+        elif name in waived:
+            counts["failed"] += 1
+            print(f"FAIL {name}: {unwaived}; its known issue waives only "
+                  f"{','.join(waived[name])} (see {log})")
         elif passed:
             counts["passed"] += 1
             print(f"PASS {name} ({reason})")
@@ -394,7 +466,7 @@ def main():
             counts["failed"] += 1
             print(f"FAIL {name}: {reason} (see {log})")
 
-    report_times(list(tests.values()), results, builds, known)
+    report_times(list(tests.values()), results, builds, excused)
     print(f"\ntests took {time.monotonic() - start:.0f} s on {args.jobs} jobs, results in "
           f"{Path(args.build) / RESULTS}")
     print(f"known issues: {counts['known passed']} passed, {counts['known failed']} failed")

@@ -144,7 +144,8 @@ class rfdr_perf;
                    ));
     if (enforce && rate < target)
       rfdr_log::error($sformatf(
-                      "perf: throughput %.1f MB/s below the %.0f MB/s target", rate, target));
+                      "perf: throughput %.1f MB/s below the %.0f MB/s target", rate, target),
+                      "perf:throughput");
     return rate;
   endfunction
 
@@ -184,7 +185,8 @@ class rfdr_perf;
                    ));
     if (enforce && over > 0)
       rfdr_log::error($sformatf(
-                      "perf: %0d of %0d barriers over the %0d-cycle target", over, count, limit));
+                      "perf: %0d of %0d barriers over the %0d-cycle target", over, count, limit),
+                      "perf:barrier_latency");
     if (enforce && count == 0) rfdr_log::error("perf: no barrier latency measured");
   endfunction
 
@@ -203,6 +205,6 @@ class rfdr_perf;
                    ));
     if (enforce && rate < target)
       rfdr_log::error($sformatf("perf: scan rate %.1f MB/s below the %.1f MB/s target", rate, target
-                      ));
+                      ), "perf:scan_rate");
   endfunction
 endclass

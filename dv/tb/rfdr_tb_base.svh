@@ -3,6 +3,7 @@ typedef byte unsigned bytes_t[$];
 class rfdr_log;
   static int unsigned errors;
   static string first_error = "";
+  static int unsigned check_errors[string];
   static bit verbose;
   static virtual rfdr_sys_if sys;
 
@@ -10,8 +11,10 @@ class rfdr_log;
     return sys.cycle;
   endfunction
 
-  static function void error(string msg);
+  // a named check is counted apart, so that a known issue can waive that check alone
+  static function void error(string msg, string check = "");
     errors++;
+    if (check != "") check_errors[check]++;
     if (errors == 1) first_error = msg;
     if (errors <= 20) $display("[%0d] ERROR %s", sys.cycle, msg);
   endfunction

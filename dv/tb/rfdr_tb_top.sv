@@ -114,6 +114,8 @@ module rfdr_tb_top;
       $display("TEST PASSED");
       $finish;
     end else begin
+      foreach (rfdr_log::check_errors[check])
+        $display("errors of check %s: %0d", check, rfdr_log::check_errors[check]);
       $display("TEST FAILED: %s (%0d errors)", rfdr_log::first_error, rfdr_log::errors);
       $fatal(1);
     end

@@ -707,7 +707,7 @@ class rfdr_test_perf_barrier_idle extends rfdr_test;
                       over,
                       measured,
                       ProgramCycles + 96
-                      ));
+                      ), "perf:idle_barrier_latency");
   endtask
 endclass
 

@@ -90,7 +90,7 @@ class rfdr_test_perf_scan_user extends rfdr_test;
                    walked.stripes.size(), log_bytes, cycles, rate));
     if (rate < 720.0)
       rfdr_log::error($sformatf("perf: scan rate %.1f MB/s as firmware sees it, below 720.0 MB/s",
-                                rate));
+                                rate), "perf:scan_rate");
   endtask
 endclass
 

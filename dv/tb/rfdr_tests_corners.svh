@@ -174,7 +174,7 @@ class rfdr_test_barrier_stripe_end extends rfdr_fault_test;
         if (latency > worst) worst = latency;
         if (latency > limit)
           rfdr_log::error($sformatf("barrier %0d bytes before the stripe end at %0d lanes took %0d cycles, bound %0d",
-                                    room[i], lanes, latency, limit));
+                                    room[i], lanes, latency, limit), "perf:stripe_end_latency");
       end
     end
     rfdr_log::info($sformatf("perf: barrier near a stripe end, worst %0d cycles (bound %0d)", worst, limit));

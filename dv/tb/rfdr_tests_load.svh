@@ -353,7 +353,7 @@ class rfdr_test_loaded_turnaround extends rfdr_test;
                    spanning, measured.size(), reached, near, worst, 2 * rfdr_perf::ProgramTime));
     if (reached == 0)
       rfdr_log::error($sformatf("scenario not reached: no cover completed within %0d cycles of its window",
-                                near));
+                                near), "scenario:turnaround_window");
   endfunction
 
   virtual task run();

@@ -488,7 +488,7 @@ class rfdr_test_barrier_room extends rfdr_ref_test;
       rfdr_log::info($sformatf("perf: %0d bytes before the stripe end, worst %0d cycles", room, worst[room]));
     if (over > 0)
       rfdr_log::error($sformatf("perf: %0d of %0d barriers over the %0d-cycle target", over,
-                                measured.size(), limit));
+                                measured.size(), limit), "perf:barrier_latency");
     check_rooms(capacity);
 
     // the loaded log is checked on the media at the end of the test, without a scan

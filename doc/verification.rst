@@ -671,6 +671,17 @@ Features and cases
        bytes before their stripe end, idle and under the throughput load,
        at one and four lanes
      - ``top_barrier_room_*``
+   * - idle durable barriers whose commit must end in the stripe where the
+       cover ends: posted 300 cycles after a cover that follows a failed
+       payload read in one doorbell, at each lane count and behind eight
+       appends at one lane, and right behind a record that leaves no room
+       for its commit after a partly filled one-lane stripe
+     - ``top_commit_abort_*``, ``top_commit_behind_partial_l1``
+   * - a 1,000-byte group-commit window with eight appends queued behind a
+       durable barrier, at one and four lanes, the commit following the
+       record that brings the stream bytes sequenced after the barrier to
+       the window
+     - ``top_commit_window_l1``, ``top_commit_window_l4``
    * - ring writes with CTRL.ENABLE set, then with CTRL.ENABLE at 0 a CQ_BASE
        or CQ_SIZE write set up in each cycle from 12 before to 14 after the
        write response of a durable barrier's completion, refused up to 10
@@ -740,7 +751,8 @@ Figures
      - ``top_perf_segments_4_erase_1ms`` (96,000-cycle erase),
        ``top_perf_segments_4`` (188,000-cycle erase, a listed known issue)
    * - barrier latency, idle log, every lane count and record size
-     - ``top_perf_barrier_idle*``, ``top_barrier_room_idle_*``
+     - ``top_perf_barrier_idle*``, ``top_barrier_room_idle_*``,
+       ``top_commit_abort_*``, ``top_commit_behind_partial_l1``
    * - barrier latency under the throughput load
      - ``top_perf_throughput_4*``, ``top_perf_throughput_1*``,
        ``top_loaded_*``, ``top_barrier_room_loaded_*``
@@ -767,6 +779,15 @@ record that leaves no room for its commit in its stripe, a record larger than
 the room left behind a partly filled stripe and a record larger than a
 stripe. Each of them needs a second program time, and they are listed
 as known issues with their figures.
+
+The barriers of ``top_commit_abort_*`` and ``top_commit_behind_partial_l1``
+can reach the block after their cover is staged or behind other stripes, so
+each is timed from the latest of the cover's completion, the last beat of
+the read of the barrier's own descriptor and the last program of a full
+stripe ahead of the cover. A cover that crosses a stripe end, that leaves no
+room for its commit in any stripe, or that follows a stripe closed ahead of
+a record with no room for a commit is held to two program times plus 30
+cycles instead of the target.
 
 The throughput tests place a durable barrier after every 256 KiB of payload.
 The ``top_loaded_*`` tests run the same load at the same rate of barriers,

@@ -73,12 +73,15 @@ class rfdr_commit_place_test extends rfdr_ref_test;
     return text;
   endfunction
 
-  // first record that starts in the stripe of the record at index
+  // First host record that starts in the stripe of the host record at index. An abort marker
+  // is passed over, because it is sequenced when its failure is known and can land between a
+  // close and the record that the close was made for.
   function int first_in_stripe(rfdr_ref_scan_result walked, int index);
     int first;
     first = index;
     while (first > 0 && walked.parsed[first-1].stripe_index == walked.parsed[index].stripe_index)
       first--;
+    while (!walked.parsed[first].host()) first++;
     return first;
   endfunction
 
@@ -156,9 +159,8 @@ class rfdr_commit_place_test extends rfdr_ref_test;
         if (ahead.head.eob) begin
           int first;
           first = first_in_stripe(walked, at[barrier.cover_lsn]);
-          where = $sformatf(" after a stripe of %0d bytes closed by 0x%0x ahead of a %0d-byte 0x%0x record",
-                            ahead.head.valid_bytes, walked.parsed[first-1].rtype,
-                            walked.parsed[first].len, walked.parsed[first].rtype);
+          where = $sformatf(" after a stripe of %0d bytes closed ahead of a %0d-byte record",
+                            ahead.head.valid_bytes, walked.parsed[first].len);
           behind = rfdr_late_barriers::launched(env, ahead) > started[m] &&
                    closed_ahead(walked, at[barrier.cover_lsn]);
         end else if (programmed > start) begin

@@ -27,4 +27,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_handoff.svh"
   `include "rfdr_tests_recovery.svh"
   `include "rfdr_tests_generation.svh"
+  `include "rfdr_tests_commit_place.svh"
 endpackage

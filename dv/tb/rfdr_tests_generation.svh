@@ -406,6 +406,6 @@ function automatic rfdr_test rfdr_make_generation_test(string name, rfdr_env env
       rfdr_test_stray_quiesced test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_commit_place_test(name, env);
   endcase
 endfunction

@@ -141,6 +141,7 @@ module rfdr_sequencer
   pos_t fetch_pos;
   logic durable_open_q;
   logic marker_open_q;
+  logic host_open_q;
   logic eob_owed_q;
   logic commit_done_q;
   pos_t commit_end_q;
@@ -248,6 +249,7 @@ module rfdr_sequencer
       .head_valid_i   (head_valid_q),
       .head_i         (head_q),
       .head_load_i    (head_load),
+      .lanes_i        (lanes_q),
       .next_durable_i (input_valid && input_desc.opcode == OpDurable),
       .stepping_i     (catching_up),
       .scan_wait_i    (scan_wait),
@@ -481,17 +483,24 @@ module rfdr_sequencer
     if (!rst_ni) begin
       eob_owed_q     <= 1'b0;
       marker_open_q  <= 1'b0;
+      host_open_q    <= 1'b0;
       commit_done_q  <= 1'b0;
       commit_end_q   <= '0;
       durable_open_q <= 1'b0;
     end else begin
       commit_done_q <= dispatch.commit;
-      // an abort marker after the last commit would otherwise wait in the open stripe for more
-      // traffic, so the stripe is closed once the input runs dry
-      if (dispatch.abort_marker) begin
-        marker_open_q <= 1'b1;
-      end else if (dispatch.eob) begin
+      // An abort marker alone in the open stripe would wait there for traffic that may never
+      // come, so the stripe is closed once the input runs dry. A stripe that also holds a host
+      // record waits for that record's durable barrier, whose commit closes it.
+      if (dispatch.eob || dispatch.append || dispatch.mode) begin
         marker_open_q <= 1'b0;
+      end else if (dispatch.abort_marker && !host_open_q) begin
+        marker_open_q <= 1'b1;
+      end
+      if (dispatch.eob || dispatch.mode) begin
+        host_open_q <= 1'b0;
+      end else if (dispatch.append) begin
+        host_open_q <= 1'b1;
       end
       if (dispatch.commit) begin
         eob_owed_q   <= 1'b1;

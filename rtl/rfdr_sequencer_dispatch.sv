@@ -6,11 +6,12 @@ module rfdr_sequencer_dispatch
     input  logic            rst_ni,
     input  logic            lsn_wr_i,
     input  logic            head_valid_i,
-    // only the kind, flags and payload length of the head are used here
+    // only the kind, flags, payload length and tail of the head are used here
     // verilator lint_off UNUSEDSIGNAL
     input  decoded_t        head_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic            head_load_i,
+    input  logic      [2:0] lanes_i,
     input  logic            next_durable_i,
     input  logic            stepping_i,
     input  logic            scan_wait_i,
@@ -49,13 +50,19 @@ module rfdr_sequencer_dispatch
   logic      [7:0] status_q;
   logic            fresh_q;
   logic            cover_next_q;
+  logic            no_commit_room_q;
+  logic      [1:0] placed_q;
+  logic            window_wait_q;
   logic            closes_stripe;
 
   // The stripe is closed before a record that does not fit in it on an idle log, or when a
   // durable barrier follows the record, because a cover that spills a few bytes into the next
   // stripe holds back the stripe before it. It is also closed before a record that would end
-  // where its commit cannot follow.
-  assign closes_stripe = (writer_idle_i || cover_next_q) && idle_close_i || commit_close_i;
+  // where its commit cannot follow. On an idle log a record that leaves no room for its commit
+  // even from an empty stripe is placed behind the open stripe, because a close would add a
+  // program time ahead of the two that such a record needs anyway.
+  assign closes_stripe = (writer_idle_i && !no_commit_room_q || cover_next_q) && idle_close_i ||
+      commit_close_i;
 
   function automatic dispatch_t dispatch_of(input action_e action);
     dispatch_t flags;
@@ -88,9 +95,12 @@ module rfdr_sequencer_dispatch
       decision = ActNone;
     end else if (commit_req_i && !commit_done_i) begin
       if (rec_space_i && flush_space_i) decision = ActCommit;
+    end else if (window_wait_q) begin
+      decision = ActNone;
     end else if (abort_valid_i) begin
       if (rec_space_i) decision = ActAbort;
-    end else if (marker_open_i && (!head_valid_i || head_i.kind inside {KindMode, KindScan})) begin
+    end else if (marker_open_i && !durable_open_i &&
+                 (!head_valid_i || head_i.kind inside {KindMode, KindScan})) begin
       if (rec_space_i && flush_space_i) decision = ActEob;
     end else if (head_valid_i) begin
       case (head_i.kind)
@@ -164,6 +174,32 @@ module rfdr_sequencer_dispatch
       status_q <= decision_status;
       fresh_q <= dispatch_q == '0 && decision == ActNone && !head_load_i && !stepping_i && !lsn_wr_i;
       cover_next_q <= next_durable_i;
+    end
+  end
+
+  // head record against an empty stripe, read a cycle after the head loads
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      no_commit_room_q <= 1'b0;
+    end else begin
+      no_commit_room_q <= head_i.tail == '0 ||
+          head_i.tail > room_t'(32'(lanes_i) * UnitBodyBytes - RecOverhead);
+    end
+  end
+
+  // A record placed while a durable barrier waits reaches the tracker's commit request four
+  // cycles after it is carried out, and nothing is placed before then. Otherwise the record
+  // behind the one that fills the group-commit window would land ahead of the commit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      placed_q      <= '0;
+      window_wait_q <= 1'b0;
+    end else begin
+      placed_q <= {
+        placed_q[0],
+        durable_open_i && (dispatch_q.append || dispatch_q.abort_marker || dispatch_q.eob)
+      };
+      window_wait_q <= placed_q[0] || placed_q[1];
     end
   end
 

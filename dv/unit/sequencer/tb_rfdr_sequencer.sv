@@ -80,6 +80,7 @@ module tb_rfdr_sequencer;
   int unsigned desc_gap_pct;
   int unsigned program_cycles;
   int unsigned abort_pct;
+  int abort_tag;
   bit instant_framer;
   bit hold_staged;
 
@@ -348,9 +349,8 @@ module tb_rfdr_sequencer;
         wr_pos = cursor;
         if (cursor == stop) begin
           writing = 0;
-          if (current.rtype < RecCommit && current.len != 0 && !abort_pending && chance(
-                  abort_pct
-              )) begin
+          if (current.rtype < RecCommit && current.len != 0 && !abort_pending &&
+              (chance(abort_pct) || int'(current.tag) == abort_tag)) begin
             abort_pending <= 1'b1;
             abort_req <= '{stream: current.stream, lsn: current.lsn};
           end
@@ -456,8 +456,9 @@ module tb_rfdr_sequencer;
             $display("ERROR: record at %0h sequenced above fetch_pos %0h", r.pos, fetch_pos);
             errors++;
           end
+          // a record that leaves no commit room from an empty stripe either is placed behind
           if (writer_idle && r.pos != push_stripe &&
-              32'(r.len) + RecOverhead <= push_capacity &&
+              32'(r.len) + 2 * RecOverhead <= push_capacity &&
               earlier(
                   push_stripe + pos_t'(push_capacity), stop
               )) begin
@@ -1117,11 +1118,11 @@ module tb_rfdr_sequencer;
     $display("%0d records of whole stripes behind a record", whole_behind);
   endtask
 
-  // one durable barrier ahead of a run of appends, then one at its end
-  task automatic place_group_commit(input int unsigned window);
-    localparam int unsigned RecordBytes = 100;
-    localparam int unsigned RunRecords = 30;
-    localparam int unsigned LagRecords = 3;
+  // A durable barrier ahead of a run of appends, then one at its end. The first commit follows
+  // the record that brings the bytes sequenced after the barrier to the window.
+  task automatic place_group_commit(input logic [2:0] lanes, input int unsigned window,
+                                    input int unsigned cover_bytes, input int unsigned record_bytes,
+                                    input int unsigned run_records);
     int from;
     int cover_tag;
     int cover_at;
@@ -1132,18 +1133,17 @@ module tb_rfdr_sequencer;
     int unsigned fill;
     int unsigned needed;
 
-    post_mode(3'd4, 16'd1024, 32'(window), 16'd1);
+    post_mode(lanes, 16'd1024, 32'(window), 16'd1);
     wait_drained(100000);
     check_phase(0);
     from = stream.size();
 
-    post_append(200, 4'd1);
     cover_tag = next_tag;
-    post_append(200, 4'd1);
+    post_append(cover_bytes, 4'd1);
     post(OpDurable);
-    for (int i = 0; i < RunRecords; i++) begin
+    for (int unsigned i = 0; i < run_records; i++) begin
       last_tag = next_tag;
-      post_append(RecordBytes, 4'd2);
+      post_append(record_bytes, 4'd2);
     end
     post(OpDurable);
     wait_drained(200000);
@@ -1160,7 +1160,6 @@ module tb_rfdr_sequencer;
       return;
     end
 
-    // the first commit waits for the window, and the fill lags a few records
     window_start = stream[cover_at].rec.pos + pos_t'(RecOverhead) +
         pos_t'(stream[cover_at].rec.len);
     fill = 32'(stream[commits[0]].rec.pos - window_start);
@@ -1168,12 +1167,12 @@ module tb_rfdr_sequencer;
     for (int i = cover_at + 1; i < commits[0]; i++) begin
       if (stream[i].rec.rtype < RecCommit) run_before++;
     end
-    needed = (window + RecordBytes + RecOverhead - 1) / (RecordBytes + RecOverhead);
-    $display("group commit: window %0d, first commit after %0d bytes and %0d records", window,
-             fill, run_before);
-    if (fill < window || run_before > int'(needed + LagRecords)) begin
-      $display("ERROR: commit after %0d bytes (%0d records) of a %0d byte window", fill,
-               run_before, window);
+    needed = (window + record_bytes + RecOverhead - 1) / (record_bytes + RecOverhead);
+    $display("group commit: %0d lanes, window %0d, first commit after %0d bytes and %0d records",
+             lanes, window, fill, run_before);
+    if (run_before != int'(needed) || fill < window) begin
+      $display("ERROR: commit after %0d bytes (%0d records) of a %0d byte window, expected %0d %s",
+               fill, run_before, window, needed, "records");
       errors++;
     end
 
@@ -1181,6 +1180,148 @@ module tb_rfdr_sequencer;
     if (commits[1] < stream_at(last_tag, from)) begin
       $display("ERROR: second commit placed ahead of the end of the run");
       errors++;
+    end
+  endtask
+
+  // An abort marker shares its stripe with the failed record and the records around it, and the
+  // commit of a later durable barrier closes that stripe. Only a marker alone in the open stripe
+  // is closed behind at once.
+  int marker_cases;
+
+  function automatic int first_of(input logic [3:0] rtype, input int from);
+    for (int i = from; i < stream.size(); i++) begin
+      if (stream[i].rec.rtype == rtype) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic place_abort_markers(input logic [2:0] lanes);
+    int from;
+    int failed_tag;
+    int cover_tag;
+    int failed_at;
+    int cover_at;
+    int marker_at;
+    int commit_at;
+    int unsigned count;
+    int unsigned waited;
+    rec_ready_pct = 100;
+    pay_ready_pct = 100;
+    desc_gap_pct = 0;
+    program_cycles = 200;
+    post_mode(lanes, 16'd1024, 32'd0, 16'd2);
+    wait_drained(100000);
+    check_phase(0);
+
+    // The failure is known after the next record is placed, the input runs dry and a durable
+    // barrier follows. Behind more records the marker lands in a stripe ahead of the cover.
+    for (int pick = 0; pick < 2; pick++) begin
+      from = stream.size();
+      count = (pick == 0) ? 1 : 8;
+      failed_tag = next_tag;
+      abort_tag = failed_tag;
+      post_append(pick == 0 ? 40 : 2000, 4'd1);
+      for (int unsigned i = 0; i < count; i++) begin
+        cover_tag = next_tag;
+        post_append(pick == 0 ? 800 : $urandom_range(2032, 100), 4'd2);
+      end
+      waited = 0;
+      while ((first_of(RecAbort, from) < 0 || stream_at(cover_tag, from) < 0 || seq_cpl_valid ||
+              pending_desc.size() != 0) && waited < 100000) begin
+        @(negedge clk);
+        waited++;
+      end
+      repeat (300) @(negedge clk);
+      post(OpDurable);
+      wait_drained(200000);
+      check_phase(0);
+      abort_tag = -1;
+
+      failed_at = stream_at(failed_tag, from);
+      cover_at  = stream_at(cover_tag, from);
+      marker_at = first_of(RecAbort, from);
+      commit_at = first_of(RecCommit, from);
+      if (failed_at < 0 || cover_at < failed_at || marker_at < 0 || commit_at < cover_at ||
+          commit_at < marker_at || (pick == 0 && marker_at < cover_at)) begin
+        $display("ERROR: %0d lanes, marker case %0d not reached (%0d %0d %0d %0d)", lanes, pick,
+                 failed_at, cover_at, marker_at, commit_at);
+        errors++;
+        continue;
+      end
+      for (int i = cover_at + 1; i < commit_at; i++) begin
+        if (stream[i].rec.rtype == RecEob) begin
+          $display("ERROR: %0d lanes, end-of-burst record %0d between the cover %0d and %s %0d",
+                   lanes, i, cover_at, "its commit", commit_at);
+          errors++;
+        end
+      end
+      marker_cases++;
+    end
+
+    // a marker after the commit of the failed record's barrier is closed behind, or the log
+    // would never quiesce
+    from = stream.size();
+    failed_tag = next_tag;
+    abort_tag = failed_tag;
+    post_append(1500, 4'd3);
+    post(OpDurable);
+    wait_drained(200000);
+    check_phase(0);
+    abort_tag = -1;
+    marker_at = first_of(RecAbort, from);
+    commit_at = first_of(RecCommit, from);
+    if (commit_at < 0 || marker_at < commit_at || marker_at + 1 >= stream.size() ||
+        stream[marker_at+1].rec.rtype != RecEob) begin
+      $display("ERROR: %0d lanes, marker after the commit not closed behind (%0d %0d)", lanes,
+               commit_at, marker_at);
+      errors++;
+    end else begin
+      marker_cases++;
+    end
+  endtask
+
+  // On an idle log a record that leaves no room for its commit even from an empty stripe is
+  // placed behind a partly filled stripe rather than after a close.
+  int behind_partial;
+
+  task automatic place_behind_partial(input logic [2:0] lanes);
+    int lead_tag;
+    int tag;
+    int lead_at;
+    int at;
+    int unsigned capacity;
+    int unsigned barriers;
+    rec_ready_pct = 100;
+    pay_ready_pct = 100;
+    desc_gap_pct = 0;
+    program_cycles = 200;
+    post_mode(lanes, 16'd1024, 32'd0, 16'd3);
+    wait_drained(100000);
+    check_phase(0);
+    capacity = capacity_for(lanes);
+
+    for (int unsigned short_by = 0; short_by < RecOverhead; short_by += 3) begin
+      barriers = barrier_done.size();
+      post_sequenced(1000, 4'd1, lead_tag);
+      post(OpLazy);
+      wait (barrier_done.size() == barriers + 1);
+      repeat (50) @(negedge clk);
+      if (!writer_idle) begin
+        $display("ERROR: %0d lanes, the writer is busy behind a lazy barrier", lanes);
+        errors++;
+      end
+      post_sequenced(capacity - RecOverhead - short_by, 4'd2, tag);
+      post(OpDurable);
+      wait_drained(200000);
+      check_phase(0);
+      lead_at = stream_at(lead_tag, 0);
+      at = stream_at(tag, 0);
+      if (lead_at < 0 || at != lead_at + 1 || stream[at].rec.pos != record_end(lead_at)) begin
+        $display("ERROR: %0d lanes, record ending %0d bytes short placed after a close", lanes,
+                 short_by);
+        errors++;
+      end
+      behind_partial++;
     end
   endtask
 
@@ -1457,6 +1598,9 @@ module tb_rfdr_sequencer;
     behind_multiples = 0;
     far_closes = 0;
     whole_behind = 0;
+    marker_cases = 0;
+    behind_partial = 0;
+    abort_tag = -1;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     run_reset();
@@ -1472,13 +1616,21 @@ module tb_rfdr_sequencer;
       phase = "short end";
       place_short_end();
       phase = "group commit";
-      place_group_commit(1024);
+      place_group_commit(3'd4, 1024, 200, 100, 30);
+      place_group_commit(3'd1, 1000, 100, 427, 8);
+      place_group_commit(3'd1, 1000, 100, 563, 8);
+      place_group_commit(3'd1, 1000, 100, 467, 8);
+      phase = "abort markers";
+      for (int unsigned lanes = 1; lanes <= 4; lanes++) place_abort_markers(3'(lanes));
+      phase = "behind a partly filled stripe";
+      for (int unsigned lanes = 1; lanes <= 4; lanes++) place_behind_partial(3'(lanes));
       phase = "stripe multiples";
       place_stripe_multiples();
       if (stripe_multiples != 396 || behind_multiples != 396 || far_closes == 0 ||
-          whole_behind == 0) begin
-        $display("ERROR: %0d and %0d stripe multiples placed, expected 396 each",
-                 stripe_multiples, behind_multiples);
+          whole_behind == 0 || marker_cases != 12 || behind_partial != 16) begin
+        $display("ERROR: %0d and %0d stripe multiples placed, expected 396 each, %0d marker %s",
+                 stripe_multiples, behind_multiples, marker_cases, "cases of 12");
+        $display("  %0d records behind a partly filled stripe of 16", behind_partial);
         errors++;
       end
     end else begin

@@ -448,10 +448,19 @@ count, so they are worked out as the descriptor enters the input queue and are
 queued with it. The units left over past the last whole stripe are added for
 the lane count as the descriptor enters the head register. On an idle log the open stripe is also
 closed before a record that does not fit in it, which the sequencer takes to
-be the case whenever the stripe writer has nothing to program. The same close
-is made when a durable barrier follows the record in the input queue,
-because a cover that spills a few bytes into the next stripe holds back the
-stripe before it until the cover is staged.
+be the case whenever the stripe writer has nothing to program, unless the
+record leaves no room for its commit from an empty stripe either. Such a
+record needs two program times wherever it starts, and a close would add a
+third. When a durable barrier follows the record in the input queue, the
+stripe is closed before every record that does not fit, because a cover that
+spills a few bytes into the next stripe holds back the stripe before it until
+the cover is staged.
+
+An abort marker that is alone in the open stripe, as when it follows the
+commit of its record's barrier, would keep the log from quiescing. The
+sequencer closes such a stripe with an end-of-burst record once the input
+runs dry and no durable barrier waits. A marker that shares its stripe with
+a host record waits for that record's commit like any other record.
 
 The tracker compares every entry with registered copies of ``staged_pos``
 and ``prog_pos`` in every cycle and completes the head from those results
@@ -468,6 +477,12 @@ cycle after it placed a commit, because the request it sees then was computed
 before the tracker saw the pulse. A barrier that is still in the channel
 register when a commit passes binds to the next commit, which its own request
 places.
+
+The tracker registers the stream position, the window fill and the request
+in turn, so a record reaches ``commit_req`` four cycles after the sequencer
+carries it out. While a durable barrier waits for its commit, the sequencer
+places nothing in that time. The record after the one that fills the window
+then waits two cycles longer and lands behind the commit.
 
 With a group-commit window of 0 bytes the request is also raised from a
 durable barrier taken in the same cycle, so the sequencer sees it in the cycle

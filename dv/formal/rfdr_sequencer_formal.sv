@@ -222,10 +222,23 @@ module rfdr_sequencer_formal
     end
   end
 
+  // While a durable barrier waits, its commit closes the open stripe, so an end-of-burst record
+  // that follows no commit is placed only ahead of an append that does not fit.
+  always_comb begin
+    if (rst_ni && dut.dispatch.eob && !dut.eob_owed_q && dut.durable_open_q) begin
+      assert (dut.head_valid_q && dut.head_q.kind == rfdr_sequencer_pkg::KindAppend);
+    end
+  end
+
   // reachability of the cases the properties are about
   always_comb begin
     if (rst_ni) begin
       cover (reset_seen_q && dut.rec_take && rec.rtype < RecCommit);
+      cover (dut.u_dispatch.window_wait_q && dut.head_valid_q &&
+             dut.head_q.kind == rfdr_sequencer_pkg::KindAppend && !commit_req_i);
+      cover (dut.dispatch.eob && dut.marker_open_q);
+      cover (dut.dispatch.append && dut.u_dispatch.no_commit_room_q && dut.idle_close &&
+             dut.u_stream.room_q != dut.u_stream.capacity_q);
       cover (dut.rec_take && rec.rtype == RecEob && dut.check_eob_q);
       cover (dut.rec_take && rec.rtype < RecCommit && rec.lsn == 32'd2);
       cover (dut.rec_take && rec.rtype == RecAbort);

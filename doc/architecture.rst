@@ -451,10 +451,10 @@ closed before a record that does not fit in it, which the sequencer takes to
 be the case whenever the stripe writer has nothing to program, unless the
 record leaves no room for its commit from an empty stripe either. Such a
 record needs two program times wherever it starts, and a close would add a
-third. When a durable barrier follows the record in the input queue, the
-stripe is closed before every record that does not fit, because a cover that
-spills a few bytes into the next stripe holds back the stripe before it until
-the cover is staged.
+third. While the stripe writer is busy, the stripe is closed before a record
+that does not fit when a durable barrier follows the record in the input
+queue, because a cover that spills a few bytes into the next stripe holds back
+the stripe before it until the cover is staged.
 
 An abort marker that is alone in the open stripe, as when it follows the
 commit of its record's barrier, would keep the log from quiescing. The

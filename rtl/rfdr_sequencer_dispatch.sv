@@ -61,7 +61,7 @@ module rfdr_sequencer_dispatch
   // where its commit cannot follow. On an idle log a record that leaves no room for its commit
   // even from an empty stripe is placed behind the open stripe, because a close would add a
   // program time ahead of the two that such a record needs anyway.
-  assign closes_stripe = (writer_idle_i && !no_commit_room_q || cover_next_q) && idle_close_i ||
+  assign closes_stripe = idle_close_i && (writer_idle_i ? !no_commit_room_q : cover_next_q) ||
       commit_close_i;
 
   function automatic dispatch_t dispatch_of(input action_e action);

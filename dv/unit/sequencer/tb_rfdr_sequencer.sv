@@ -1310,7 +1310,13 @@ module tb_rfdr_sequencer;
         $display("ERROR: %0d lanes, the writer is busy behind a lazy barrier", lanes);
         errors++;
       end
-      post_sequenced(capacity - RecOverhead - short_by, 4'd2, tag);
+      // the durable barrier right behind the record, or once it is placed
+      if (short_by % 2 == 1) begin
+        tag = next_tag;
+        post_append(capacity - RecOverhead - short_by, 4'd2);
+      end else begin
+        post_sequenced(capacity - RecOverhead - short_by, 4'd2, tag);
+      end
       post(OpDurable);
       wait_drained(200000);
       check_phase(0);

@@ -19,6 +19,7 @@ module rfdr_regs
     input  logic                       mode_set_i,
     input  mode_t                      mode_new_i,
     input  lsn_t                       next_lsn_i,
+    input  logic                       gen_used_i,
     output logic                       lsn_wr_o,
     output lsn_t                       lsn_wdata_o,
     input  head_t                      head_i,
@@ -110,6 +111,7 @@ module rfdr_regs
   logic                           refused;
   logic                           space_guarded;
   logic                           table_busy;
+  logic                           lsn_locked;
   logic                           store;
   logic                           read_hit;
   logic                           read_hit_q;
@@ -186,7 +188,12 @@ module rfdr_regs
   // remap records as its block. Outside media fault the quiescence already includes the flag.
   assign space_guarded = (word_addr == RegBbtSpare) || (word_addr == RegHead);
   assign table_busy = space_guarded && !unit_idle_i[SpaceUnit];
-  assign refused = (guarded && !write_quiesced) || (ring_register && !ring_writable) || table_busy;
+  // The scan follows LSNs only from record to record and across a generation start, so a new
+  // NEXT_LSN is refused once the open generation has programmed a stripe. A media fault has
+  // ended the generation already.
+  assign lsn_locked = (word_addr == RegNextLsn) && gen_used_i && !fault_q;
+  assign refused = (guarded && !write_quiesced) || (ring_register && !ring_writable) || table_busy
+      || lsn_locked;
   assign store = write && !refused;
 
   always_comb begin
@@ -513,6 +520,7 @@ module rfdr_regs
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> apb_req_i.psel);
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> $stable(apb_req_i.paddr));
   assert property (lsn_wr_o || head_wr_o || bbt_wr_o |-> $past(write_quiesced));
+  assert property (lsn_wr_o |-> $past(!gen_used_i || fault_q));
   assert property (bbt_wr_o |-> $past(unit_idle_i[SpaceUnit]));
   assert property (head_wr_o |-> $past(unit_idle_i[SpaceUnit]));
   assert property (ring_cfg_o.sq_restart || ring_cfg_o.cq_restart |-> $past(

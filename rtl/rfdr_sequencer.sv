@@ -18,6 +18,8 @@ module rfdr_sequencer
     output logic       mode_set_o,
     output mode_t      mode_new_o,
     input  logic       mode_busy_i,
+    input  logic       gen_open_i,
+    output logic       gen_request_o,
     output logic       scan_valid_o,
     input  logic       scan_ready_i,
     output scan_cmd_t  scan_o,
@@ -146,6 +148,9 @@ module rfdr_sequencer
   pos_t commit_end_q;
   logic scan_wait;
   logic mode_wait_q;
+  logic gen_missing_q;
+  logic gen_request_q;
+  logic gen_hold_q;
   mode_t mode_prev;
   logic append_waiting_q;
   logic stripe_tight_q;
@@ -253,6 +258,7 @@ module rfdr_sequencer
       .scan_wait_i    (scan_wait),
       .mode_wait_i    (mode_wait_q),
       .mode_done_i    (!mode_set_o && !mode_busy_i),
+      .mode_hold_i    (gen_missing_q || gen_hold_q),
       .settled_i      (settled),
       .eob_owed_i     (eob_owed_q),
       .marker_open_i  (marker_open_q),
@@ -374,6 +380,25 @@ module rfdr_sequencer
       mode_wait_q <= 1'b1;
     end else if (dispatch.complete) begin
       mode_wait_q <= 1'b0;
+    end
+  end
+
+  // Records staged with no generation open would keep a mode command out for good, so the command
+  // waits for them instead and asks the space manager for a generation to program them in.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_missing_q <= 1'b0;
+      gen_request_q <= 1'b0;
+      gen_hold_q    <= 1'b0;
+    end else begin
+      gen_missing_q <= !gen_open_i && seq_pos != prog_pos_i && !media_fault_i;
+      gen_request_q <= head_valid_q && head_q.kind == KindMode && head_q.mode_ok && !mode_wait_q
+          && gen_missing_q;
+      if (dispatch.mode || head_consume) begin
+        gen_hold_q <= 1'b0;
+      end else if (gen_request_q) begin
+        gen_hold_q <= 1'b1;
+      end
     end
   end
 
@@ -575,6 +600,7 @@ module rfdr_sequencer
   assign barrier_valid_o  = barrier_valid_q;
   assign barrier_o        = barrier_q;
   assign commit_done_o    = commit_done_q;
+  assign gen_request_o    = gen_request_q;
   assign commit_end_o     = commit_end_q;
   assign seq_pos_o        = seq_pos;
   assign append_waiting_o = append_waiting_q;
@@ -647,6 +673,7 @@ module rfdr_sequencer
   assert property (dispatch.mode || mode_wait_q |-> !barrier_valid_q);
   assert property (mode_wait_q |-> !eob_owed_q);
   assert property (mode_set_o |-> mode_wait_q);
+  assert property (dispatch.mode |-> $past(quiesced_i));
   assert property (dispatch.complete && mode_wait_q |-> $past(!mode_busy_i && !mode_set_o));
   assert property (commit_done_o |=> !commit_done_o);
 

@@ -16,6 +16,7 @@ module rfdr_sequencer_dispatch
     input  logic            scan_wait_i,
     input  logic            mode_wait_i,
     input  logic            mode_done_i,
+    input  logic            mode_hold_i,
     input  logic            settled_i,
     input  logic            eob_owed_i,
     input  logic            marker_open_i,
@@ -114,9 +115,10 @@ module rfdr_sequencer_dispatch
           if (barrier_space_i) decision = ActBarrier;
         end
         // in media fault the log counts as quiesced while this unit may still be draining, so
-        // an accepted mode or scan also waits for the own idle flag
+        // an accepted mode or scan also waits for the own idle flag. A mode command held for
+        // records that wait for a generation stays until the log is quiesced.
         KindMode: begin
-          if (!quiesced_i) begin
+          if (!quiesced_i && !(mode_hold_i && head_i.mode_ok)) begin
             decision_status = StsNotQuiesced;
           end else if (!head_i.mode_ok) begin
             decision_status = StsBadMode;
@@ -124,7 +126,7 @@ module rfdr_sequencer_dispatch
           if (settled_i && cpl_space_i) begin
             if (decision_status != StsOk) begin
               decision = ActComplete;
-            end else if (idle_i) begin
+            end else if (idle_i && quiesced_i) begin
               decision = ActMode;
             end
           end

@@ -47,6 +47,9 @@ module rfdr_space_mgr
     output logic                            log_full_o,
     output logic                            erase_fault_o,
     output logic                            mode_busy_o,
+    input  logic                            gen_request_i,
+    output logic                            gen_open_o,
+    output logic                            gen_used_o,
     output logic                            idle_o
 );
 
@@ -110,6 +113,7 @@ module rfdr_space_mgr
   logic                                      ckpt_skipped;
   logic                                      cand_free;
   logic                                      mode_blocked;
+  logic                                      open_start;
 
   // erase-ahead
   block_t                                    erase_ptr_q;
@@ -287,6 +291,8 @@ module rfdr_space_mgr
       lane_active_q <= lane_active_d;
       seg_log2_q <= seg_log2_new;
       epoch_new_q <= mode_new_i.epoch;
+    end else if (open_start) begin
+      epoch_new_q <= head_q.epoch;
     end
   end
 
@@ -364,6 +370,12 @@ module rfdr_space_mgr
   ) || ((cand_q == ckpt.block) && (ckpt.block == head_q.block) && ckpt_current));
   assign mode_blocked = (mode_state_q == ModeCheck) && !cand_free;
 
+  // A mode command that meets records staged with no generation open asks for one in the present
+  // mode, because the records were cut into stripes for its lane count. It is placed like the
+  // generation of a mode command and keeps the head's epoch.
+  assign open_start = gen_request_i && !gen_active_q && (mode_state_q == ModeIdle)
+      && !erase_fault_q && !head_write_q && !mode_set_i;
+
   always_comb begin
     mode_state_d = mode_state_q;
     cand_d       = cand_q;
@@ -417,6 +429,8 @@ module rfdr_space_mgr
       end
       default:  mode_state_d = ModeIdle;
     endcase
+
+    if (open_start) mode_state_d = ModeDrain;
 
     if (head_write_q) begin
       head_d       = head_wdata_q;
@@ -870,7 +884,9 @@ module rfdr_space_mgr
   assign mode_busy_o = (mode_state_q != ModeIdle)
       && !((mode_state_q == ModeCheck) && !ckpt_skipped && !cand_free);
   assign idle_o = idle_q && !(ckpt_wr_i && ckpt_release_open) && !head_release
-      && (spare_req_valid_i[Lanes-1:0] == '0);
+      && (spare_req_valid_i[Lanes-1:0] == '0) && !(gen_request_i && !gen_active_q);
+  assign gen_open_o = gen_active_q;
+  assign gen_used_o = gen_active_q && !gen_first_q;
 
   // assertions
   function automatic logic [Spares-1:0] spare_used_of(input bbt_entry_t entries[Entries]);

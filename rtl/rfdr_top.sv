@@ -96,6 +96,9 @@ module rfdr_top
   // sequencer outputs
   logic mode_set;
   logic mode_busy;
+  logic gen_request;
+  logic gen_open;
+  logic gen_used;
   mode_t mode_new;
   logic scan_valid;
   logic scan_ready;
@@ -313,6 +316,7 @@ module rfdr_top
       .mode_set_i(mode_set),
       .mode_new_i(mode_new),
       .next_lsn_i(next_lsn),
+      .gen_used_i(gen_used),
       .lsn_wr_o(lsn_wr),
       .lsn_wdata_o(lsn_wdata),
       .head_i(head),
@@ -439,6 +443,8 @@ module rfdr_top
       .mode_set_o      (mode_set),
       .mode_new_o      (mode_new),
       .mode_busy_i     (mode_busy),
+      .gen_open_i      (gen_open),
+      .gen_request_o   (gen_request),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready),
       .scan_o          (scan_cmd),
@@ -656,6 +662,9 @@ module rfdr_top
       .log_full_o        (log_full),
       .erase_fault_o     (erase_fault),
       .mode_busy_o       (mode_busy),
+      .gen_request_i     (gen_request),
+      .gen_open_o        (gen_open),
+      .gen_used_o        (gen_used),
       .idle_o            (space_idle)
   );
 

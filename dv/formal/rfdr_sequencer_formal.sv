@@ -9,6 +9,7 @@ module rfdr_sequencer_formal
     input logic       quiesced_i,
     input logic       media_fault_i,
     input logic       mode_busy_i,
+    input logic       gen_open_i,
     input logic       lsn_wr_i,
     input lsn_t       lsn_wdata_i,
     input logic       scan_ready_i,
@@ -49,6 +50,7 @@ module rfdr_sequencer_formal
   logic cpl_valid;
   cpl_req_t cpl;
   logic idle;
+  logic gen_request;
 
   rfdr_sequencer dut (
       .clk_i           (clk_i),
@@ -65,6 +67,8 @@ module rfdr_sequencer_formal
       .mode_set_o      (mode_set),
       .mode_new_o      (mode_new),
       .mode_busy_i     (mode_busy_i),
+      .gen_open_i      (gen_open_i),
+      .gen_request_o   (gen_request),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready_i),
       .scan_o          (scan),

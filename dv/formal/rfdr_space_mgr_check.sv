@@ -25,6 +25,7 @@ module rfdr_space_mgr_check
     input logic                       ckpt_wr_i,
     input logic                       ckpt_refused_i,
     input logic                       step_start_i,
+    input logic                       open_start_i,
     input block_t                     erase_ptr_i,
     input bbt_entry_t                 table_i           [Cfg.Lanes][Cfg.BbtEntries]
 );
@@ -143,6 +144,8 @@ module rfdr_space_mgr_check
       if (mode_set_i) begin
         lanes_q      <= mode_new_i.lanes;
         mode_epoch_q <= mode_new_i.epoch;
+      end else if (open_start_i) begin
+        mode_epoch_q <= head_i.epoch;
       end
       if (step_start_i) step_block_q <= erase_ptr_i;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin

@@ -24,7 +24,8 @@ module rfdr_space_mgr_formal
     input logic                       bbt_wr_i,
     input logic        [         1:0] bbt_lane_i,
     input logic        [         3:0] bbt_index_i,
-    input bbt_entry_t                 bbt_wdata_i
+    input bbt_entry_t                 bbt_wdata_i,
+    input logic                       gen_request_i
 );
 
   // log blocks of 2 pages, 2 spares and 2 table entries per lane
@@ -63,6 +64,8 @@ module rfdr_space_mgr_formal
   logic                            log_full;
   logic                            erase_fault;
   logic                            mode_busy;
+  logic                            gen_open;
+  logic                            gen_used;
   logic                            idle;
   logic                            idle_q;
 
@@ -108,6 +111,9 @@ module rfdr_space_mgr_formal
       .log_full_o        (log_full),
       .erase_fault_o     (erase_fault),
       .mode_busy_o       (mode_busy),
+      .gen_request_i     (gen_request_i),
+      .gen_open_o        (gen_open),
+      .gen_used_o        (gen_used),
       .idle_o            (idle)
   );
 
@@ -136,6 +142,7 @@ module rfdr_space_mgr_formal
       .ckpt_wr_i         (ckpt_wr_i),
       .ckpt_refused_i    (ckpt_refused),
       .step_start_i      (dut.step_start),
+      .open_start_i      (dut.open_start),
       .erase_ptr_i       (dut.erase_ptr_q),
       .table_i           (dut.table_q)
   );
@@ -248,6 +255,19 @@ module rfdr_space_mgr_formal
     end
   end
 
+  // a generation opened for waiting records, without a mode command
+  logic opened_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      opened_q <= 1'b0;
+    end else if (mode_set_i) begin
+      opened_q <= 1'b0;
+    end else if (dut.open_start) begin
+      opened_q <= 1'b1;
+    end
+  end
+
   // reachability of the properties' antecedents
   always_comb begin
     if (rst_ni) begin
@@ -258,6 +278,14 @@ module rfdr_space_mgr_formal
       cover (loc_take_i && loc.gen_start && loc.epoch != '0);
       cover (check.ckpt_to_head && check.live_q != '0);
       cover (log_full && !dut.mode_blocked && check.live_now != '0);
+      cover (loc_take_i && loc.gen_start && opened_q);
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (gen_open == dut.gen_active_q);
+      if (gen_used) assert (gen_open && !loc.gen_start);
     end
   end
 

@@ -52,6 +52,7 @@ module tb_rfdr_regs;
   logic                       mode_set_i;
   mode_t                      mode_new_i;
   lsn_t                       next_lsn_i;
+  logic                       gen_used_i;
   logic                       lsn_wr_o;
   lsn_t                       lsn_wdata_o;
   head_t                      head_i;
@@ -367,6 +368,7 @@ module tb_rfdr_regs;
     mode_set_i    = 1'b0;
     mode_new_i    = '0;
     next_lsn_i    = $urandom;
+    gen_used_i    = 1'b0;
     head_i        = '{block: 16'($urandom), page: 8'($urandom), epoch: 16'($urandom)};
     ckpt_i        = '{block: 16'($urandom), lsn: $urandom, epoch: 16'($urandom)};
     unit_idle_i   = '1;
@@ -564,6 +566,15 @@ module tb_rfdr_regs;
         head_pulses == 1 && last_head_wdata.block == 16'h0034
           && last_head_wdata.page == 8'h12 && last_head_wdata.epoch == 16'h0777,
         "HEAD write pulse wrong");
+
+    // NEXT_LSN is refused on a quiesced log once the open generation has programmed a stripe,
+    // and accepted again in media fault
+    gen_used_i = 1'b1;
+    wait_cycles(2);
+    expect_error(1'b1, NextLsn);
+    wait_cycles(2);
+    check(lsn_pulses == first_lsn_pulses + 1, "NEXT_LSN written in a generation that holds records");
+
     media_fault_i = 1'b1;
     unit_idle_i   = '0;
     desc_idle_i   = 1'b0;
@@ -571,6 +582,7 @@ module tb_rfdr_regs;
     write_ok(NextLsn, 32'h0000_0001);
     wait_cycles(2);
     check(lsn_pulses == first_lsn_pulses + 2, "NEXT_LSN write in media fault refused");
+    gen_used_i = 1'b0;
 
     // in media fault HEAD and BBT_SPARE still need the space manager idle in the setup phase
     unit_idle_i = 9'h1FF;

@@ -95,6 +95,7 @@ module tb_rfdr_regs_rings;
       .mode_set_i   (1'b0),
       .mode_new_i   ('0),
       .next_lsn_i   ('0),
+      .gen_used_i   (1'b0),
       .lsn_wr_o     (lsn_wr),
       .lsn_wdata_o  (lsn_wdata),
       .head_i       ('0),

@@ -30,6 +30,8 @@ module tb_rfdr_sequencer;
   desc_t desc;
   mode_t mode;
   logic quiesced;
+  logic gen_open;
+  logic gen_request;
   logic media_fault;
   lsn_t next_lsn;
   logic lsn_wr;
@@ -98,6 +100,8 @@ module tb_rfdr_sequencer;
       .mode_set_o      (mode_set),
       .mode_new_o      (mode_new),
       .mode_busy_i     (mode_busy),
+      .gen_open_i      (gen_open),
+      .gen_request_o   (gen_request),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready),
       .scan_o          (scan_cmd),
@@ -223,6 +227,32 @@ module tb_rfdr_sequencer;
     end else begin
       mode_hold_left = 0;
       mode_busy <= 1'b0;
+    end
+  end
+
+  // A generation is open from reset unless a phase closes it, as a head write does. A request
+  // opens one after open_delay cycles, and nothing is programmed while none is open.
+  bit gen_closed;
+  int unsigned open_delay;
+  int unsigned open_left;
+  int gen_requests;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_open <= 1'b1;
+      open_left = 0;
+    end else if (mode_set) begin
+      gen_open <= 1'b1;
+    end else if (gen_closed) begin
+      gen_open <= 1'b0;
+      gen_closed = 0;
+    end else if (gen_request && !gen_open) begin
+      if (open_left == 0) gen_requests++;
+      open_left++;
+      if (open_left > open_delay) begin
+        gen_open  <= 1'b1;
+        open_left = 0;
+      end
     end
   end
 
@@ -407,7 +437,7 @@ module tb_rfdr_sequencer;
           prog_pos <= programming_to;
           programming = 0;
         end
-      end else if (closed.size() != 0) begin
+      end else if (closed.size() != 0 && gen_open) begin
         programming = 1;
         programming_to = closed.pop_front();
         program_left = program_cycles;
@@ -1348,6 +1378,52 @@ module tb_rfdr_sequencer;
     wait_drained(400000);
     check_phase(0);
 
+    phase = "no generation";
+    // Records staged while no generation is open hold the mode command behind them, which asks
+    // for a generation instead of completing with NOT_QUIESCED, and then completes with OK.
+    begin
+      int refused_before;
+      int modes_before;
+      int requests_before;
+      refused_before = stats_not_quiesced;
+      modes_before = mode_waits;
+      requests_before = gen_requests;
+      open_delay = 2000;
+      gen_closed = 1;
+      repeat (4) @(negedge clk);
+      if (gen_open) begin
+        $display("ERROR: generation model did not close");
+        errors++;
+      end
+      post_append(10, 4'd1);
+      post_append(300, 4'd2);
+      post_append(120, 4'd3);
+      post_append(64, 4'd4);
+      post(OpDurable);
+      repeat (5000) @(negedge clk);
+      if (prog_pos == seq_pos) begin
+        $display("ERROR: records programmed with no generation open");
+        errors++;
+      end
+      post_mode(3'd2, 16'd512, 32'd0, 16'd4);
+      wait_drained(100000);
+      check_phase(0);
+      if (stats_not_quiesced != refused_before) begin
+        $display("ERROR: mode command refused while its records waited for a generation");
+        errors++;
+      end
+      if (gen_requests != requests_before + 1) begin
+        $display("ERROR: %0d generation requests for one held mode command",
+                 gen_requests - requests_before);
+        errors++;
+      end
+      if (mode_waits != modes_before + 1) begin
+        $display("ERROR: held mode command not accepted");
+        errors++;
+      end
+      open_delay = 0;
+    end
+
     phase = "lsn and scan";
     // next-lsn write and scan while quiesced
     write_lsn(32'hFFFF_FFF0);
@@ -1451,6 +1527,9 @@ module tb_rfdr_sequencer;
     abort_pct = 0;
     instant_framer = 0;
     hold_staged = 0;
+    gen_closed = 0;
+    open_delay = 0;
+    gen_requests = 0;
     mode_hold_cycles = 0;
     mode_waits = 0;
     stripe_multiples = 0;

@@ -62,6 +62,7 @@ module tb_rfdr_space_mgr;
       .ckpt_wr_i         (ckpt_wr_i),
       .ckpt_refused_i    (ckpt_refused_o),
       .step_start_i      (u_dut.step_start),
+      .open_start_i      (u_dut.open_start),
       .erase_ptr_i       (u_dut.erase_ptr_q),
       .table_i           (u_dut.table_q)
   );
@@ -603,6 +604,35 @@ module tb_rfdr_space_mgr;
     end
   endtask
 
+  // records waiting with no generation open ask for one in the present mode, placed as for a mode
+  // command and with the head's epoch
+  task automatic open_generation(input int expect_block);
+    int limit;
+    epoch_t epoch;
+    epoch = head_o.epoch;
+    @(negedge clk_i);
+    gen_request_i = 1'b1;
+    @(negedge clk_i);
+    if (idle_o) fail("idle while a generation is asked for");
+    limit = 0;
+    while (!gen_open_o && limit < 1000) begin
+      @(negedge clk_i);
+      limit++;
+    end
+    gen_request_i = 1'b0;
+    if (!gen_open_o) fail("no generation opened on request");
+    if (gen_used_o) fail("new generation shown used before a stripe");
+    live_empty = int'(ckpt_o.block) == expect_block;
+    expect_head = '{block: 16'(expect_block), page: '0, epoch: epoch};
+    expect_gen_start = 1'b1;
+    expect_step = expect_block;
+    step_lanes = 0;
+    step_accepted = 0;
+    for (int lane = 0; lane < MaxLanes; lane++) begin
+      for (int block = 0; block < LogBlocks; block++) erased[lane][block] = 1'b0;
+    end
+  endtask
+
   task automatic head_write(input int block, input int page);
     @(negedge clk_i);
     head_wr_i = 1'b1;
@@ -802,6 +832,18 @@ module tb_rfdr_space_mgr;
     wait_idle();
     mode_command(2, 9, 16);
     run_stripes(40, 1'b1);
+
+    // records that wait after a head write get a generation without a mode command
+    wait_idle();
+    if (!gen_open_o || !gen_used_o) fail("running generation not shown open and used");
+    head_write(5, 3);
+    write_ckpt(5, 1'b1);
+    if (gen_open_o || gen_used_o) fail("generation still open after a head write");
+    cycles(50);
+    if (loc_valid_o || erase_valid_o != '0) fail("location or erase with no generation open");
+    open_generation(GenerationBlocks);
+    run_stripes(12, 1'b1);
+    if (!gen_used_o) fail("opened generation not shown used after its stripes");
 
     // an empty segment start that is not a multiple of 16 blocks is passed over
     wait_idle();

@@ -54,6 +54,9 @@
   logic                            log_full_o;
   logic                            erase_fault_o;
   logic                            mode_busy_o;
+  logic                            gen_request_i = 1'b0;
+  logic                            gen_open_o;
+  logic                            gen_used_o;
   logic                            idle_o;
 
   initial begin

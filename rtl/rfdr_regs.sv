@@ -19,9 +19,9 @@ module rfdr_regs
     input  logic                       mode_set_i,
     input  mode_t                      mode_new_i,
     input  lsn_t                       next_lsn_i,
-    input  logic                       gen_used_i,
     output logic                       lsn_wr_o,
     output lsn_t                       lsn_wdata_o,
+    output logic                       lsn_jump_o,
     input  head_t                      head_i,
     output logic                       head_wr_o,
     output head_t                      head_wdata_o,
@@ -111,7 +111,6 @@ module rfdr_regs
   logic                           refused;
   logic                           space_guarded;
   logic                           table_busy;
-  logic                           lsn_locked;
   logic                           store;
   logic                           read_hit;
   logic                           read_hit_q;
@@ -153,6 +152,7 @@ module rfdr_regs
   page_t                          bbt_first_page_q;
 
   logic                           lsn_wr_q;
+  logic                           lsn_jump_q;
   lsn_t                           lsn_wdata_q;
   logic                           head_wr_q;
   head_t                          head_wdata_q;
@@ -188,12 +188,7 @@ module rfdr_regs
   // remap records as its block. Outside media fault the quiescence already includes the flag.
   assign space_guarded = (word_addr == RegBbtSpare) || (word_addr == RegHead);
   assign table_busy = space_guarded && !unit_idle_i[SpaceUnit];
-  // The scan follows LSNs only from record to record and across a generation start, so a new
-  // NEXT_LSN is refused once the open generation has programmed a stripe. A media fault has
-  // ended the generation already.
-  assign lsn_locked = (word_addr == RegNextLsn) && gen_used_i && !fault_q;
-  assign refused = (guarded && !write_quiesced) || (ring_register && !ring_writable) || table_busy
-      || lsn_locked;
+  assign refused = (guarded && !write_quiesced) || (ring_register && !ring_writable) || table_busy;
   assign store = write && !refused;
 
   always_comb begin
@@ -418,15 +413,18 @@ module rfdr_regs
   // side-effect pulses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lsn_wr_q  <= 1'b0;
-      head_wr_q <= 1'b0;
-      ckpt_wr_q <= 1'b0;
-      bbt_wr_q  <= 1'b0;
+      lsn_wr_q   <= 1'b0;
+      lsn_jump_q <= 1'b0;
+      head_wr_q  <= 1'b0;
+      ckpt_wr_q  <= 1'b0;
+      bbt_wr_q   <= 1'b0;
     end else begin
-      lsn_wr_q  <= store && (word_addr == RegNextLsn);
-      head_wr_q <= store && (word_addr == RegHead);
-      ckpt_wr_q <= store && (word_addr == RegCkptBlock);
-      bbt_wr_q  <= store && (word_addr == RegBbtSpare);
+      lsn_wr_q   <= store && (word_addr == RegNextLsn);
+      // nothing in a generation's stripes marks a new LSN, so a changed one ends the generation
+      lsn_jump_q <= store && (word_addr == RegNextLsn) && (wdata != next_lsn_i);
+      head_wr_q  <= store && (word_addr == RegHead);
+      ckpt_wr_q  <= store && (word_addr == RegCkptBlock);
+      bbt_wr_q   <= store && (word_addr == RegBbtSpare);
     end
   end
 
@@ -497,6 +495,7 @@ module rfdr_regs
   assign quiesced_o   = log_quiesced;
   assign lsn_wr_o     = lsn_wr_q;
   assign lsn_wdata_o  = lsn_wdata_q;
+  assign lsn_jump_o   = lsn_jump_q;
   assign head_wr_o    = head_wr_q;
   assign head_wdata_o = head_wdata_q;
   assign ckpt_wr_o    = ckpt_wr_q;
@@ -520,7 +519,7 @@ module rfdr_regs
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> apb_req_i.psel);
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> $stable(apb_req_i.paddr));
   assert property (lsn_wr_o || head_wr_o || bbt_wr_o |-> $past(write_quiesced));
-  assert property (lsn_wr_o |-> $past(!gen_used_i || fault_q));
+  assert property (lsn_jump_o |-> lsn_wr_o);
   assert property (bbt_wr_o |-> $past(unit_idle_i[SpaceUnit]));
   assert property (head_wr_o |-> $past(unit_idle_i[SpaceUnit]));
   assert property (ring_cfg_o.sq_restart || ring_cfg_o.cq_restart |-> $past(

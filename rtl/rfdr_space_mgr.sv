@@ -49,7 +49,7 @@ module rfdr_space_mgr
     output logic                            mode_busy_o,
     input  logic                            gen_request_i,
     output logic                            gen_open_o,
-    output logic                            gen_used_o,
+    input  logic                            lsn_jump_i,
     output logic                            idle_o
 );
 
@@ -440,6 +440,12 @@ module rfdr_space_mgr
       todo_d       = '0;
       ready_d      = '0;
       if (mode_state_q != ModeIdle) mode_state_d = ModeDrain;
+    end
+    // The first stripe of a generation carries the LSN before its first record, and no later one
+    // does, so a new NEXT_LSN after that stripe ends the generation. It comes on a quiesced log.
+    if (lsn_jump_i && !gen_first_q) begin
+      gen_active_d = 1'b0;
+      todo_d       = '0;
     end
     if (erase_fault) begin
       gen_active_d = 1'b0;
@@ -886,7 +892,6 @@ module rfdr_space_mgr
   assign idle_o = idle_q && !(ckpt_wr_i && ckpt_release_open) && !head_release
       && (spare_req_valid_i[Lanes-1:0] == '0) && !(gen_request_i && !gen_active_q);
   assign gen_open_o = gen_active_q;
-  assign gen_used_o = gen_active_q && !gen_first_q;
 
   // assertions
   function automatic logic [Spares-1:0] spare_used_of(input bbt_entry_t entries[Entries]);
@@ -923,7 +928,8 @@ module rfdr_space_mgr
 
   assert property (loc_take_i |-> loc_valid_o || late_take_q);
   assert property (late_take_q |-> !loc_valid_o);
-  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q && !erase_fault |=>
+  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q && !lsn_jump_i
+                   && !erase_fault |=>
                    loc_valid_o && $stable(
       loc_o
   ));

@@ -98,7 +98,7 @@ module rfdr_top
   logic mode_busy;
   logic gen_request;
   logic gen_open;
-  logic gen_used;
+  logic lsn_jump;
   mode_t mode_new;
   logic scan_valid;
   logic scan_ready;
@@ -316,9 +316,9 @@ module rfdr_top
       .mode_set_i(mode_set),
       .mode_new_i(mode_new),
       .next_lsn_i(next_lsn),
-      .gen_used_i(gen_used),
       .lsn_wr_o(lsn_wr),
       .lsn_wdata_o(lsn_wdata),
+      .lsn_jump_o(lsn_jump),
       .head_i(head),
       .head_wr_o(head_wr),
       .head_wdata_o(head_wdata),
@@ -664,7 +664,7 @@ module rfdr_top
       .mode_busy_o       (mode_busy),
       .gen_request_i     (gen_request),
       .gen_open_o        (gen_open),
-      .gen_used_o        (gen_used),
+      .lsn_jump_i        (lsn_jump),
       .idle_o            (space_idle)
   );
 

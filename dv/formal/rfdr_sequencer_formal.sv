@@ -239,6 +239,7 @@ module rfdr_sequencer_formal
       cover (dut.u_stream.put_eob_i && dut.commit_close && !dut.eob_owed_q);
       cover (dut.u_stream.flush_count_q == 3'd2);
       cover (dut.dispatch.complete && dut.mode_wait_q);
+      cover (dut.dispatch.mode && dut.gen_hold_q);
     end
   end
 

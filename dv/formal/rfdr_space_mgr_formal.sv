@@ -25,7 +25,8 @@ module rfdr_space_mgr_formal
     input logic        [         1:0] bbt_lane_i,
     input logic        [         3:0] bbt_index_i,
     input bbt_entry_t                 bbt_wdata_i,
-    input logic                       gen_request_i
+    input logic                       gen_request_i,
+    input logic                       lsn_jump_i
 );
 
   // log blocks of 2 pages, 2 spares and 2 table entries per lane
@@ -65,7 +66,6 @@ module rfdr_space_mgr_formal
   logic                            erase_fault;
   logic                            mode_busy;
   logic                            gen_open;
-  logic                            gen_used;
   logic                            idle;
   logic                            idle_q;
 
@@ -113,7 +113,7 @@ module rfdr_space_mgr_formal
       .mode_busy_o       (mode_busy),
       .gen_request_i     (gen_request_i),
       .gen_open_o        (gen_open),
-      .gen_used_o        (gen_used),
+      .lsn_jump_i        (lsn_jump_i),
       .idle_o            (idle)
   );
 
@@ -188,7 +188,7 @@ module rfdr_space_mgr_formal
       spare_req_q <= spare_req_valid_i;
       for (int unsigned lane = 0; lane < MaxLanes; lane++)
       spare_block_q[lane] <= spare_req_i[lane].block;
-      register_write_q <= head_wr_i || ckpt_wr_i || bbt_wr_i;
+      register_write_q <= head_wr_i || ckpt_wr_i || bbt_wr_i || lsn_jump_i;
       head_wr_q        <= head_wr_i;
     end
   end
@@ -217,8 +217,8 @@ module rfdr_space_mgr_formal
     if (mode_set_i || head_wr_i || bbt_wr_i) assume (!check.take_q);
 
     // register writes come from separate APB transfers
-    assume (32'(head_wr_i) + 32'(ckpt_wr_i) + 32'(bbt_wr_i) <= 1);
-    if (head_wr_i || ckpt_wr_i || bbt_wr_i) assume (!register_write_q);
+    assume (32'(head_wr_i) + 32'(ckpt_wr_i) + 32'(bbt_wr_i) + 32'(lsn_jump_i) <= 1);
+    if (head_wr_i || ckpt_wr_i || bbt_wr_i || lsn_jump_i) assume (!register_write_q);
 
     // mode commands and head writes only while quiesced
     if (mode_set_i) begin
@@ -228,6 +228,7 @@ module rfdr_space_mgr_formal
               || mode_new_i.segment_kib == 16'(4 * BlockKib));
     end
     if (head_wr_i) assume (idle);
+    if (lsn_jump_i) assume (idle_q && !loc_take_i && !mode_set_i);
 
     // Firmware loads well-formed table entries. The register file judges a table write on the
     // idle flag of its setup phase and pulses it a cycle later, so the flag may be low by then.
@@ -285,7 +286,6 @@ module rfdr_space_mgr_formal
   always_comb begin
     if (rst_ni) begin
       assert (gen_open == dut.gen_active_q);
-      if (gen_used) assert (gen_open && !loc.gen_start);
     end
   end
 

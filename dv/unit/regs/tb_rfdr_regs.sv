@@ -52,7 +52,7 @@ module tb_rfdr_regs;
   logic                       mode_set_i;
   mode_t                      mode_new_i;
   lsn_t                       next_lsn_i;
-  logic                       gen_used_i;
+  logic                       lsn_jump_o;
   logic                       lsn_wr_o;
   lsn_t                       lsn_wdata_o;
   head_t                      head_i;
@@ -85,6 +85,7 @@ module tb_rfdr_regs;
   int                         checks;
   int unsigned                cycle;
   int unsigned                lsn_pulses;
+  int unsigned                jump_pulses;
   int unsigned                head_pulses;
   int unsigned                ckpt_pulses;
   int unsigned                bbt_pulses;
@@ -121,6 +122,7 @@ module tb_rfdr_regs;
       $fatal(1);
     end
     if (rst_ni && bbt_wr_o) bbt_model[bbt_lane_o][bbt_index_o] <= bbt_wdata_o;
+    if (rst_ni && lsn_jump_o) jump_pulses <= jump_pulses + 1;
     if (rst_ni && lsn_wr_o) begin
       lsn_pulses <= lsn_pulses + 1;
       last_lsn_wdata <= lsn_wdata_o;
@@ -348,12 +350,14 @@ module tb_rfdr_regs;
 
   initial begin
     int unsigned first_lsn_pulses;
+    int unsigned first_jump_pulses;
     int unsigned first_bbt_pulses;
 
     errors = 0;
     checks = 0;
     cycle = 0;
     lsn_pulses = 0;
+    jump_pulses = 0;
     head_pulses = 0;
     ckpt_pulses = 0;
     bbt_pulses = 0;
@@ -368,7 +372,6 @@ module tb_rfdr_regs;
     mode_set_i    = 1'b0;
     mode_new_i    = '0;
     next_lsn_i    = $urandom;
-    gen_used_i    = 1'b0;
     head_i        = '{block: 16'($urandom), page: 8'($urandom), epoch: 16'($urandom)};
     ckpt_i        = '{block: 16'($urandom), lsn: $urandom, epoch: 16'($urandom)};
     unit_idle_i   = '1;
@@ -545,6 +548,7 @@ module tb_rfdr_regs;
 
     // guarded writes while busy: error, no pulse
     first_lsn_pulses = lsn_pulses;
+    first_jump_pulses = jump_pulses;
     expect_error(1'b1, NextLsn);
     expect_error(1'b1, Head);
     expect_error(1'b1, BbtSpare);
@@ -567,13 +571,13 @@ module tb_rfdr_regs;
           && last_head_wdata.page == 8'h12 && last_head_wdata.epoch == 16'h0777,
         "HEAD write pulse wrong");
 
-    // NEXT_LSN is refused on a quiesced log once the open generation has programmed a stripe,
-    // and accepted again in media fault
-    gen_used_i = 1'b1;
+    // a NEXT_LSN write of another value than the one it reads ends the generation
+    check(jump_pulses == first_jump_pulses + 1, "NEXT_LSN write of a new value not flagged");
+    write_ok(NextLsn, 32'hDEAD_BEEF);
     wait_cycles(2);
-    expect_error(1'b1, NextLsn);
-    wait_cycles(2);
-    check(lsn_pulses == first_lsn_pulses + 1, "NEXT_LSN written in a generation that holds records");
+    check(lsn_pulses == first_lsn_pulses + 2 && jump_pulses == first_jump_pulses + 1,
+          "NEXT_LSN write of the value it reads flagged as a new value");
+    first_lsn_pulses++;
 
     media_fault_i = 1'b1;
     unit_idle_i   = '0;
@@ -582,7 +586,6 @@ module tb_rfdr_regs;
     write_ok(NextLsn, 32'h0000_0001);
     wait_cycles(2);
     check(lsn_pulses == first_lsn_pulses + 2, "NEXT_LSN write in media fault refused");
-    gen_used_i = 1'b0;
 
     // in media fault HEAD and BBT_SPARE still need the space manager idle in the setup phase
     unit_idle_i = 9'h1FF;

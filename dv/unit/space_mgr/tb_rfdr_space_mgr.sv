@@ -621,7 +621,6 @@ module tb_rfdr_space_mgr;
     end
     gen_request_i = 1'b0;
     if (!gen_open_o) fail("no generation opened on request");
-    if (gen_used_o) fail("new generation shown used before a stripe");
     live_empty = int'(ckpt_o.block) == expect_block;
     expect_head = '{block: 16'(expect_block), page: '0, epoch: epoch};
     expect_gen_start = 1'b1;
@@ -631,6 +630,14 @@ module tb_rfdr_space_mgr;
     for (int lane = 0; lane < MaxLanes; lane++) begin
       for (int block = 0; block < LogBlocks; block++) erased[lane][block] = 1'b0;
     end
+  endtask
+
+  task automatic lsn_jump();
+    @(negedge clk_i);
+    lsn_jump_i = 1'b1;
+    @(negedge clk_i);
+    lsn_jump_i = 1'b0;
+    cycles(1);
   endtask
 
   task automatic head_write(input int block, input int page);
@@ -835,15 +842,25 @@ module tb_rfdr_space_mgr;
 
     // records that wait after a head write get a generation without a mode command
     wait_idle();
-    if (!gen_open_o || !gen_used_o) fail("running generation not shown open and used");
+    if (!gen_open_o) fail("running generation not shown open");
     head_write(5, 3);
     write_ckpt(5, 1'b1);
-    if (gen_open_o || gen_used_o) fail("generation still open after a head write");
+    if (gen_open_o) fail("generation still open after a head write");
     cycles(50);
     if (loc_valid_o || erase_valid_o != '0) fail("location or erase with no generation open");
     open_generation(GenerationBlocks);
+
+    // a new NEXT_LSN leaves a generation open until its first stripe, and ends it after that
+    lsn_jump();
+    if (!gen_open_o) fail("generation ended by a new NEXT_LSN before its first stripe");
     run_stripes(12, 1'b1);
-    if (!gen_used_o) fail("opened generation not shown used after its stripes");
+    wait_idle();
+    lsn_jump();
+    if (gen_open_o) fail("generation still open after a new NEXT_LSN");
+    cycles(50);
+    if (loc_valid_o || erase_valid_o != '0) fail("location or erase after a new NEXT_LSN");
+    open_generation(place(head_o.block, head_o.page));
+    run_stripes(12, 1'b1);
 
     // an empty segment start that is not a multiple of 16 blocks is passed over
     wait_idle();

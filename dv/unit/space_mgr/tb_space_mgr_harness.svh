@@ -56,7 +56,7 @@
   logic                            mode_busy_o;
   logic                            gen_request_i = 1'b0;
   logic                            gen_open_o;
-  logic                            gen_used_o;
+  logic                            lsn_jump_i = 1'b0;
   logic                            idle_o;
 
   initial begin

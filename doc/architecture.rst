@@ -323,7 +323,8 @@ which fill to their depth and then hold the pass. The location is read from
 the offer when the command is built but taken only when the stripe starts,
 because a stripe that is dropped must leave the head where it was. The
 space manager keeps its offer unchanged until it is taken. Only a mode command,
-a HEAD write or an erase fault changes it otherwise. The first two are accepted
+a HEAD write, a NEXT_LSN write that ends the generation or an erase fault
+changes it otherwise. The first three are accepted
 only while the log is quiesced or in media fault, when no stripe is held, and
 an erase fault withdraws the offer and drops the stripe ahead. The stripe
 writer sees an erase fault a cycle after the space manager decides it, so a
@@ -526,7 +527,13 @@ raised, and that remap records the erase pointer, which a head write moves, as
 its log block. ``mode_busy`` is high
 from the cycle after a mode command until the new generation is placed,
 except while only a checkpoint in the generation's first segment holds it,
-because that holds the log as at any segment the head enters. Firmware writes to the table and
+because that holds the log as at any segment the head enters. A mode command that meets records
+staged with no generation open is held by the sequencer, which raises ``gen_request`` from a
+register until ``gen_open`` rises. The space manager then places a generation in the present
+mode as for a mode command, with the head's epoch, and the held command is decided once the
+log is quiesced. A NEXT_LSN write of a new value reaches the space manager as ``lsn_jump``, a
+register of the compare with the old value, and ends a generation whose first stripe has been
+taken. Firmware writes to the table and
 to the head are registered in the space manager and land a cycle after their
 pulse, and its table read port and head output show them in that cycle. A
 checkpoint write is judged in the cycle of its pulse against the head and

@@ -282,13 +282,16 @@ written).
      - NEXT_LSN
      - RW
      - 0
-     - LSN of the next appended record. Writable only while quiesced.
+     - LSN of the next appended record. Writable only while quiesced. A
+       write of another value than the one read ends the generation once a
+       stripe of it has been programmed (see Mode).
    * - 0x044
      - HEAD
      - RW
      - 0
      - [15:0] block, [23:16] page of the log head. Writable only while
-       quiesced and the bad-block table is at rest (see Register rules).
+       quiesced and the bad-block table is at rest (see Register rules). A
+       write ends the generation (see Mode).
    * - 0x050
      - CKPT_BLOCK
      - RW
@@ -417,7 +420,9 @@ barrier and then for STATUS.QUIESCED.
 
 Mode and scan commands and writes to NEXT_LSN, HEAD and BBT_SPARE are
 accepted only while the log is quiesced. Otherwise a command completes with
-NOT_QUIESCED and a write completes with ``pslverr``, and nothing changes.
+NOT_QUIESCED and a write completes with ``pslverr``, and nothing changes. The
+one exception is a mode command that meets records waiting for a generation,
+which waits for them (see Mode).
 
 A BBT_SPARE or HEAD write also needs the bad-block table at rest in its setup
 phase. The table is not at rest while a lane waits for a spare after a program
@@ -706,12 +711,25 @@ than was programmed.
 A mode command accepted in media fault drops every record sequenced before
 it, also those whose payload is still being fetched or framed, and the new
 generation starts with the first record sequenced after the mode command.
-Until the first mode command after reset no stripe is programmed: appends are
-staged and wait. The block knows only the head register, so a segment holds no
-programmed page when the head is at page 0 of its first block. After reset the
-head and the checkpoint are both block 0, page 0, so the first mode command
-erases segment 0 and starts the log there (a checkpoint equal to the head
-does not protect its segment).
+The block knows only the head register, so a segment holds no programmed page
+when the head is at page 0 of its first block. After reset the head and the
+checkpoint are both block 0, page 0, so the first mode command erases segment
+0 and starts the log there (a checkpoint equal to the head does not protect its
+segment).
+
+A HEAD write ends the generation, and so does a NEXT_LSN write of another
+value than the one read once a stripe of the generation has been programmed.
+From then until the next mode command, as from reset until the first, no
+generation is open and no stripe is programmed. Appends are staged, complete
+as usual and wait. A mode command with a valid mode that meets such waiting
+records does not complete with NOT_QUIESCED. It first opens a generation for
+them with the lane count and segment size that MODE reads and the epoch that
+EPOCH reads, placed and started as above, so that they are programmed and
+their barriers complete. Once the log is quiesced, the command sets its mode
+and starts its own generation as above, behind those records. A scan
+follows from one generation into the next only where the later start names the
+last recovered LSN, so after a NEXT_LSN write above the last LSN programmed a
+scan of the earlier generation ends there.
 
 Scan
 ~~~~

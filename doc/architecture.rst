@@ -529,11 +529,13 @@ from the cycle after a mode command until the new generation is placed,
 except while only a checkpoint in the generation's first segment holds it,
 because that holds the log as at any segment the head enters. A mode command that meets records
 staged with no generation open is held by the sequencer, which raises ``gen_request`` from a
-register until ``gen_open`` rises. The space manager then places a generation in the present
-mode as for a mode command, with the head's epoch, and the held command is decided once the
-log is quiesced. A NEXT_LSN write of a new value reaches the space manager as ``lsn_jump``, a
-register of the compare with the old value, and ends a generation whose first stripe has been
-taken. Firmware writes to the table and
+register until ``gen_open`` rises and meanwhile drives ``mode_new`` with the command's segment
+size and epoch and the lane count of the records. The space manager places that generation as
+for a mode command. With an unchanged lane count the held command then completes with a
+``mode_adopt`` pulse that loads the mode register, and no ``mode_set`` restarts the stripe
+writer. Otherwise it is carried out as usual once the log is quiesced. Once a generation's
+first stripe is taken (``gen_used``), a NEXT_LSN write above the present value is refused, and
+one below it reaches the space manager as ``lsn_jump`` and ends the generation. Firmware writes to the table and
 to the head are registered in the space manager and land a cycle after their
 pulse, and its table read port and head output show them in that cycle. A
 checkpoint write is judged in the cycle of its pulse against the head and

@@ -282,9 +282,11 @@ written).
      - NEXT_LSN
      - RW
      - 0
-     - LSN of the next appended record. Writable only while quiesced. A
-       write of another value than the one read ends the generation once a
-       stripe of it has been programmed (see Mode).
+     - LSN of the next appended record. Writable only while quiesced. Once
+       a stripe of the open generation has been programmed, and outside
+       media fault, a write above the value read (by 32-bit signed
+       difference) is refused, and a write below it ends the generation
+       (see Mode).
    * - 0x044
      - HEAD
      - RW
@@ -717,19 +719,17 @@ checkpoint are both block 0, page 0, so the first mode command erases segment
 0 and starts the log there (a checkpoint equal to the head does not protect its
 segment).
 
-A HEAD write ends the generation, and so does a NEXT_LSN write of another
-value than the one read once a stripe of the generation has been programmed.
-From then until the next mode command, as from reset until the first, no
-generation is open and no stripe is programmed. Appends are staged, complete
-as usual and wait. A mode command with a valid mode that meets such waiting
-records does not complete with NOT_QUIESCED. It first opens a generation for
-them with the lane count and segment size that MODE reads and the epoch that
-EPOCH reads, placed and started as above, so that they are programmed and
-their barriers complete. Once the log is quiesced, the command sets its mode
-and starts its own generation as above, behind those records. A scan
-follows from one generation into the next only where the later start names the
-last recovered LSN, so after a NEXT_LSN write above the last LSN programmed a
-scan of the earlier generation ends there.
+A HEAD write ends the generation, and so does a NEXT_LSN write below the value
+read once a stripe of the generation has been programmed. From then until the
+next mode command, as from reset until the first, no generation is open and no
+stripe is programmed. Appends are staged, complete as usual and wait. A mode
+command with a valid mode that meets such waiting records does not complete
+with NOT_QUIESCED. It first opens a generation for them with its own segment
+size and epoch and the lane count that MODE reads, placed and started as
+above, and waits until the records are programmed and the log is quiesced.
+Where its lane count is the one MODE reads, that generation is its own, and
+the command then completes and sets MODE and GROUP_COMMIT. Otherwise it then
+sets its mode and starts its own generation as above, behind those records.
 
 Scan
 ~~~~

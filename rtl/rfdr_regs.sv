@@ -18,7 +18,9 @@ module rfdr_regs
     output mode_t                      mode_o,
     input  logic                       mode_set_i,
     input  mode_t                      mode_new_i,
+    input  logic                       mode_adopt_i,
     input  lsn_t                       next_lsn_i,
+    input  logic                       gen_used_i,
     output logic                       lsn_wr_o,
     output lsn_t                       lsn_wdata_o,
     output logic                       lsn_jump_o,
@@ -111,6 +113,7 @@ module rfdr_regs
   logic                           refused;
   logic                           space_guarded;
   logic                           table_busy;
+  logic                           lsn_skip;
   logic                           store;
   logic                           read_hit;
   logic                           read_hit_q;
@@ -189,6 +192,12 @@ module rfdr_regs
   assign space_guarded = (word_addr == RegBbtSpare) || (word_addr == RegHead);
   assign table_busy = space_guarded && !unit_idle_i[SpaceUnit];
   assign refused = (guarded && !write_quiesced) || (ring_register && !ring_writable) || table_busy;
+  // The scan takes a new LSN only at a generation start, so a NEXT_LSN above the present one is
+  // refused once the open generation has programmed a stripe. It reaches only the NEXT_LSN pulses
+  // and pslverr, to keep the subtraction off the enables of the other registers.
+  assign lsn_skip = (word_addr == RegNextLsn) && gen_used_i && !fault_q && ($signed(
+      wdata - next_lsn_i
+  ) > 0);
   assign store = write && !refused;
 
   always_comb begin
@@ -266,7 +275,7 @@ module rfdr_regs
         group_select_q <= word_addr[TableWidth-1:EntryWidth];
       end
       read_hit_q <= read_hit;
-      slverr_q   <= start && (!mapped || (apb_req_i.pwrite && refused));
+      slverr_q   <= start && (!mapped || (apb_req_i.pwrite && (refused || lsn_skip)));
     end
   end
 
@@ -349,7 +358,7 @@ module rfdr_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q <= ResetMode;
-    end else if (mode_set_i) begin
+    end else if (mode_set_i || mode_adopt_i) begin
       mode_q <= mode_new_i;
     end
   end
@@ -419,9 +428,9 @@ module rfdr_regs
       ckpt_wr_q  <= 1'b0;
       bbt_wr_q   <= 1'b0;
     end else begin
-      lsn_wr_q   <= store && (word_addr == RegNextLsn);
+      lsn_wr_q   <= store && (word_addr == RegNextLsn) && !lsn_skip;
       // nothing in a generation's stripes marks a new LSN, so a changed one ends the generation
-      lsn_jump_q <= store && (word_addr == RegNextLsn) && (wdata != next_lsn_i);
+      lsn_jump_q <= store && (word_addr == RegNextLsn) && !lsn_skip && (wdata != next_lsn_i);
       head_wr_q  <= store && (word_addr == RegHead);
       ckpt_wr_q  <= store && (word_addr == RegCkptBlock);
       bbt_wr_q   <= store && (word_addr == RegBbtSpare);
@@ -520,6 +529,7 @@ module rfdr_regs
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> $stable(apb_req_i.paddr));
   assert property (lsn_wr_o || head_wr_o || bbt_wr_o |-> $past(write_quiesced));
   assert property (lsn_jump_o |-> lsn_wr_o);
+  assert property (lsn_wr_o |-> $past(!gen_used_i || fault_q || $signed(wdata - next_lsn_i) <= 0));
   assert property (bbt_wr_o |-> $past(unit_idle_i[SpaceUnit]));
   assert property (head_wr_o |-> $past(unit_idle_i[SpaceUnit]));
   assert property (ring_cfg_o.sq_restart || ring_cfg_o.cq_restart |-> $past(

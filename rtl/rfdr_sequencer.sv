@@ -20,6 +20,7 @@ module rfdr_sequencer
     input  logic       mode_busy_i,
     input  logic       gen_open_i,
     output logic       gen_request_o,
+    output logic       mode_adopt_o,
     output logic       scan_valid_o,
     input  logic       scan_ready_i,
     output scan_cmd_t  scan_o,
@@ -151,6 +152,10 @@ module rfdr_sequencer
   logic gen_missing_q;
   logic gen_request_q;
   logic gen_hold_q;
+  logic gen_adopt_q;
+  mode_t gen_mode_q;
+  mode_t command_mode;
+  logic mode_adopt;
   mode_t mode_prev;
   logic append_waiting_q;
   logic stripe_tight_q;
@@ -259,6 +264,7 @@ module rfdr_sequencer
       .mode_wait_i    (mode_wait_q),
       .mode_done_i    (!mode_set_o && !mode_busy_i),
       .mode_hold_i    (gen_missing_q || gen_hold_q),
+      .mode_adopt_i   (mode_adopt),
       .settled_i      (settled),
       .eob_owed_i     (eob_owed_q),
       .marker_open_i  (marker_open_q),
@@ -366,6 +372,10 @@ module rfdr_sequencer
       cpl_push_data.result = {mode_prev.segment_kib, 13'd0, mode_prev.lanes};
       cpl_push_data.w2     = mode_prev.group_commit;
       cpl_push_data.w3     = {16'd0, mode_prev.epoch};
+    end else if (mode_adopt) begin
+      cpl_push_data.result = {mode_i.segment_kib, 13'd0, mode_i.lanes};
+      cpl_push_data.w2     = mode_i.group_commit;
+      cpl_push_data.w3     = {16'd0, mode_i.epoch};
     end
   end
 
@@ -384,12 +394,16 @@ module rfdr_sequencer
   end
 
   // Records staged with no generation open would keep a mode command out for good, so the command
-  // waits for them instead and asks the space manager for a generation to program them in.
+  // waits for them instead and asks the space manager for a generation to program them in, with
+  // its own segment size and epoch and the lane count the records were sequenced for. With that
+  // lane count the generation is the command's own, and the command completes once the log is
+  // quiesced without a mode_set, which would restart the stripe writer and mark a second start.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_missing_q <= 1'b0;
       gen_request_q <= 1'b0;
       gen_hold_q    <= 1'b0;
+      gen_adopt_q   <= 1'b0;
     end else begin
       gen_missing_q <= !gen_open_i && seq_pos != prog_pos_i && !media_fault_i;
       gen_request_q <= head_valid_q && head_q.kind == KindMode && head_q.mode_ok && !mode_wait_q
@@ -399,8 +413,24 @@ module rfdr_sequencer
       end else if (gen_request_q) begin
         gen_hold_q <= 1'b1;
       end
+      gen_adopt_q <= head_q.desc.w1[2:0] == lanes_q;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (head_valid_q && !mode_wait_q) begin
+      gen_mode_q <= '{
+          lanes: lanes_q,
+          segment_kib: head_q.desc.w1[31:16],
+          group_commit: head_q.desc.w2,
+          epoch: head_q.desc.w3[15:0]
+      };
+    end
+  end
+
+  assign mode_adopt   = gen_hold_q && gen_adopt_q;
+  assign mode_new_o   = (gen_request_q || gen_hold_q) ? gen_mode_q : command_mode;
+  assign mode_adopt_o = dispatch.complete && mode_adopt;
 
   rfdr_fifo #(
       .data_t    (rec_cmd_t),
@@ -571,7 +601,7 @@ module rfdr_sequencer
       .settled_o   (settled),
       .scan_wait_o (scan_wait),
       .mode_set_o  (mode_set_o),
-      .mode_new_o  (mode_new_o),
+      .mode_new_o  (command_mode),
       .mode_i      (mode_i),
       .mode_prev_o (mode_prev),
       .scan_valid_o(scan_valid),

@@ -17,6 +17,7 @@ module rfdr_sequencer_dispatch
     input  logic            mode_wait_i,
     input  logic            mode_done_i,
     input  logic            mode_hold_i,
+    input  logic            mode_adopt_i,
     input  logic            settled_i,
     input  logic            eob_owed_i,
     input  logic            marker_open_i,
@@ -127,7 +128,7 @@ module rfdr_sequencer_dispatch
             if (decision_status != StsOk) begin
               decision = ActComplete;
             end else if (idle_i && quiesced_i) begin
-              decision = ActMode;
+              decision = mode_adopt_i ? ActComplete : ActMode;
             end
           end
         end

@@ -50,6 +50,7 @@ module rfdr_space_mgr
     input  logic                            gen_request_i,
     output logic                            gen_open_o,
     input  logic                            lsn_jump_i,
+    output logic                            gen_used_o,
     output logic                            idle_o
 );
 
@@ -292,7 +293,9 @@ module rfdr_space_mgr
       seg_log2_q <= seg_log2_new;
       epoch_new_q <= mode_new_i.epoch;
     end else if (open_start) begin
-      epoch_new_q <= head_q.epoch;
+      lane_active_q <= lane_active_d;
+      seg_log2_q <= seg_log2_new;
+      epoch_new_q <= mode_new_i.epoch;
     end
   end
 
@@ -370,9 +373,8 @@ module rfdr_space_mgr
   ) || ((cand_q == ckpt.block) && (ckpt.block == head_q.block) && ckpt_current));
   assign mode_blocked = (mode_state_q == ModeCheck) && !cand_free;
 
-  // A mode command that meets records staged with no generation open asks for one in the present
-  // mode, because the records were cut into stripes for its lane count. It is placed like the
-  // generation of a mode command and keeps the head's epoch.
+  // A mode command that meets records staged with no generation open asks for one, with the lane
+  // count the records were cut for, and it is placed like the generation of a mode command.
   assign open_start = gen_request_i && !gen_active_q && (mode_state_q == ModeIdle)
       && !erase_fault_q && !head_write_q && !mode_set_i;
 
@@ -892,6 +894,7 @@ module rfdr_space_mgr
   assign idle_o = idle_q && !(ckpt_wr_i && ckpt_release_open) && !head_release
       && (spare_req_valid_i[Lanes-1:0] == '0) && !(gen_request_i && !gen_active_q);
   assign gen_open_o = gen_active_q;
+  assign gen_used_o = gen_active_q && !gen_first_q;
 
   // assertions
   function automatic logic [Spares-1:0] spare_used_of(input bbt_entry_t entries[Entries]);

@@ -99,6 +99,8 @@ module rfdr_top
   logic gen_request;
   logic gen_open;
   logic lsn_jump;
+  logic gen_used;
+  logic mode_adopt;
   mode_t mode_new;
   logic scan_valid;
   logic scan_ready;
@@ -315,7 +317,9 @@ module rfdr_top
       .mode_o(mode),
       .mode_set_i(mode_set),
       .mode_new_i(mode_new),
+      .mode_adopt_i(mode_adopt),
       .next_lsn_i(next_lsn),
+      .gen_used_i(gen_used),
       .lsn_wr_o(lsn_wr),
       .lsn_wdata_o(lsn_wdata),
       .lsn_jump_o(lsn_jump),
@@ -445,6 +449,7 @@ module rfdr_top
       .mode_busy_i     (mode_busy),
       .gen_open_i      (gen_open),
       .gen_request_o   (gen_request),
+      .mode_adopt_o    (mode_adopt),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready),
       .scan_o          (scan_cmd),
@@ -665,6 +670,7 @@ module rfdr_top
       .gen_request_i     (gen_request),
       .gen_open_o        (gen_open),
       .lsn_jump_i        (lsn_jump),
+      .gen_used_o        (gen_used),
       .idle_o            (space_idle)
   );
 

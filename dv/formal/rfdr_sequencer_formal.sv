@@ -51,6 +51,7 @@ module rfdr_sequencer_formal
   cpl_req_t cpl;
   logic idle;
   logic gen_request;
+  logic mode_adopt;
 
   rfdr_sequencer dut (
       .clk_i           (clk_i),
@@ -69,6 +70,7 @@ module rfdr_sequencer_formal
       .mode_busy_i     (mode_busy_i),
       .gen_open_i      (gen_open_i),
       .gen_request_o   (gen_request),
+      .mode_adopt_o    (mode_adopt),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready_i),
       .scan_o          (scan),
@@ -240,6 +242,7 @@ module rfdr_sequencer_formal
       cover (dut.u_stream.flush_count_q == 3'd2);
       cover (dut.dispatch.complete && dut.mode_wait_q);
       cover (dut.dispatch.mode && dut.gen_hold_q);
+      cover (mode_adopt);
     end
   end
 

@@ -145,7 +145,8 @@ module rfdr_space_mgr_check
         lanes_q      <= mode_new_i.lanes;
         mode_epoch_q <= mode_new_i.epoch;
       end else if (open_start_i) begin
-        mode_epoch_q <= head_i.epoch;
+        lanes_q      <= mode_new_i.lanes;
+        mode_epoch_q <= mode_new_i.epoch;
       end
       if (step_start_i) step_block_q <= erase_ptr_i;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin

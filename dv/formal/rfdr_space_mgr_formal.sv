@@ -66,6 +66,7 @@ module rfdr_space_mgr_formal
   logic                            erase_fault;
   logic                            mode_busy;
   logic                            gen_open;
+  logic                            gen_used;
   logic                            idle;
   logic                            idle_q;
 
@@ -114,6 +115,7 @@ module rfdr_space_mgr_formal
       .gen_request_i     (gen_request_i),
       .gen_open_o        (gen_open),
       .lsn_jump_i        (lsn_jump_i),
+      .gen_used_o        (gen_used),
       .idle_o            (idle)
   );
 
@@ -228,6 +230,11 @@ module rfdr_space_mgr_formal
               || mode_new_i.segment_kib == 16'(4 * BlockKib));
     end
     if (head_wr_i) assume (idle);
+    if (gen_request_i) begin
+      assume (mode_new_i.lanes >= 3'd1 && 32'(mode_new_i.lanes) <= Lanes);
+      assume (mode_new_i.segment_kib == 16'(BlockKib) || mode_new_i.segment_kib == 16'(2 * BlockKib)
+              || mode_new_i.segment_kib == 16'(4 * BlockKib));
+    end
     if (lsn_jump_i) assume (idle_q && !loc_take_i && !mode_set_i);
 
     // Firmware loads well-formed table entries. The register file judges a table write on the
@@ -286,6 +293,7 @@ module rfdr_space_mgr_formal
   always_comb begin
     if (rst_ni) begin
       assert (gen_open == dut.gen_active_q);
+      if (gen_used) assert (gen_open && !loc.gen_start);
     end
   end
 

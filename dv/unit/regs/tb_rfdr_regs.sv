@@ -53,6 +53,8 @@ module tb_rfdr_regs;
   mode_t                      mode_new_i;
   lsn_t                       next_lsn_i;
   logic                       lsn_jump_o;
+  logic                       gen_used_i;
+  logic                       mode_adopt_i;
   logic                       lsn_wr_o;
   lsn_t                       lsn_wdata_o;
   head_t                      head_i;
@@ -372,6 +374,8 @@ module tb_rfdr_regs;
     mode_set_i    = 1'b0;
     mode_new_i    = '0;
     next_lsn_i    = $urandom;
+    gen_used_i    = 1'b0;
+    mode_adopt_i  = 1'b0;
     head_i        = '{block: 16'($urandom), page: 8'($urandom), epoch: 16'($urandom)};
     ckpt_i        = '{block: 16'($urandom), lsn: $urandom, epoch: 16'($urandom)};
     unit_idle_i   = '1;
@@ -578,6 +582,27 @@ module tb_rfdr_regs;
     check(lsn_pulses == first_lsn_pulses + 2 && jump_pulses == first_jump_pulses + 1,
           "NEXT_LSN write of the value it reads flagged as a new value");
     first_lsn_pulses++;
+
+    // once the generation has programmed a stripe, a value above the present one is refused, and
+    // one below it ends the generation
+    gen_used_i = 1'b1;
+    wait_cycles(2);
+    begin
+      logic [31:0] rdata;
+      logic slverr;
+      apb(1'b1, NextLsn, 32'hDEAD_BEEF + 32'd1, rdata, slverr);
+      check(slverr, "NEXT_LSN one above the present one accepted");
+      apb(1'b1, NextLsn, 32'hDEAD_BEEF + 32'h7FFF_FFFF, rdata, slverr);
+      check(slverr, "NEXT_LSN far above the present one accepted");
+    end
+    wait_cycles(2);
+    check(lsn_pulses == first_lsn_pulses + 1, "NEXT_LSN above the present one written");
+    write_ok(NextLsn, 32'hDEAD_BEEF - 32'd7);
+    wait_cycles(2);
+    check(lsn_pulses == first_lsn_pulses + 2 && jump_pulses == first_jump_pulses + 2,
+          "NEXT_LSN below the present one refused or not flagged");
+    first_lsn_pulses++;
+    gen_used_i = 1'b0;
 
     media_fault_i = 1'b1;
     unit_idle_i   = '0;

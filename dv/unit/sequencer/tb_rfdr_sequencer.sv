@@ -32,6 +32,7 @@ module tb_rfdr_sequencer;
   logic quiesced;
   logic gen_open;
   logic gen_request;
+  logic mode_adopt;
   logic media_fault;
   lsn_t next_lsn;
   logic lsn_wr;
@@ -102,6 +103,7 @@ module tb_rfdr_sequencer;
       .mode_busy_i     (mode_busy),
       .gen_open_i      (gen_open),
       .gen_request_o   (gen_request),
+      .mode_adopt_o    (mode_adopt),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready),
       .scan_o          (scan_cmd),
@@ -200,7 +202,7 @@ module tb_rfdr_sequencer;
       mode     <= '{lanes: 3'd1, segment_kib: 16'd256, group_commit: 32'd0, epoch: 16'd0};
       quiesced <= 1'b1;
     end else begin
-      if (mode_set) mode <= mode_new;
+      if (mode_set || mode_adopt) mode <= mode_new;
       quiesced <= media_fault || (seq_idle && barrier_idle && framer_idle && writer_idle &&
                                   scanner_idle);
     end
@@ -254,6 +256,12 @@ module tb_rfdr_sequencer;
         open_left = 0;
       end
     end
+  end
+
+  int mode_sets;
+
+  always @(posedge clk) begin
+    if (rst_n && mode_set) mode_sets++;
   end
 
   // nothing moves while the mode command waits, and it completes only once the model is done
@@ -540,7 +548,7 @@ module tb_rfdr_sequencer;
       sent.push_back('{desc: desc, index: sent.size()});
     end
     // every record sequenced before a mode command has reached the framer when it is accepted
-    if (rst_n && mode_set) mode_marks.push_back(stream.size());
+    if (rst_n && (mode_set || mode_adopt)) mode_marks.push_back(stream.size());
     if (rst_n && seq_cpl_valid && seq_cpl_ready) begin
       seq_done.push_back('{index: tag_index[int'(seq_cpl.tag)], cpl: seq_cpl});
     end
@@ -868,7 +876,7 @@ module tb_rfdr_sequencer;
     r = stream[at].rec;
     stop = r.pos + pos_t'(RecOverhead) + pos_t'(r.len);
     if (r.pos != model_pos) begin
-      $display("ERROR: record %0d (type %0h) at %0h, expected %0h", at, r.rtype, r.pos, model_pos);
+      $display("ERROR: %s: record %0d (type %0h) at %0h, expected %0h", phase, at, r.rtype, r.pos, model_pos);
       errors++;
     end
     if (model_eob_next != (r.rtype == RecEob) && model_eob_next) begin
@@ -1385,6 +1393,7 @@ module tb_rfdr_sequencer;
       int refused_before;
       int modes_before;
       int requests_before;
+      int mode_sets_before;
       refused_before = stats_not_quiesced;
       modes_before = mode_waits;
       requests_before = gen_requests;
@@ -1419,6 +1428,31 @@ module tb_rfdr_sequencer;
       end
       if (mode_waits != modes_before + 1) begin
         $display("ERROR: held mode command not accepted");
+        errors++;
+      end
+
+      // with the lane count unchanged the generation opened for the records is the command's own,
+      // and the command completes without restarting the log
+      refused_before = stats_not_quiesced;
+      modes_before = mode_waits;
+      requests_before = gen_requests;
+      mode_sets_before = mode_sets;
+      gen_closed = 1;
+      repeat (4) @(negedge clk);
+      post_append(700, 4'd1);
+      post_append(33, 4'd2);
+      post(OpDurable);
+      repeat (3000) @(negedge clk);
+      post_mode(3'd2, 16'd256, 32'd64, 16'd5);
+      wait_drained(100000);
+      check_phase(0);
+      if (stats_not_quiesced != refused_before || gen_requests != requests_before + 1 ||
+          mode_waits != modes_before + 1) begin
+        $display("ERROR: mode command with the same lanes not held and accepted");
+        errors++;
+      end
+      if (mode_sets != mode_sets_before || mode.epoch != 16'd5 || mode.group_commit != 32'd64) begin
+        $display("ERROR: mode command with the same lanes restarted the log or left the mode");
         errors++;
       end
       open_delay = 0;
@@ -1530,6 +1564,7 @@ module tb_rfdr_sequencer;
     gen_closed = 0;
     open_delay = 0;
     gen_requests = 0;
+    mode_sets = 0;
     mode_hold_cycles = 0;
     mode_waits = 0;
     stripe_multiples = 0;

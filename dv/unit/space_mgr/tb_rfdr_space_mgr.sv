@@ -604,14 +604,19 @@ module tb_rfdr_space_mgr;
     end
   endtask
 
-  // records waiting with no generation open ask for one in the present mode, placed as for a mode
-  // command and with the head's epoch
-  task automatic open_generation(input int expect_block);
+  // records waiting with no generation open ask for one with their lane count and the segment
+  // and epoch of the waiting mode command, placed as for a mode command
+  task automatic open_generation(input int expect_block, input int epoch, input int segment_blocks);
     int limit;
-    epoch_t epoch;
-    epoch = head_o.epoch;
     @(negedge clk_i);
     gen_request_i = 1'b1;
+    mode_new_i = '{
+        lanes: 3'(active_lanes),
+        segment_kib: 16'(segment_blocks * Pages * 4),
+        group_commit: '0,
+        epoch: 16'(epoch)
+    };
+    seg_blocks = segment_blocks;
     @(negedge clk_i);
     if (idle_o) fail("idle while a generation is asked for");
     limit = 0;
@@ -622,7 +627,7 @@ module tb_rfdr_space_mgr;
     gen_request_i = 1'b0;
     if (!gen_open_o) fail("no generation opened on request");
     live_empty = int'(ckpt_o.block) == expect_block;
-    expect_head = '{block: 16'(expect_block), page: '0, epoch: epoch};
+    expect_head = '{block: 16'(expect_block), page: '0, epoch: 16'(epoch)};
     expect_gen_start = 1'b1;
     expect_step = expect_block;
     step_lanes = 0;
@@ -848,7 +853,7 @@ module tb_rfdr_space_mgr;
     if (gen_open_o) fail("generation still open after a head write");
     cycles(50);
     if (loc_valid_o || erase_valid_o != '0) fail("location or erase with no generation open");
-    open_generation(GenerationBlocks);
+    open_generation(GenerationBlocks, 21, 1);
 
     // a new NEXT_LSN leaves a generation open until its first stripe, and ends it after that
     lsn_jump();
@@ -859,7 +864,7 @@ module tb_rfdr_space_mgr;
     if (gen_open_o) fail("generation still open after a new NEXT_LSN");
     cycles(50);
     if (loc_valid_o || erase_valid_o != '0) fail("location or erase after a new NEXT_LSN");
-    open_generation(place(head_o.block, head_o.page));
+    open_generation(place(head_o.block, head_o.page), 22, SegBlocks);
     run_stripes(12, 1'b1);
 
     // an empty segment start that is not a multiple of 16 blocks is passed over

@@ -57,6 +57,7 @@
   logic                            gen_request_i = 1'b0;
   logic                            gen_open_o;
   logic                            lsn_jump_i = 1'b0;
+  logic                            gen_used_o;
   logic                            idle_o;
 
   initial begin

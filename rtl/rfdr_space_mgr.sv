@@ -375,7 +375,7 @@ module rfdr_space_mgr
 
   // A mode command that meets records staged with no generation open asks for one, with the lane
   // count the records were cut for, and it is placed like the generation of a mode command.
-  assign open_start = gen_request_i && !gen_active_q && (mode_state_q == ModeIdle)
+  assign open_start = gen_request_i && !gen_active_q && (mode_state_q == ModeIdle) && !step_active_q
       && !erase_fault_q && !head_write_q && !mode_set_i;
 
   always_comb begin
@@ -502,7 +502,7 @@ module rfdr_space_mgr
       log_full_q <= (gen_active_q && (ready_q == '0) && (todo_q != '0) && refused) || mode_blocked;
       refused_q <= refused;
       refused_stale_q <= step_done || (mode_state_q == ModeArm) || head_write_q || ckpt_wr_i
-          || leave_block || mode_set_i;
+          || leave_block || mode_set_i || open_start;
       idle_q <= !step_active_q && lanes_idle && ((todo_q == '0) || refused)
           && ((mode_state_q == ModeIdle) || mode_blocked) && !ckpt_release
           && !head_release && (spare_pending_q == '0) && (spare_req_valid_i[Lanes-1:0] == '0);

@@ -535,8 +535,8 @@ for a mode command. With an unchanged lane count the held command then completes
 ``mode_adopt`` pulse that loads the mode register, and no ``mode_set`` restarts the stripe
 writer. Otherwise it is carried out as usual once the log is quiesced. Once a generation's
 first stripe is taken (``gen_used``), a NEXT_LSN write above the present value is refused, and
-one below it reaches the space manager as ``lsn_jump`` and ends the generation. Firmware writes to the table and
-to the head are registered in the space manager and land a cycle after their
+one below it reaches the space manager as ``lsn_jump`` and ends the generation. Firmware writes
+to the table and to the head are registered in the space manager and land a cycle after their
 pulse, and its table read port and head output show them in that cycle. A
 checkpoint write is judged in the cycle of its pulse against the head and
 checkpoint of that cycle, and only the decision and the data are registered.

@@ -323,7 +323,8 @@ which fill to their depth and then hold the pass. The location is read from
 the offer when the command is built but taken only when the stripe starts,
 because a stripe that is dropped must leave the head where it was. The
 space manager keeps its offer unchanged until it is taken. Only a mode command,
-a HEAD write or an erase fault changes it otherwise. The first two are accepted
+a HEAD write, a NEXT_LSN write that ends the generation or an erase fault
+changes it otherwise. The first three are accepted
 only while the log is quiesced or in media fault, when no stripe is held, and
 an erase fault withdraws the offer and drops the stripe ahead. The stripe
 writer sees an erase fault a cycle after the space manager decides it, so a
@@ -541,8 +542,16 @@ raised, and that remap records the erase pointer, which a head write moves, as
 its log block. ``mode_busy`` is high
 from the cycle after a mode command until the new generation is placed,
 except while only a checkpoint in the generation's first segment holds it,
-because that holds the log as at any segment the head enters. Firmware writes to the table and
-to the head are registered in the space manager and land a cycle after their
+because that holds the log as at any segment the head enters. A mode command that meets records
+staged with no generation open is held by the sequencer, which raises ``gen_request`` from a
+register until ``gen_open`` rises and meanwhile drives ``mode_new`` with the command's segment
+size and epoch and the lane count of the records. The space manager places that generation as
+for a mode command. With an unchanged lane count the held command then completes with a
+``mode_adopt`` pulse that loads the mode register, and no ``mode_set`` restarts the stripe
+writer. Otherwise it is carried out as usual once the log is quiesced. Once a generation's
+first stripe is taken (``gen_used``), a NEXT_LSN write above the present value is refused, and
+one below it reaches the space manager as ``lsn_jump`` and ends the generation. Firmware writes
+to the table and to the head are registered in the space manager and land a cycle after their
 pulse, and its table read port and head output show them in that cycle. A
 checkpoint write is judged in the cycle of its pulse against the head and
 checkpoint of that cycle, and only the decision and the data are registered.

@@ -17,6 +17,8 @@ module rfdr_sequencer_dispatch
     input  logic            scan_wait_i,
     input  logic            mode_wait_i,
     input  logic            mode_done_i,
+    input  logic            mode_hold_i,
+    input  logic            mode_adopt_i,
     input  logic            settled_i,
     input  logic            eob_owed_i,
     input  logic            marker_open_i,
@@ -124,9 +126,10 @@ module rfdr_sequencer_dispatch
           if (barrier_space_i) decision = ActBarrier;
         end
         // in media fault the log counts as quiesced while this unit may still be draining, so
-        // an accepted mode or scan also waits for the own idle flag
+        // an accepted mode or scan also waits for the own idle flag. A mode command held for
+        // records that wait for a generation stays until the log is quiesced.
         KindMode: begin
-          if (!quiesced_i) begin
+          if (!quiesced_i && !(mode_hold_i && head_i.mode_ok)) begin
             decision_status = StsNotQuiesced;
           end else if (!head_i.mode_ok) begin
             decision_status = StsBadMode;
@@ -134,8 +137,8 @@ module rfdr_sequencer_dispatch
           if (settled_i && cpl_space_i) begin
             if (decision_status != StsOk) begin
               decision = ActComplete;
-            end else if (idle_i) begin
-              decision = ActMode;
+            end else if (idle_i && quiesced_i) begin
+              decision = mode_adopt_i ? ActComplete : ActMode;
             end
           end
         end

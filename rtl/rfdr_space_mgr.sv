@@ -47,6 +47,10 @@ module rfdr_space_mgr
     output logic                            log_full_o,
     output logic                            erase_fault_o,
     output logic                            mode_busy_o,
+    input  logic                            gen_request_i,
+    output logic                            gen_open_o,
+    input  logic                            lsn_jump_i,
+    output logic                            gen_used_o,
     output logic                            idle_o
 );
 
@@ -110,6 +114,7 @@ module rfdr_space_mgr
   logic                                      ckpt_skipped;
   logic                                      cand_free;
   logic                                      mode_blocked;
+  logic                                      open_start;
 
   // erase-ahead
   block_t                                    erase_ptr_q;
@@ -287,6 +292,10 @@ module rfdr_space_mgr
       lane_active_q <= lane_active_d;
       seg_log2_q <= seg_log2_new;
       epoch_new_q <= mode_new_i.epoch;
+    end else if (open_start) begin
+      lane_active_q <= lane_active_d;
+      seg_log2_q <= seg_log2_new;
+      epoch_new_q <= mode_new_i.epoch;
     end
   end
 
@@ -364,6 +373,11 @@ module rfdr_space_mgr
   ) || ((cand_q == ckpt.block) && (ckpt.block == head_q.block) && ckpt_current));
   assign mode_blocked = (mode_state_q == ModeCheck) && !cand_free;
 
+  // A mode command that meets records staged with no generation open asks for one, with the lane
+  // count the records were cut for, and it is placed like the generation of a mode command.
+  assign open_start = gen_request_i && !gen_active_q && (mode_state_q == ModeIdle) && !step_active_q
+      && !erase_fault_q && !head_write_q && !mode_set_i;
+
   always_comb begin
     mode_state_d = mode_state_q;
     cand_d       = cand_q;
@@ -418,6 +432,8 @@ module rfdr_space_mgr
       default:  mode_state_d = ModeIdle;
     endcase
 
+    if (open_start) mode_state_d = ModeDrain;
+
     if (head_write_q) begin
       head_d       = head_wdata_q;
       gen_active_d = 1'b0;
@@ -426,6 +442,12 @@ module rfdr_space_mgr
       todo_d       = '0;
       ready_d      = '0;
       if (mode_state_q != ModeIdle) mode_state_d = ModeDrain;
+    end
+    // The first stripe of a generation carries the LSN before its first record, and no later one
+    // does, so a new NEXT_LSN after that stripe ends the generation. It comes on a quiesced log.
+    if (lsn_jump_i && !gen_first_q) begin
+      gen_active_d = 1'b0;
+      todo_d       = '0;
     end
     if (erase_fault) begin
       gen_active_d = 1'b0;
@@ -480,7 +502,7 @@ module rfdr_space_mgr
       log_full_q <= (gen_active_q && (ready_q == '0) && (todo_q != '0) && refused) || mode_blocked;
       refused_q <= refused;
       refused_stale_q <= step_done || (mode_state_q == ModeArm) || head_write_q || ckpt_wr_i
-          || leave_block || mode_set_i;
+          || leave_block || mode_set_i || open_start;
       idle_q <= !step_active_q && lanes_idle && ((todo_q == '0) || refused)
           && ((mode_state_q == ModeIdle) || mode_blocked) && !ckpt_release
           && !head_release && (spare_pending_q == '0) && (spare_req_valid_i[Lanes-1:0] == '0);
@@ -870,7 +892,9 @@ module rfdr_space_mgr
   assign mode_busy_o = (mode_state_q != ModeIdle)
       && !((mode_state_q == ModeCheck) && !ckpt_skipped && !cand_free);
   assign idle_o = idle_q && !(ckpt_wr_i && ckpt_release_open) && !head_release
-      && (spare_req_valid_i[Lanes-1:0] == '0);
+      && (spare_req_valid_i[Lanes-1:0] == '0) && !(gen_request_i && !gen_active_q);
+  assign gen_open_o = gen_active_q;
+  assign gen_used_o = gen_active_q && !gen_first_q;
 
   // assertions
   function automatic logic [Spares-1:0] spare_used_of(input bbt_entry_t entries[Entries]);
@@ -907,7 +931,8 @@ module rfdr_space_mgr
 
   assert property (loc_take_i |-> loc_valid_o || late_take_q);
   assert property (late_take_q |-> !loc_valid_o);
-  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q && !erase_fault |=>
+  assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q && !lsn_jump_i
+                   && !erase_fault |=>
                    loc_valid_o && $stable(
       loc_o
   ));

@@ -9,6 +9,7 @@ module rfdr_sequencer_formal
     input logic       quiesced_i,
     input logic       media_fault_i,
     input logic       mode_busy_i,
+    input logic       gen_open_i,
     input logic       lsn_wr_i,
     input lsn_t       lsn_wdata_i,
     input logic       scan_ready_i,
@@ -49,6 +50,8 @@ module rfdr_sequencer_formal
   logic cpl_valid;
   cpl_req_t cpl;
   logic idle;
+  logic gen_request;
+  logic mode_adopt;
 
   rfdr_sequencer dut (
       .clk_i           (clk_i),
@@ -65,6 +68,9 @@ module rfdr_sequencer_formal
       .mode_set_o      (mode_set),
       .mode_new_o      (mode_new),
       .mode_busy_i     (mode_busy_i),
+      .gen_open_i      (gen_open_i),
+      .gen_request_o   (gen_request),
+      .mode_adopt_o    (mode_adopt),
       .scan_valid_o    (scan_valid),
       .scan_ready_i    (scan_ready_i),
       .scan_o          (scan),
@@ -248,6 +254,8 @@ module rfdr_sequencer_formal
       cover (dut.u_stream.put_eob_i && dut.commit_close && !dut.eob_owed_q);
       cover (dut.u_stream.flush_count_q == 3'd2);
       cover (dut.dispatch.complete && dut.mode_wait_q);
+      cover (dut.dispatch.mode && dut.gen_hold_q);
+      cover (mode_adopt);
     end
   end
 

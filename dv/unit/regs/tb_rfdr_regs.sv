@@ -52,6 +52,9 @@ module tb_rfdr_regs;
   logic                       mode_set_i;
   mode_t                      mode_new_i;
   lsn_t                       next_lsn_i;
+  logic                       lsn_jump_o;
+  logic                       gen_used_i;
+  logic                       mode_adopt_i;
   logic                       lsn_wr_o;
   lsn_t                       lsn_wdata_o;
   head_t                      head_i;
@@ -84,6 +87,7 @@ module tb_rfdr_regs;
   int                         checks;
   int unsigned                cycle;
   int unsigned                lsn_pulses;
+  int unsigned                jump_pulses;
   int unsigned                head_pulses;
   int unsigned                ckpt_pulses;
   int unsigned                bbt_pulses;
@@ -120,6 +124,7 @@ module tb_rfdr_regs;
       $fatal(1);
     end
     if (rst_ni && bbt_wr_o) bbt_model[bbt_lane_o][bbt_index_o] <= bbt_wdata_o;
+    if (rst_ni && lsn_jump_o) jump_pulses <= jump_pulses + 1;
     if (rst_ni && lsn_wr_o) begin
       lsn_pulses <= lsn_pulses + 1;
       last_lsn_wdata <= lsn_wdata_o;
@@ -347,12 +352,14 @@ module tb_rfdr_regs;
 
   initial begin
     int unsigned first_lsn_pulses;
+    int unsigned first_jump_pulses;
     int unsigned first_bbt_pulses;
 
     errors = 0;
     checks = 0;
     cycle = 0;
     lsn_pulses = 0;
+    jump_pulses = 0;
     head_pulses = 0;
     ckpt_pulses = 0;
     bbt_pulses = 0;
@@ -367,6 +374,8 @@ module tb_rfdr_regs;
     mode_set_i    = 1'b0;
     mode_new_i    = '0;
     next_lsn_i    = $urandom;
+    gen_used_i    = 1'b0;
+    mode_adopt_i  = 1'b0;
     head_i        = '{block: 16'($urandom), page: 8'($urandom), epoch: 16'($urandom)};
     ckpt_i        = '{block: 16'($urandom), lsn: $urandom, epoch: 16'($urandom)};
     unit_idle_i   = '1;
@@ -543,6 +552,7 @@ module tb_rfdr_regs;
 
     // guarded writes while busy: error, no pulse
     first_lsn_pulses = lsn_pulses;
+    first_jump_pulses = jump_pulses;
     expect_error(1'b1, NextLsn);
     expect_error(1'b1, Head);
     expect_error(1'b1, BbtSpare);
@@ -564,6 +574,36 @@ module tb_rfdr_regs;
         head_pulses == 1 && last_head_wdata.block == 16'h0034
           && last_head_wdata.page == 8'h12 && last_head_wdata.epoch == 16'h0777,
         "HEAD write pulse wrong");
+
+    // a NEXT_LSN write of another value than the one it reads ends the generation
+    check(jump_pulses == first_jump_pulses + 1, "NEXT_LSN write of a new value not flagged");
+    write_ok(NextLsn, 32'hDEAD_BEEF);
+    wait_cycles(2);
+    check(lsn_pulses == first_lsn_pulses + 2 && jump_pulses == first_jump_pulses + 1,
+          "NEXT_LSN write of the value it reads flagged as a new value");
+    first_lsn_pulses++;
+
+    // once the generation has programmed a stripe, a value above the present one is refused, and
+    // one below it ends the generation
+    gen_used_i = 1'b1;
+    wait_cycles(2);
+    begin
+      logic [31:0] rdata;
+      logic slverr;
+      apb(1'b1, NextLsn, 32'hDEAD_BEEF + 32'd1, rdata, slverr);
+      check(slverr, "NEXT_LSN one above the present one accepted");
+      apb(1'b1, NextLsn, 32'hDEAD_BEEF + 32'h7FFF_FFFF, rdata, slverr);
+      check(slverr, "NEXT_LSN far above the present one accepted");
+    end
+    wait_cycles(2);
+    check(lsn_pulses == first_lsn_pulses + 1, "NEXT_LSN above the present one written");
+    write_ok(NextLsn, 32'hDEAD_BEEF - 32'd7);
+    wait_cycles(2);
+    check(lsn_pulses == first_lsn_pulses + 2 && jump_pulses == first_jump_pulses + 2,
+          "NEXT_LSN below the present one refused or not flagged");
+    first_lsn_pulses++;
+    gen_used_i = 1'b0;
+
     media_fault_i = 1'b1;
     unit_idle_i   = '0;
     desc_idle_i   = 1'b0;

@@ -1655,20 +1655,24 @@ package rfdr_ref_pkg;
         p.result = {segment_kib, 13'd0, lanes};
         p.w2 = group_commit;
         p.w3 = {16'd0, epoch};
-        lanes = w1[2:0];
-        segment_kib = w1[31:16];
-        group_commit = w2;
-        epoch = w3[15:0];
+        // Records staged while no generation is open are programmed first, in a generation of
+        // the mode in force and the head's epoch, placed as a mode command places one.
         if (current != null && !current.placed && !current.faulted) begin
-          // records staged while no generation was open start this one
           current.placed = 1'b1;
           current.lanes = lanes;
           current.seg_log2 = seg_log2_of(segment_kib);
           current.epoch = epoch;
-        end else begin
-          if (current != null) current.closed = 1'b1;
-          current = open_generation(1'b1);
+          current.from_head = head_known;
+          current.head_block = head_block;
+          current.head_page = head_page;
+          head_known = 1'b0;
         end
+        lanes = w1[2:0];
+        segment_kib = w1[31:16];
+        group_commit = w2;
+        epoch = w3[15:0];
+        if (current != null) current.closed = 1'b1;
+        current = open_generation(1'b1);
         if (generations.size() > 1 && generations[generations.size()-2].faulted &&
             !start_known(generations[generations.size()-2]))
           current.prev_unknown = 1'b1;

@@ -1,5 +1,5 @@
 // A HEAD or NEXT_LSN write in a running generation may end it. The records sequenced after the
-// write then wait for the next mode command, which logs them in the generation it starts.
+// write then wait for the next mode command, which must be accepted and have them logged.
 class rfdr_generation_test extends rfdr_ref_test;
   int unsigned kept_records;
   int unsigned issue_mark;
@@ -158,8 +158,8 @@ class rfdr_test_gen_staged_before_mode extends rfdr_generation_test;
     rfdr_log::info($sformatf("the mode command completes %s", rfdr_status_name(mode.cpl.status)));
     fw.wait_cmd(barrier, 200_000);
     if (!barrier.done || mode.cpl.status != StsOk) return;
-    rfdr_log::info($sformatf("the barrier completes %0d cycles after the mode command",
-                             barrier.done_cycle - mode.done_cycle));
+    rfdr_log::info($sformatf("the barrier completes at cycle %0d, the mode command at %0d",
+                             barrier.done_cycle, mode.done_cycle));
 
     // the first generation goes on
     for (int i = 0; i < 6; i++)

@@ -3,6 +3,7 @@
 class rfdr_generation_test extends rfdr_ref_test;
   int unsigned kept_records;
   int unsigned issue_mark;
+  int unsigned programs_at_write;
   int unsigned settle_cycles = 50_000;
 
   function new(rfdr_env env);
@@ -14,6 +15,7 @@ class rfdr_generation_test extends rfdr_ref_test;
   function void mark_write();
     kept_records = model.model.current == null ? 0 : model.model.current.hosts.size();
     issue_mark = model.model.issued;
+    programs_at_write = programs();
   endfunction
 
   function void move_prediction(rfdr_ref_prediction p, rfdr_ref_generation ended,
@@ -77,8 +79,6 @@ class rfdr_generation_test extends rfdr_ref_test;
   task settle(rfdr_cmd barrier, int unsigned segment_kib, epoch_t epoch, output bit logged);
     rfdr_cmd mode;
     logic [31:0] status;
-    int unsigned programs_before;
-    programs_before = programs();
     wait_done(barrier, settle_cycles);
     logged = barrier.done;
     if (logged) begin
@@ -90,7 +90,11 @@ class rfdr_generation_test extends rfdr_ref_test;
     apb.read(RegStatus, status);
     rfdr_log::info($sformatf(
                    "%s waits %0d cycles after the write, STATUS 0x%08x, %0d programs since; a mode command follows",
-                   barrier.describe(), settle_cycles, status, programs() - programs_before));
+                   barrier.describe(), settle_cycles, status, programs() - programs_at_write));
+    // no generation is open, so nothing may be programmed
+    if (programs() != programs_at_write)
+      rfdr_log::error($sformatf("%0d units programmed after the write, but the barrier behind it waits",
+                                programs() - programs_at_write));
     defer_records();
     fw.fdr_mode(lanes, segment_kib, 0, epoch, mode);
     fw.wait_cmd(mode, 200_000);

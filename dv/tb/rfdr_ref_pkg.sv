@@ -1649,28 +1649,32 @@ package rfdr_ref_pkg;
 
     function rfdr_ref_prediction mode(bit [31:0] w1, bit [31:0] w2, bit [31:0] w3, int forced);
       rfdr_ref_prediction p;
+      bit adopted;
       p = start(OpMode, forced);
       if (forced < 0 && !mode_ok(w1[2:0], w1[31:16], max_lanes)) p.status = StsBadMode;
       if (p.status == StsOk) begin
         p.result = {segment_kib, 13'd0, lanes};
         p.w2 = group_commit;
         p.w3 = {16'd0, epoch};
-        // Records staged while no generation is open are programmed first, in a generation of
-        // the mode in force and the head's epoch, placed as a mode command places one.
+        // Records staged while no generation is open take a generation of the command's segment
+        // size and epoch and the lane count in force. With that lane count it is the command's own.
+        adopted = 1'b0;
         if (current != null && !current.placed && !current.faulted) begin
           current.placed = 1'b1;
           current.lanes = lanes;
-          current.seg_log2 = seg_log2_of(segment_kib);
-          current.epoch = epoch;
+          current.seg_log2 = seg_log2_of(w1[31:16]);
+          current.epoch = w3[15:0];
           current.from_head = head_known;
           current.head_block = head_block;
           current.head_page = head_page;
           head_known = 1'b0;
+          adopted = (w1[2:0] == lanes);
         end
         lanes = w1[2:0];
         segment_kib = w1[31:16];
         group_commit = w2;
         epoch = w3[15:0];
+        if (adopted) return p;
         if (current != null) current.closed = 1'b1;
         current = open_generation(1'b1);
         if (generations.size() > 1 && generations[generations.size()-2].faulted &&

@@ -4,6 +4,7 @@ class rfdr_generation_test extends rfdr_ref_test;
   int unsigned kept_records;
   int unsigned issue_mark;
   int unsigned programs_at_write;
+  int unsigned reopen_lanes;
   int unsigned settle_cycles = 50_000;
 
   function new(rfdr_env env);
@@ -96,7 +97,7 @@ class rfdr_generation_test extends rfdr_ref_test;
       rfdr_log::error($sformatf("%0d units programmed after the write, but the barrier behind it waits",
                                 programs() - programs_at_write));
     defer_records();
-    fw.fdr_mode(lanes, segment_kib, 0, epoch, mode);
+    fw.fdr_mode(reopen_lanes, segment_kib, 0, epoch, mode);
     fw.wait_cmd(mode, 200_000);
     if (!mode.done) return;
     rfdr_log::info($sformatf("the mode command completes %s", rfdr_status_name(mode.cpl.status)));
@@ -186,6 +187,8 @@ class rfdr_test_gen_head_write extends rfdr_generation_test;
     epoch_t epoch;
     bit logged;
     lanes = pick_lanes();
+    // the mode command after the write may change the lane count
+    if (!$value$plusargs("reopen_lanes=%d", reopen_lanes)) reopen_lanes = lanes;
     epoch = epoch_t'(rng.range(0, 200));
     env.mem.set_backpressure(10);
     fw.init();
@@ -232,6 +235,7 @@ class rfdr_test_gen_next_lsn extends rfdr_generation_test;
     bit dropped;
     bit logged;
     lanes = pick_lanes();
+    reopen_lanes = lanes;
     env.mem.set_backpressure(10);
     fw.init();
     start_log(lanes, 256, 0, Epoch);

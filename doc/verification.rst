@@ -726,11 +726,12 @@ Features and cases
    * - a HEAD write of the value it reads, or a NEXT_LSN write 2 to 1,000
        above it, in a running generation at one to four lanes, then appends
        and a durable barrier. The barrier completes, or where the write ends
-       the generation the next mode command is accepted and logs the records
-       that wait. A NEXT_LSN write may be refused instead. A power cut and a
-       scan then recover every acknowledged record
-     - ``top_gen_head_write_l1`` to ``_l4``, ``top_gen_next_lsn_l1`` to
-       ``_l4``
+       the generation the next mode command, with the same lane count or
+       another, is accepted and logs the records that wait. A NEXT_LSN write
+       may be refused instead. A power cut and a scan then recover every
+       acknowledged record
+     - ``top_gen_head_write_l1`` to ``_l4``, ``top_gen_head_write_l2_to_l4``,
+       ``top_gen_head_write_l4_to_l1``, ``top_gen_next_lsn_l1`` to ``_l4``
 
 LSNs are carried past 2^32 by writing NEXT_LSN while the log is quiesced.
 Stream byte positions cannot be set from the ports: HEAD and NEXT_LSN are the

@@ -1,8 +1,10 @@
 // A HEAD or NEXT_LSN write in a running generation may end it. The records sequenced after the
-// write then wait for the next mode command, which logs them in the generation it starts.
+// write then wait for the next mode command, which must be accepted and have them logged.
 class rfdr_generation_test extends rfdr_ref_test;
   int unsigned kept_records;
   int unsigned issue_mark;
+  int unsigned programs_at_write;
+  int unsigned reopen_lanes;
   int unsigned settle_cycles = 50_000;
 
   function new(rfdr_env env);
@@ -14,6 +16,7 @@ class rfdr_generation_test extends rfdr_ref_test;
   function void mark_write();
     kept_records = model.model.current == null ? 0 : model.model.current.hosts.size();
     issue_mark = model.model.issued;
+    programs_at_write = programs();
   endfunction
 
   function void move_prediction(rfdr_ref_prediction p, rfdr_ref_generation ended,
@@ -77,8 +80,6 @@ class rfdr_generation_test extends rfdr_ref_test;
   task settle(rfdr_cmd barrier, int unsigned segment_kib, epoch_t epoch, output bit logged);
     rfdr_cmd mode;
     logic [31:0] status;
-    int unsigned programs_before;
-    programs_before = programs();
     wait_done(barrier, settle_cycles);
     logged = barrier.done;
     if (logged) begin
@@ -90,9 +91,13 @@ class rfdr_generation_test extends rfdr_ref_test;
     apb.read(RegStatus, status);
     rfdr_log::info($sformatf(
                    "%s waits %0d cycles after the write, STATUS 0x%08x, %0d programs since; a mode command follows",
-                   barrier.describe(), settle_cycles, status, programs() - programs_before));
+                   barrier.describe(), settle_cycles, status, programs() - programs_at_write));
+    // no generation is open, so nothing may be programmed
+    if (programs() != programs_at_write)
+      rfdr_log::error($sformatf("%0d units programmed after the write, but the barrier behind it waits",
+                                programs() - programs_at_write));
     defer_records();
-    fw.fdr_mode(lanes, segment_kib, 0, epoch, mode);
+    fw.fdr_mode(reopen_lanes, segment_kib, 0, epoch, mode);
     fw.wait_cmd(mode, 200_000);
     if (!mode.done) return;
     rfdr_log::info($sformatf("the mode command completes %s", rfdr_status_name(mode.cpl.status)));
@@ -158,8 +163,8 @@ class rfdr_test_gen_staged_before_mode extends rfdr_generation_test;
     rfdr_log::info($sformatf("the mode command completes %s", rfdr_status_name(mode.cpl.status)));
     fw.wait_cmd(barrier, 200_000);
     if (!barrier.done || mode.cpl.status != StsOk) return;
-    rfdr_log::info($sformatf("the barrier completes %0d cycles after the mode command",
-                             barrier.done_cycle - mode.done_cycle));
+    rfdr_log::info($sformatf("the barrier completes at cycle %0d, the mode command at %0d",
+                             barrier.done_cycle, mode.done_cycle));
 
     // the first generation goes on
     for (int i = 0; i < 6; i++)
@@ -182,6 +187,8 @@ class rfdr_test_gen_head_write extends rfdr_generation_test;
     epoch_t epoch;
     bit logged;
     lanes = pick_lanes();
+    // the mode command after the write may change the lane count
+    if (!$value$plusargs("reopen_lanes=%d", reopen_lanes)) reopen_lanes = lanes;
     epoch = epoch_t'(rng.range(0, 200));
     env.mem.set_backpressure(10);
     fw.init();
@@ -228,6 +235,7 @@ class rfdr_test_gen_next_lsn extends rfdr_generation_test;
     bit dropped;
     bit logged;
     lanes = pick_lanes();
+    reopen_lanes = lanes;
     env.mem.set_backpressure(10);
     fw.init();
     start_log(lanes, 256, 0, Epoch);

@@ -551,3 +551,81 @@ later in reviews of the RTL follow them.
        remap after lane 0's erase fault, the table and a scan after a power
        cut against the testbench's reference), the register file's
        assertion that a HEAD write follows the flag
+   * - Appends staged before the first mode command after reset, or after a
+       HEAD write, count as work in flight, so the log never quiesces and
+       the mode command that would open a generation for them completes
+       NOT_QUIESCED. Logging stops until a reset, which drops records whose
+       appends have completed.
+     - high
+     - A valid mode command that meets records waiting for a generation waits
+       instead. It opens a generation for them, placed as a mode command
+       places one, and completes once they are programmed and the log is
+       quiesced, adopting that generation where the lane count is unchanged.
+     - ``top_gen_staged_before_mode*``, ``top_gen_head_write_*``,
+       ``space_mgr_ring``, ``sequencer_tracker``, the space manager and
+       sequencer proofs
+   * - A NEXT_LSN write above the present value in a running generation gives
+       the next append the written LSN with no mark in the log, so the scan
+       after a power cut stops at the jump and loses every record behind it,
+       acknowledged ones included.
+     - high
+     - Once a stripe of the generation is programmed, outside media fault, a
+       write above the value read is refused with ``pslverr`` and one below
+       it ends the generation.
+     - ``top_gen_next_lsn_l1`` to ``_l4``
+   * - With no saved table, stripe reads issued ahead of a probe that adopts
+       a spare are judged from the table's block, and a spare whose unit
+       continues the log but fails its body CRC is never used, so one
+       correctable header flip after an unsaved program-fail remap ends the
+       log early, and the report after an erase-fail remap depends on how
+       far the reads ran ahead.
+     - high
+     - A spare used for a page serves every later page of that block on that
+       lane, and a page read ahead from the block is read again from the
+       spare. Where no spare passes its CRC, the unit read first is used if
+       it continues the log, else the first spare that does.
+     - ``top_scan_spare_flip_*``, ``top_scan_spare_end_*``,
+       ``top_l2_scan_spare_*``, ``scanner_spare_read_ahead``,
+       ``scanner_spare_erase_fail``, ``scanner_spare_crc_only``
+   * - A corrupted first record with nothing recovered gives a gap that starts
+       after it, or runs backwards, because the first missing LSN is taken
+       from the stripe being parsed.
+     - medium
+     - While no record has been recovered, every gap starts at the first LSN
+       field of the first stripe that continued the log.
+     - ``top_scan_first_corrupt_*``, ``top_l2_scan_first_corrupt``,
+       ``scanner_first_record``, ``scanner_random_faults``
+   * - An idle durable barrier after an abort marker, or behind a partly
+       filled stripe closed ahead of a record that cannot share any stripe
+       with its commit, has its commit pushed into a later stripe and takes
+       one or two extra program times.
+     - medium
+     - A bare end-of-burst record follows a marker only where the marker is
+       alone in the open stripe and no durable barrier waits, and a record
+       with no room for its commit in any stripe is placed behind the open
+       stripe on an idle log.
+     - ``top_commit_abort_idle_l1`` to ``_l4``, ``top_commit_abort_burst_l1``,
+       ``top_commit_behind_partial_l1``, ``sequencer*``
+   * - The group-commit window is overrun by one record, because the window
+       fill and the commit request lag the sequencer by three registers.
+     - low
+     - While a durable barrier waits, the dispatch holds two cycles after each
+       placement until the request has caught up.
+     - ``top_commit_window_l1``, ``top_commit_window_l4``, ``sequencer*``
+   * - Read beats and write responses that arrive after a reset lower the
+       DMAs' idle flags, so STATUS.QUIESCED drops and BBT_SPARE writes are
+       refused while they arrive.
+     - medium
+     - Each DMA's idle flag is a flop loaded from its own state and the
+       requests taken, and a returned beat or response is left out.
+     - ``top_stray_quiesced_*``, ``fetch_dma*``, ``replay_dma*``, the DMA
+       proofs
+   * - The reset release is timed nowhere: the false path from ``rst_ni``
+       also removed the recovery and removal checks of every unit laid out
+       alone, where that port is the synchronized reset, and the placed
+       whole-design timing switched those checks off.
+     - medium
+     - The false path applies only where the top is ``rfdr_top``. Unit layouts
+       and the placed ``make synth`` run time recovery and removal, and the
+       layout sign-off fails on a negative figure.
+     - ``make pnr``, ``make synth``

@@ -1071,10 +1071,16 @@ When a unit does not continue the log, or its body CRC fails, the scanner
 reads the same page of the lane's next unused spare blocks in the order the
 block would take them, up to two, and uses the first whose unit continues the
 log and passes its body CRC. This finds remaps made just before a power cut
-that firmware had not saved. A spare used for lane 0 gives the stripe's lane
-count, and a spare that is not used does not. The other units of the stripe
-are judged against the unit that is used for lane 0, with its lane count,
-epoch and generation start, also where that differs from lane 0's first read.
+that firmware had not saved. Where no spare passes its body CRC, the unit read
+first is used if it continues the log, else the first spare whose unit
+continues the log, because records are judged by their own header code and
+CRC. A spare used for a page of a lane's block is read for every later page of
+that block on that lane. A later page already read ahead from the block is
+read again from the spare before it is judged. A spare used for lane 0 gives
+the stripe's lane count, and a spare that is not used does not. The other
+units of the stripe are judged against the unit that is used for lane 0, with
+its lane count, epoch and generation start, also where that differs from lane
+0's first read.
 
 A stripe read can be issued before the scanner has room for its pages, up to
 one stripe ahead. The scanner then holds back such a page with ``rd_ready``
@@ -1164,8 +1170,9 @@ reported in the completion only.
 
 The gap list follows the result block, 16 bytes an entry, at most 16 entries.
 The last recovered LSN below is the LSN field of the last record that
-continued the log where no record has been recovered since the first gap,
-and 0 where nothing continued at all.
+continued the log where no record has been recovered since the first gap.
+Before any record is recovered, it is one less than the first LSN field of the
+first stripe that continued the log, and 0 where nothing continued at all.
 
 .. list-table::
    :header-rows: 1

@@ -23,6 +23,7 @@ module rfdr_scan_check
     input  logic          [MaxLanes-1:0]      slot_fail_i,
     input  logic          [MaxLanes-1:0]      slot_crc_ok_i,
     input  logic          [MaxLanes-1:0][1:0] slot_phys_i,
+    input  logic          [MaxLanes-1:0]      slot_reread_i,
     input  block_t        [MaxLanes-1:0][1:0] spare_next_i,
     input  logic          [MaxLanes-1:0][1:0] spare_next_valid_i,
     output logic                              trl_valid_o,
@@ -57,6 +58,7 @@ module rfdr_scan_check
     PrSpare0,
     PrSpare1,
     PrRestore,
+    PrTake0,
     PrFinal
   } probe_e;
 
@@ -117,6 +119,12 @@ module rfdr_scan_check
   logic                       ref_moved_q;
   logic                       rejudge;
   logic                       lane0_more;
+  logic                       lane0_takes;
+  logic                       retake;
+  logic                       reread;
+  logic        [MaxLanes-1:0] spare_more;
+  logic        [MaxLanes-1:0] takes_current;
+  logic        [MaxLanes-1:0] adopting;
   logic        [MaxLanes-1:0] cur_ok;
   logic        [MaxLanes-1:0] cur_good;
   logic        [MaxLanes-1:0] cur_stale;
@@ -131,6 +139,7 @@ module rfdr_scan_check
   logic        [MaxLanes-1:0] orig_ok_q;
   logic        [MaxLanes-1:0] orig_stale_q;
   logic        [MaxLanes-1:0] orig_erased_q;
+  logic        [MaxLanes-1:0] cont0_q;
   logic        [MaxLanes-1:0] fin_ok_q;
   logic        [MaxLanes-1:0] fin_stale_q;
   logic        [MaxLanes-1:0] fin_erased_q;
@@ -206,9 +215,10 @@ module rfdr_scan_check
       first_stale[l] = at_pos[l] && (2'(l) <= first_n_m1_q) &&
           (tf_q[l].lane_count_m1 == first_n_m1_q) &&
           ($signed(tf_q[l].epoch - first_target_q) < 0);
-      judge_first[l] = use_first || ((l != 0) && (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore}));
+      judge_first[l] = use_first ||
+          ((l != 0) && (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore, PrTake0}));
       active[l] = (l < Lanes) && (2'(l) <= n_m1);
-      if ((l != 0) && (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore})) begin
+      if ((l != 0) && (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore, PrTake0})) begin
         active[l] = (l < Lanes) && (2'(l) <= first_n_m1_q);
       end
       cur_ok[l] = judge_first[l] ? first_ok[l] : slot_ok[l];
@@ -237,10 +247,29 @@ module rfdr_scan_check
     end
   end
 
+  // A lane whose first read does not continue and whose spares all fail their body crc takes the
+  // first spare that continues, because its records are still judged by their own checks. Where
+  // that is the first spare and the second has been read over it, the first is read again.
+  always_comb begin
+    for (int l = 0; l < MaxLanes; l++) begin
+      spare_more[l] = (probe_q[l] inside {PrSpare0, PrSpare1}) && !cur_good_q[l] &&
+          (((probe_q[l] == PrSpare0) && spare_next_valid_i[l][1]) || orig_ok_q[l] ||
+           ((probe_q[l] == PrSpare1) && cont0_q[l]));
+      takes_current[l] = (probe_q[l] inside {PrSpare0, PrSpare1}) && !cur_good_q[l] &&
+          !spare_more[l] && cur_ok_q[l];
+      adopting[l] = ((probe_q[l] inside {PrSpare0, PrSpare1}) && cur_good_q[l]) ||
+          takes_current[l] || (probe_q[l] == PrTake0);
+    end
+  end
+
   // lane 0 takes a spare that moves its reference, or is left with another probe to read
   assign rejudge = (probe_q[0] inside {PrSpare0, PrSpare1}) && cur_good_q[0] && ref_moved_q;
-  assign lane0_more = (probe_q[0] inside {PrSpare0, PrSpare1}) && !cur_good_q[0] &&
-      (((probe_q[0] == PrSpare0) && spare_next_valid_i[0][1]) || orig_ok_q[0]);
+  assign lane0_takes = takes_current[0] || (probe_q[0] == PrTake0);
+  assign retake = rejudge || (lane0_takes && ref_moved_q);
+  assign lane0_more = spare_more[0];
+
+  // a unit read ahead from a block that a spare has since replaced is read again from the spare
+  assign reread = (probe_q[0] == PrNone) && ((slot_reread_i & BuiltLanes) != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,7 +307,7 @@ module rfdr_scan_check
   end
 
   assign verdict_valid_o = (state_q == ChDone);
-  assign need_parser_o   = (state_q == ChClass) && gen && !parser_ok_i;
+  assign need_parser_o   = (state_q == ChClass) && !reread && gen && !parser_ok_i;
   // The probe valids come straight from flops, because the lane queues' write side cannot take
   // the check state's decode in the same cycle.
   assign probe_valid_o   = push_q;
@@ -304,6 +333,7 @@ module rfdr_scan_check
       orig_ok_q     <= '0;
       orig_stale_q  <= '0;
       orig_erased_q <= '0;
+      cont0_q       <= '0;
       fin_ok_q      <= '0;
       fin_stale_q   <= '0;
       fin_erased_q  <= '0;
@@ -364,11 +394,23 @@ module rfdr_scan_check
 
         // each lane ends final, or with a probe or a re-read of its own page queued
         ChClass: begin
-          if (!(gen && !parser_ok_q)) begin
+          if (reread) begin
+            push_end_q <= '0;
+            for (int l = 0; l < MaxLanes; l++) begin
+              push_q[l]                  <= (l < Lanes) && slot_reread_i[l];
+              push_cmd_q[l].slot         <= slot_i;
+              push_cmd_q[l].cmd.page     <= slot_page_i;
+              push_cmd_q[l].cmd.physical <= 1'b1;
+              push_cmd_q[l].cmd.block    <= own_block[l];
+              push_cmd_q[l].hold         <= 1'b0;
+            end
+            pushing_q <= 1'b1;
+            state_q   <= ChProbe;
+          end else if (!(gen && !parser_ok_q)) begin
             push_q     <= '0;
             push_end_q <= '0;
             pushing_q  <= 1'b0;
-            again_q    <= rejudge;
+            again_q    <= retake;
             for (int l = 0; l < MaxLanes; l++) begin
               push_cmd_q[l].slot         <= slot_i;
               push_cmd_q[l].cmd.page     <= slot_page_i;
@@ -376,7 +418,7 @@ module rfdr_scan_check
               push_cmd_q[l].hold         <= 1'b0;
               // a lane outside the lane count keeps its verdict, because the count changes while
               // lane 0 itself is being probed
-              if ((l != 0) && rejudge) begin
+              if ((l != 0) && retake) begin
                 // Judged against a reference that lane 0 has now left. The own unit is read again
                 // where a spare has overwritten it, and the next pass judges it from scratch.
                 if ((l < Lanes) && (2'(l) <= slot_n_m1) && (probe_q[l] != PrNone)) begin
@@ -389,13 +431,14 @@ module rfdr_scan_check
                     push_cmd_q[l].cmd.block    <= own_block[l];
                   end
                 end
-              end else if ((l != 0) && (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore}) &&
+              end else if ((l != 0) &&
+                           (probe_q[0] inside {PrSpare0, PrSpare1, PrRestore, PrTake0}) &&
                            (probe_q[l] == PrNone)) begin
                 // left for the pass in which lane 0 is final
-              end else if ((l != 0) && lane0_more && (probe_q[l] inside {PrSpare0, PrSpare1}) &&
-                           cur_good_q[l]) begin
+              end else if ((l != 0) && lane0_more && adopting[l]) begin
                 // a spare is adopted only once lane 0 holds its final reference
               end else if (active[l] && (probe_q[l] == PrNone)) begin
+                cont0_q[l]       <= 1'b0;
                 orig_ok_q[l]     <= cur_ok_q[l];
                 orig_stale_q[l]  <= cur_stale_q[l];
                 orig_erased_q[l] <= t_erased_q[l];
@@ -431,6 +474,7 @@ module rfdr_scan_check
                   adopt_valid_o[l] <= 1'b1;
                   adopt_index_o[l] <= (probe_q[l] == PrSpare1);
                 end else if ((probe_q[l] == PrSpare0) && spare_next_valid_i[l][1]) begin
+                  cont0_q[l]              <= cur_ok_q[l];
                   probe_q[l]              <= PrSpare1;
                   push_q[l]               <= 1'b1;
                   pushing_q               <= 1'b1;
@@ -442,7 +486,25 @@ module rfdr_scan_check
                   own_q[l]                   <= 1'b1;
                   push_cmd_q[l].cmd.physical <= (slot_phys_i[l] != 2'd0);
                   push_cmd_q[l].cmd.block    <= own_block[l];
+                end else if ((probe_q[l] == PrSpare1) && cont0_q[l]) begin
+                  probe_q[l]              <= PrTake0;
+                  push_q[l]               <= 1'b1;
+                  pushing_q               <= 1'b1;
+                  push_cmd_q[l].cmd.block <= spare_next_i[l][0];
+                end else if (takes_current[l]) begin
+                  fin_ok_q[l]      <= 1'b1;
+                  fin_stale_q[l]   <= 1'b0;
+                  fin_erased_q[l]  <= 1'b0;
+                  adopt_valid_o[l] <= 1'b1;
+                  adopt_index_o[l] <= (probe_q[l] == PrSpare1);
                 end
+              end else if (active[l] && (probe_q[l] == PrTake0)) begin
+                fin_ok_q[l]      <= 1'b1;
+                fin_stale_q[l]   <= 1'b0;
+                fin_erased_q[l]  <= 1'b0;
+                probe_q[l]       <= PrFinal;
+                adopt_valid_o[l] <= 1'b1;
+                adopt_index_o[l] <= 1'b0;
               end else if (active[l] && (probe_q[l] == PrRestore)) begin
                 fin_ok_q[l]     <= 1'b1;
                 fin_stale_q[l]  <= 1'b0;
@@ -495,7 +557,7 @@ module rfdr_scan_check
   end
 
   always_ff @(posedge clk_i) begin
-    if ((state_q == ChClass) && !(gen && !parser_ok_q) && (probe_q[0] == PrNone)) begin
+    if ((state_q == ChClass) && !reread && !(gen && !parser_ok_q) && (probe_q[0] == PrNone)) begin
       first_n_m1_q   <= n_m1;
       first_gen_q    <= gen;
       first_adopt_q  <= adopt;

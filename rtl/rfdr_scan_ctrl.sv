@@ -45,6 +45,7 @@ module rfdr_scan_ctrl
     output logic                              gap_valid_o,
     input  logic                              gap_ready_i,
     output scan_gap_t                         gap_o,
+    output lsn_t                              first_lsn_o,
 
     output block_t end_block_o,
     output page_t  end_page_o,
@@ -120,6 +121,7 @@ module rfdr_scan_ctrl
   logic          [MaxLanes-1:0]      slot_fail;
   logic          [MaxLanes-1:0]      slot_crc_ok;
   logic          [MaxLanes-1:0][1:0] slot_phys;
+  logic          [MaxLanes-1:0]      slot_reread;
 
   // stripe check
   logic                              check_start;
@@ -198,6 +200,8 @@ module rfdr_scan_ctrl
   logic                              cap_listed_q;
   logic                              good_valid_q;
   lsn_t                              good_next_q;
+  logic                              first_good_q;
+  lsn_t                              first_good_lsn_q;
 
   assign ev_slot      = eval_q[SlotBits-1:0];
   assign ev_last_pos  = (ev_block_q == LastBlock) && (ev_page_q == LastPage);
@@ -262,7 +266,8 @@ module rfdr_scan_ctrl
       .slot_done_o       (slot_done),
       .slot_fail_o       (slot_fail),
       .slot_crc_ok_o     (slot_crc_ok),
-      .slot_phys_o       (slot_phys)
+      .slot_phys_o       (slot_phys),
+      .slot_reread_o     (slot_reread)
   );
 
   rfdr_scan_check #(
@@ -287,6 +292,7 @@ module rfdr_scan_ctrl
       .slot_fail_i       (slot_fail),
       .slot_crc_ok_i     (slot_crc_ok),
       .slot_phys_i       (slot_phys),
+      .slot_reread_i     (slot_reread),
       .spare_next_i      (spare_next_i),
       .spare_next_valid_i(spare_next_valid_i),
       .trl_valid_o       (trl_valid_o),
@@ -309,11 +315,13 @@ module rfdr_scan_ctrl
 
   assign gap_mode    = ctrl_gap_q || cap_faulted_q;
 
-  // the first missing lsn follows the last replayed record while nothing was listed since it,
-  // else the last lsn field of the last stripe that continued the log, else 1
+  // The first missing lsn follows the last replayed record while nothing was listed since it,
+  // else the last lsn field of the last stripe that continued the log. Before any record is
+  // replayed it is the first lsn field of the first stripe that continued, else 1.
   always_comb begin
     if (cap_last_valid_q && !cap_listed_q) first_missing = cap_first_q;
-    else if (good_valid_q) first_missing = good_next_q;
+    else if (cap_last_valid_q && good_valid_q) first_missing = good_next_q;
+    else if (first_good_q) first_missing = first_good_lsn_q;
     else first_missing = 32'd1;
   end
 
@@ -468,6 +476,8 @@ module rfdr_scan_ctrl
       cap_listed_q     <= 1'b0;
       good_valid_q     <= 1'b0;
       good_next_q      <= '0;
+      first_good_q     <= 1'b0;
+      first_good_lsn_q <= '0;
       pend_block_q     <= '0;
       pend_page_q      <= '0;
       end_block_q      <= '0;
@@ -524,6 +534,7 @@ module rfdr_scan_ctrl
             pend_q           <= 1'b0;
             end_lost_q       <= 1'b0;
             good_valid_q     <= 1'b0;
+            first_good_q     <= 1'b0;
             end_block_q      <= start_block_i;
             end_page_q       <= start_page_i;
             end_epoch_q      <= start_epoch_i;
@@ -620,6 +631,10 @@ module rfdr_scan_ctrl
               end_phase_q <= '0;
               end_lost_q  <= 1'b0;
               if (plan_found) ev_epoch_q <= verdict_q.epoch;
+              if (!first_good_q) begin
+                first_good_q     <= 1'b1;
+                first_good_lsn_q <= verdict_q.first_lsn;
+              end
             end
           end
         end
@@ -719,6 +734,7 @@ module rfdr_scan_ctrl
     end
   end
 
+  assign first_lsn_o = first_good_lsn_q;
   assign end_block_o = end_block_q;
   assign end_page_o  = end_page_q;
   assign end_epoch_o = end_epoch_q;

@@ -48,7 +48,8 @@ module rfdr_scan_issue
     output logic       [ MaxLanes-1:0]      slot_done_o,
     output logic       [ MaxLanes-1:0]      slot_fail_o,
     output logic       [ MaxLanes-1:0]      slot_crc_ok_o,
-    output logic       [ MaxLanes-1:0][1:0] slot_phys_o
+    output logic       [ MaxLanes-1:0][1:0] slot_phys_o,
+    output logic       [ MaxLanes-1:0]      slot_reread_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -113,6 +114,16 @@ module rfdr_scan_issue
   logic     [ MaxLanes-1:0]      unit_fail_q       [ScanSlots];
   logic     [ MaxLanes-1:0]      unit_crc_ok_q     [ScanSlots];
 
+  // reads issued ahead of an adoption in the same block
+  logic     [ MaxLanes-1:0]      adopted_q;
+  logic     [ MaxLanes-1:0]      adopted_index_q;
+  block_t                        adopted_block_q;
+  slot_t                         adopted_slot_q;
+  logic     [ MaxLanes-1:0][1:0] adopted_phys;
+  logic     [ MaxLanes-1:0]      reread_set        [ScanSlots];
+  logic     [ MaxLanes-1:0]      reread_q          [ScanSlots];
+  logic     [ MaxLanes-1:0]      slot_reread_q;
+
   // lanes remapped by a probe read that block from the spare
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
@@ -126,6 +137,29 @@ module rfdr_scan_issue
         alloc_block[l] = spare_next_i[l][0];
       end
     end
+  end
+
+  // A spare adopted for a page serves every later page of the block on that lane. Reads of those
+  // pages already issued from another block are moved to the spare and read again before they
+  // are judged. No stripe read goes out between a probe and its verdict, so the marking, a cycle
+  // after the adoption, meets no new read.
+  always_comb begin
+    for (int l = 0; l < MaxLanes; l++) begin
+      adopted_phys[l] = adopted_index_q[l] ? 2'd2 : 2'd1;
+    end
+    for (int s = 0; s < ScanSlots; s++) begin
+      for (int l = 0; l < MaxLanes; l++) begin
+        reread_set[s][l] = adopted_q[l] && (slot_t'(s) != adopted_slot_q) &&
+            (slot_block_q[s] == adopted_block_q) && (slot_phys_q[s][l] != adopted_phys[l]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    adopted_index_q <= adopt_index_i;
+    adopted_block_q <= adopt_block_i;
+    adopted_slot_q  <= slot_i;
+    slot_reread_q   <= reread_q[slot_i];
   end
 
   // probes go first, a stripe position goes to every lane at once
@@ -347,11 +381,17 @@ module rfdr_scan_issue
       remap_valid_q <= '0;
       remap_block_q <= '0;
       wait_q        <= '0;
+      adopted_q     <= '0;
       for (int s = 0; s < ScanSlots; s++) begin
         unit_done_q[s] <= '0;
         unit_fail_q[s] <= '0;
+        reread_q[s]    <= '0;
       end
     end else begin
+      adopted_q <= adopt_valid_i;
+      for (int s = 0; s < ScanSlots; s++) begin
+        reread_q[s] <= reread_q[s] | reread_set[s];
+      end
       for (int l = 0; l < MaxLanes; l++) begin
         if (lane_done_valid_i[l]) begin
           unit_done_q[lane_done_i[l].slot][l] <= 1'b1;
@@ -359,6 +399,7 @@ module rfdr_scan_issue
         end
         if (probe_valid_i[l] && probe_ready_o[l]) begin
           unit_done_q[probe_i[l].slot][l] <= 1'b0;
+          reread_q[probe_i[l].slot][l]    <= 1'b0;
         end
         if (adopt_valid_i[l]) begin
           remap_valid_q[l][adopt_index_i[l]] <= 1'b1;
@@ -371,6 +412,7 @@ module rfdr_scan_issue
       end
       if (can_alloc) begin
         unit_done_q[alloc_q[SlotBits-1:0]] <= '0;
+        reread_q[alloc_q[SlotBits-1:0]]    <= '0;
         wait_q[alloc_q[SlotBits-1:0]] <= ((alloc_q - free_q) == seq_t'(ScanSlots)) && !free_i;
         alloc_q <= alloc_q + 1'b1;
         if (page_q == LastPage) begin
@@ -398,6 +440,8 @@ module rfdr_scan_issue
         free_q        <= '0;
         remap_valid_q <= '0;
         wait_q        <= '0;
+        adopted_q     <= '0;
+        for (int s = 0; s < ScanSlots; s++) reread_q[s] <= '0;
       end else if (jump_i) begin
         issuing_q  <= 1'b1;
         limited_q  <= 1'b1;
@@ -417,6 +461,11 @@ module rfdr_scan_issue
         unit_crc_ok_q[lane_done_i[l].slot][l] <= lane_done_i[l].crc_ok;
       end
     end
+    for (int s = 0; s < ScanSlots; s++) begin
+      for (int l = 0; l < MaxLanes; l++) begin
+        if (reread_set[s][l]) slot_phys_q[s][l] <= adopted_phys[l];
+      end
+    end
     if (can_alloc) begin
       slot_block_q[alloc_q[SlotBits-1:0]] <= block_q;
       slot_page_q[alloc_q[SlotBits-1:0]]  <= page_q;
@@ -434,6 +483,7 @@ module rfdr_scan_issue
   assign slot_fail_o   = unit_fail_q[slot_i];
   assign slot_crc_ok_o = unit_crc_ok_q[slot_i];
   assign slot_phys_o   = slot_phys_q[slot_i];
+  assign slot_reread_o = slot_reread_q;
 
   // assertions, each one cycle late because the first edge can come before reset
   default clocking @(posedge clk_i);
@@ -449,6 +499,7 @@ module rfdr_scan_issue
   assert property (1'b1 ##1 (can_alloc) |-> (&(lane_cmd_ready_i[Lanes-1:0] |
                                                   lane_release_o[Lanes-1:0])));
   assert property (1'b1 ##1 ((lane_release_o & lane_drop_o) == '0));
+  assert property (1'b1 ##1 (adopted_q != '0) |-> !can_alloc && !start_i && !jump_i);
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
     assert property (lane_cmd_valid_o[l] && !lane_cmd_ready_i[l] |=> lane_cmd_valid_o[l] && $stable(
         lane_cmd_o[l]

@@ -112,6 +112,8 @@ module rfdr_scanner
   logic                                parse_gap_valid;
   logic                                parse_gap_ready;
   scan_gap_t                           parse_gap;
+  scan_gap_t                           parse_entry;
+  lsn_t                                first_lsn;
   logic                                ctrl_gap_valid;
   logic                                ctrl_gap_ready;
   scan_gap_t                           ctrl_gap;
@@ -287,6 +289,7 @@ module rfdr_scanner
       .gap_valid_o       (ctrl_gap_valid),
       .gap_ready_i       (ctrl_gap_ready),
       .gap_o             (ctrl_gap),
+      .first_lsn_o       (first_lsn),
       .end_block_o       (end_block),
       .end_page_o        (end_page),
       .end_epoch_o       (end_epoch)
@@ -384,6 +387,17 @@ module rfdr_scanner
       .idle_o         (parse_idle)
   );
 
+  // Before any record is replayed, a corrupted record's entry starts at the first lsn field of the
+  // first stripe that continued the log. The parser ends an entry whose header did not decode at
+  // its first lsn, so that end moves with it.
+  always_comb begin
+    parse_entry = parse_gap;
+    if (!stats.last_valid && (parse_gap.cause == CauseCorruptRecord)) begin
+      parse_entry.first = first_lsn;
+      if (parse_gap.last == parse_gap.first) parse_entry.last = first_lsn;
+    end
+  end
+
   rfdr_scan_report #(
       .Cfg(Cfg)
   ) u_report (
@@ -392,7 +406,7 @@ module rfdr_scanner
       .start_i          (start_q),
       .parse_gap_valid_i(parse_gap_valid),
       .parse_gap_ready_o(parse_gap_ready),
-      .parse_gap_i      (parse_gap),
+      .parse_gap_i      (parse_entry),
       .close_i          (close),
       .ctrl_gap_valid_i (ctrl_gap_valid),
       .ctrl_gap_ready_o (ctrl_gap_ready),

@@ -334,12 +334,15 @@ module tb_rfdr_scanner;
   task automatic check_scan(string name, int unsigned block, int unsigned page, bit [15:0] epoch,
                             bit [7:0] status);
     rfdr_ref_scanner scanner;
-    rfdr_ref_scan_result r;
+    scanner = new(geometry, image);
+    check_result(name, scanner.run(block, page, epoch), status);
+  endtask
+
+  // the scan just run against an expected result
+  task automatic check_result(string name, rfdr_ref_scan_result r, bit [7:0] status);
     int mismatches;
     int errors_before;
     errors_before = errors;
-    scanner = new(geometry, image);
-    r = scanner.run(block, page, epoch);
     r.status = status;
 
     mismatches = 0;
@@ -521,6 +524,52 @@ module tb_rfdr_scanner;
   function automatic void write_stripe(rfdr_ref_log_builder b, int s);
     for (int lane = 0; lane < b.stripes[s].lanes; lane++) begin
       image.write_page(lane, b.stripes[s].block, b.stripes[s].page, b.stripes[s].unit(lane));
+    end
+  endfunction
+
+  // a lane's units of a block from a page on, moved by an unsaved remap to a spare
+  function automatic void move_to_spare(rfdr_ref_log_builder b, int lane, int block, int first,
+                                        int spare);
+    for (int s = 0; s < b.stripes.size(); s++) begin
+      if ((b.stripes[s].block != block) || (b.stripes[s].page < first)) continue;
+      image.write_page(lane, spare, b.stripes[s].page, b.stripes[s].unit(lane));
+      image.erase_page(lane, block, b.stripes[s].page);
+    end
+  endfunction
+
+  // one header bit of the first record that starts in a stripe, flipped in a lane's stored unit
+  function automatic void flip_header(rfdr_ref_log_builder b, int s, int lane, int block);
+    int lanes;
+    lanes = b.stripes[s].lanes;
+    foreach (b.records[i]) begin
+      int k;
+      if ((b.records[i].stripe_index != s) ||
+          (b.records[i].offset + HeaderBytes > b.stripes[s].data.size()))
+        continue;
+      k = b.records[i].offset;
+      while (k % lanes != lane) k++;
+      image.flip_stored(lane, block, b.stripes[s].page, (k / lanes) * 8 + 3);
+      return;
+    end
+    $display("no record header starts in stripe %0d", s);
+    errors++;
+  endfunction
+
+  // host records and abort markers of a log
+  function automatic int replayed_records(rfdr_ref_log_builder b);
+    int count;
+    count = 0;
+    foreach (b.records[i]) if (!(b.records[i].rtype inside {RecCommit, RecEob})) count++;
+    return count;
+  endfunction
+
+  // a model result that recovers the whole log
+  function automatic void expect_whole(string name, rfdr_ref_log_builder b,
+                                       rfdr_ref_scan_result r);
+    if ((r.gap_count != 0) || (r.records != replayed_records(b))) begin
+      $display("%s: the model recovers %0d of %0d records with %0d gaps", name, r.records,
+               replayed_records(b), r.gap_count);
+      errors++;
     end
   endfunction
 
@@ -825,6 +874,142 @@ module tb_rfdr_scanner;
         errors++;
       end
       scan_and_check("spare_body_crc", 220, Pages - 6, 3);
+    end
+
+    // An unsaved remap of lane 0 from page p of a block after a program fail, with one header bit
+    // flipped in the spare's unit of page p + 1. The pages after p are read ahead from the block
+    // before the probe at p adopts the spare.
+    if (want_named("spare_read_ahead")) begin
+      for (int lanes = 1; lanes <= 4; lanes++) begin
+        for (int p = 1; p <= 4; p++) begin
+          string name;
+          rfdr_ref_scanner model;
+          rfdr_ref_scan_result expected;
+          name = $sformatf("spare_read_ahead_%0d_lanes_page_%0d", lanes, p);
+          reset_env();
+          b = new_log(30, 0, 6, lanes, 4, 32'h0008_0000 + 32'(lanes * 16 + p) * 32'h100);
+          fill_log(b, p + 4, 1500, 2);
+          b.write(image);
+          move_to_spare(b, 0, 30, p, SpareBase);
+          garble(0, 30, p);
+          flip_header(b, p + 1, 0, SpareBase);
+          model = new(geometry, image);
+          expected = model.run(30, 0, 6);
+          expect_whole(name, b, expected);
+          run_scan(name, 1'b1, 30, 0, 6);
+          check_result(name, expected, StsOk);
+        end
+      end
+    end
+
+    // A block whose erase failed on every lane holds junk, and its pages are in the first spare,
+    // not saved. The log ends a few pages into the spare, which is a clean end wherever it lies.
+    if (want_named("spare_erase_fail")) begin
+      int ends[7];
+      ends = '{1, 2, 3, 4, 5, 8, 12};
+      for (int lanes = 1; lanes <= 4; lanes++) begin
+        foreach (ends[e]) begin
+          string name;
+          int last_page;
+          rfdr_ref_scanner model;
+          rfdr_ref_scan_result expected;
+          reset_env();
+          b = new_log(47, Pages - 3, 7, lanes, 4, 32'h000A_0000 + 32'(lanes * 16 + e) * 32'h100);
+          fill_log(b, ends[e] + 3, 3000, 4);
+          b.write(image);
+          last_page = b.stripes[$].page;
+          name = $sformatf("spare_erase_fail_%0d_lanes_%0d_end_%0d", lanes, e, last_page + 1);
+          for (int lane = 0; lane < lanes; lane++) begin
+            move_to_spare(b, lane, 48, 0, SpareBase);
+            for (int page = 0; page <= last_page + 2; page++) garble(lane, 48, page);
+          end
+          model = new(geometry, image);
+          expected = model.run(47, Pages - 3, 7);
+          expect_whole(name, b, expected);
+          run_scan(name, 1'b1, 47, Pages - 3, 7);
+          check_result(name, expected, StsOk);
+        end
+      end
+    end
+
+    // The unit read first at page p does not continue, and the spare that holds it has a header
+    // bit flipped, so that its body crc fails. The first spare whose unit continues is taken:
+    // the first spare, the second behind a garbled first, or the first where both hold it. The
+    // rest of the block follows in the spare taken, and every record is recovered.
+    if (want_named("spare_crc_only")) begin
+      for (int lanes = 1; lanes <= 4; lanes++) begin
+        for (int variant = 0; variant < 3; variant++) begin
+          for (int lane = 0; lane < lanes; lane += (lanes > 1) ? lanes - 1 : 1) begin
+            string name;
+            int spare;
+            rfdr_ref_scanner model;
+            rfdr_ref_scan_result expected;
+            name = $sformatf("spare_crc_only_%0d_lanes_lane_%0d_variant_%0d", lanes, lane, variant);
+            reset_env();
+            b = new_log(100, 0, 8, lanes, 4, 32'h000B_0000 + 32'(lanes * 16 + variant) * 32'h100);
+            fill_log(b, 6, 1500, 2);
+            b.write(image);
+            spare = (variant == 1) ? SpareBase + 1 : SpareBase;
+            move_to_spare(b, lane, 100, 2, spare);
+            garble(lane, 100, 2);
+            if (variant == 1) garble(lane, SpareBase, 2);
+            if (variant == 2) image.write_page(lane, SpareBase + 1, 2, b.stripes[2].unit(lane));
+            // expected from the same flash without the flip, where the spare passes its crc
+            model = new(geometry, image);
+            expected = model.run(100, 0, 8);
+            expect_whole(name, b, expected);
+            flip_header(b, 2, lane, spare);
+            if (variant == 2) flip_header(b, 2, lane, SpareBase + 1);
+            run_scan(name, 1'b1, 100, 0, 8);
+            check_result(name, expected, StsOk);
+          end
+        end
+      end
+    end
+
+    // The first record of the scan is corrupted and no record is recovered, so every entry starts
+    // at that record's lsn: a failed payload crc, a header with two bits flipped, and such a
+    // header with a torn tail after it. The first stripe carries a generation start or not.
+    if (want_named("first_record")) begin
+      for (int lanes = 1; lanes <= 4; lanes++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          for (int gen = 0; gen < 2; gen++) begin
+            string name;
+            rfdr_ref_record first;
+            rfdr_ref_scanner model;
+            rfdr_ref_scan_result expected;
+            name = $sformatf("first_record_%0d_lanes_kind_%0d_gen_%0d", lanes, kind, gen);
+            reset_env();
+            b = new_log(110, 0, 9, lanes, 4, 32'h8E70_9512 + 32'(lanes * 16 + kind * 2 + gen));
+            b.gen_pending = gen[0];
+            first = b.host(4'd1, 4'd2, payload(200));
+            fill_log(b, 4, 1500, 2);
+            b.write(image);
+            if (kind == 0) begin
+              flip_stream(b, 0, HeaderBytes + 17, 5);
+            end else begin
+              flip_stream(b, 0, 0, 1);
+              flip_stream(b, 0, 0, 6);
+            end
+            if (kind == 2) garble(0, b.stripes[$].block, b.stripes[$].page);
+            model = new(geometry, image);
+            expected = model.run(110, 0, 9);
+            if ((expected.entries.size() == 0) ||
+                (expected.entries[0].cause != CauseCorruptRecord) || expected.any) begin
+              $display("%s: the model does not stop at the first record", name);
+              errors++;
+            end else begin
+              foreach (expected.entries[i]) begin
+                if (expected.entries[i].cause != CauseFaultDrop)
+                  expected.entries[i].first_lsn = first.lsn;
+              end
+              expected.entries[0].last_lsn = first.lsn;
+            end
+            run_scan(name, 1'b1, 110, 0, 9);
+            check_result(name, expected, StsOk);
+          end
+        end
+      end
     end
 
     // one lane of a stripe still holds the previous lap and its spares hold nothing: a stale stripe

@@ -632,7 +632,13 @@ again from their own units if a spare moves its lane count, epoch or
 generation start. Each lane is checked against both references in parallel,
 and lane 0's probe state only picks one of the two results, which keeps it
 off the compares. No stripe read ahead is issued from a stripe's first probe
-until its verdict is taken.
+until its verdict is taken. A cycle after a spare is adopted, every slot
+already read ahead from the same block on that lane is given the spare as its
+physical block and marked, and the check reads a marked unit again from the
+spare before it judges the stripe. The extra page read is made only after an
+unsaved remap. Where the first read does not continue and neither spare passes
+its body CRC, the first spare that continues is taken, and it is read again
+when the second spare has been read over it.
 
 A clean log ends with nine reads per lane: the erased stripe, the next stripe
 and page 0 of the next segment, each with both spares. When a lane's unit

@@ -117,8 +117,8 @@ module rfdr_scan_issue
   // reads issued ahead of an adoption in the same block
   logic     [ MaxLanes-1:0]      adopted_q;
   logic     [ MaxLanes-1:0]      adopted_index_q;
-  block_t                        adopted_block_q;
-  slot_t                         adopted_slot_q;
+  block_t   [ MaxLanes-1:0]      adopted_block;
+  slot_t                         slot_seen_q;
   logic     [ MaxLanes-1:0][1:0] adopted_phys;
   logic     [ MaxLanes-1:0]      reread_set        [ScanSlots];
   logic     [ MaxLanes-1:0]      reread_q          [ScanSlots];
@@ -145,21 +145,24 @@ module rfdr_scan_issue
   // after the adoption, meets no new read.
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
-      adopted_phys[l] = adopted_index_q[l] ? 2'd2 : 2'd1;
+      adopted_phys[l]  = adopted_index_q[l] ? 2'd2 : 2'd1;
+      adopted_block[l] = remap_block_q[l][adopted_index_q[l]];
     end
     for (int s = 0; s < ScanSlots; s++) begin
       for (int l = 0; l < MaxLanes; l++) begin
-        reread_set[s][l] = adopted_q[l] && (slot_t'(s) != adopted_slot_q) &&
-            (slot_block_q[s] == adopted_block_q) && (slot_phys_q[s][l] != adopted_phys[l]);
+        reread_set[s][l] = adopted_q[l] && (slot_t'(s) != slot_seen_q) &&
+            (slot_block_q[s] == adopted_block[l]) && (slot_phys_q[s][l] != adopted_phys[l]);
       end
     end
   end
 
+  // The evaluated slot's mark is selected by a registered copy of the slot, two cycles behind it,
+  // to keep it off the evaluation step's select. The check reaches its first judgement of a slot
+  // several cycles after the slot moves.
   always_ff @(posedge clk_i) begin
     adopted_index_q <= adopt_index_i;
-    adopted_block_q <= adopt_block_i;
-    adopted_slot_q  <= slot_i;
-    slot_reread_q   <= reread_q[slot_i];
+    slot_seen_q     <= slot_i;
+    slot_reread_q   <= reread_q[slot_seen_q];
   end
 
   // probes go first, a stripe position goes to every lane at once

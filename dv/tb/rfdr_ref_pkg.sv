@@ -942,8 +942,10 @@ package rfdr_ref_pkg;
     bit [31:0] last_host;
     // entries listed since the last recovered record, closed by a generation start
     int unsigned open_from;
-    // lsn field of the last record of the last stripe that continued the log
+    // lsn fields of the first record of the first stripe and of the last record of the last
+    // stripe that continued the log
     bit any_good;
+    bit [31:0] first_good_lsn;
     bit [31:0] last_good_lsn;
 
     function new(rfdr_ref_geometry geometry, rfdr_ref_media media);
@@ -1045,6 +1047,20 @@ package rfdr_ref_pkg;
         u.kind = UnitGood;
         return u;
       end
+      foreach (spares[i]) begin
+        rfdr_ref_unit probe;
+        probe = load(lane, spares[i], page);
+        if (continues(probe, block, page, epoch, lane, lanes, allow_generation)) begin
+          add_remap(lane, block, page, spares[i]);
+          probe.kind = UnitGood;
+          probe.from_probe = 1'b1;
+          if (tracing)
+            result.trace.push_back($sformatf(
+                                   "lane %0d: %0d/%0d adopted from spare %0d with a failed body crc",
+                                   lane, block, page, spares[i]));
+          return probe;
+        end
+      end
       if (u.trailer.erased) u.kind = UnitErased;
       else if (u.trailer.valid() && u.trailer.block == block && u.trailer.page == page &&
                u.trailer.lane == lane && (lanes == 0 || u.trailer.lane_count_m1 == lanes - 1) &&
@@ -1107,9 +1123,12 @@ package rfdr_ref_pkg;
     // gap bookkeeping
 
     // the last recovered LSN of the gap table: the last record replayed while no gap has been
-    // listed since, else the lsn field of the last record that continued the log, else 0
+    // listed since, one less than the first lsn field of the first stripe that continued the log
+    // while nothing has been replayed or listed, else the lsn field of the last record that
+    // continued the log, else 0
     function bit [31:0] last_reference();
       if (result.any && open_from == result.entries.size()) return result.last_lsn;
+      if (!result.any && result.entries.size() == 0 && any_good) return first_good_lsn - 1;
       if (any_good) return last_good_lsn;
       return 32'h0;
     endfunction
@@ -1328,6 +1347,7 @@ package rfdr_ref_pkg;
       end
       lanes_now = v.lanes;
       first_stripe = 1'b0;
+      if (!any_good) first_good_lsn = v.head.first_lsn;
       any_good = 1'b1;
       last_good_lsn = v.head.last_lsn;
       result.stripes.push_back(v);

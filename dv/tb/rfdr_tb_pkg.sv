@@ -26,4 +26,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_checks.svh"
   `include "rfdr_tests_handoff.svh"
   `include "rfdr_tests_recovery.svh"
+  `include "rfdr_tests_scan_spares.svh"
 endpackage

@@ -217,6 +217,6 @@ function automatic rfdr_test rfdr_make_handoff_test(string name, rfdr_env env);
       rfdr_test_fault_mode_handoff test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_scan_spare_test(name, env);
   endcase
 endfunction

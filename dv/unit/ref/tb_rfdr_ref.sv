@@ -529,6 +529,36 @@ module tb_rfdr_ref;
     // the header decodes, so the range is the record's own LSN 2
     expect_entry("payload crc", r, 0, CauseCorruptRecord, 0, 0, 2, 2, 1, 2, 1);
 
+    $display("case first record corrupted");
+    for (int variant = 0; variant < 3; variant++) begin
+      string name;
+      name = $sformatf("first record corrupted %0d", variant);
+      image = new();
+      log.write(image);
+      if (variant != 1) begin
+        // payload byte 0 of LSN 0 is stream byte 8 of stripe 0/0 -> lane 0, unit byte 4
+        image.flip_on_read(0, 0, 0, 4 * 8 + 1);
+        if (variant == 2) garbage(image, 1, 0, 2);
+        r = scan(geometry, image, 0, 0, 0);
+      end else begin
+        // header bytes 3 and 4 of LSN 1, scanned from its own stripe 0/1
+        image.flip_on_read(1, 0, 1, 1 * 8 + 0);
+        image.flip_on_read(0, 0, 1, 2 * 8 + 0);
+        r = scan(geometry, image, 0, 1, 0);
+      end
+      // with nothing replayed the last recovered LSN is one less than the first stripe's first LSN
+      if (variant != 2) begin
+        // the scan goes on to the erased 0/3
+        expect_scan(name, r, 0, 0, 0, 0, 0, 0, 1, 1, 0, 3, 0);
+        expect_entry(name, r, 0, CauseCorruptRecord, 0, 0, variant, variant, 1, variant, 1);
+      end else begin
+        // after that gap it is the last LSN field of 0/1, LSN 1, so the torn 0/2 starts at LSN 2
+        expect_scan(name, r, 0, 0, 0, 0, 0, 0, 2, 2, 0, 2, 0);
+        expect_entry(name, r, 0, CauseCorruptRecord, 0, 0, 0, 0, 1, 0, 1);
+        expect_entry(name, r, 1, CauseTornTail, 0, 0, 2, 2, 1, 32'hFFFF_FFFF, 1);
+      end
+    end
+
     $display("case trailer flip");
     image = new();
     log.write(image);
@@ -644,6 +674,24 @@ module tb_rfdr_ref;
       r = scan(geometry, image, 0, 0, 0);
       // every record is found through the remap
       expect_scan($sformatf("spare %0d", spare), r, 3, 184, 1, 2, 1, 2, 0, 0, 0, 3, 0);
+    end
+
+    $display("case spare with a failed body crc");
+    for (int variant = 0; variant < 2; variant++) begin
+      log = three_stripes(geometry, 1);
+      image = new();
+      log.write(image);
+      // a program fail at 0/1 moved 0/1 and 0/2 to spare 240, leaving 0/1 garbage and 0/2 erased
+      for (int page = 1; page <= 2; page++) image.write_page(0, 240, page, image.read_page(0, 0, page));
+      garbage(image, 0, 0, 1);
+      image.erase_page(0, 0, 2);
+      // one header bit of LSN variant + 1 (stream byte 3, unit byte 3) fails the spare's body crc
+      image.flip_on_read(0, 240, variant + 1, 3 * 8 + 2);
+      r = scan(geometry, image, 0, 0, 0);
+      // every record is found, variant 0 in the spare with no probe passing its body crc, and
+      // variant 1 on the page after the one that took the spare
+      expect_scan($sformatf("spare with a failed body crc %0d", variant), r, 3, 184, 1, 2, 1, 2, 0,
+                  0, 0, 3, 0);
     end
 
     $display("case one lap");

@@ -967,9 +967,9 @@ module tb_rfdr_scanner;
       end
     end
 
-    // The first record of the scan is corrupted and no record is recovered, so every entry starts
-    // at that record's lsn: a failed payload crc, a header with two bits flipped, and such a
-    // header with a torn tail after it. The first stripe carries a generation start or not.
+    // The first record of the scan is corrupted and no record is recovered, so its entry starts
+    // at its own lsn: a failed payload crc, a header with two bits flipped, and such a header
+    // with a torn tail after it. The first stripe carries a generation start or not.
     if (want_named("first_record")) begin
       for (int lanes = 1; lanes <= 4; lanes++) begin
         for (int kind = 0; kind < 3; kind++) begin
@@ -994,16 +994,12 @@ module tb_rfdr_scanner;
             if (kind == 2) garble(0, b.stripes[$].block, b.stripes[$].page);
             model = new(geometry, image);
             expected = model.run(110, 0, 9);
-            if ((expected.entries.size() == 0) ||
-                (expected.entries[0].cause != CauseCorruptRecord) || expected.any) begin
-              $display("%s: the model does not stop at the first record", name);
+            if ((expected.entries.size() == 0) || expected.any ||
+                (expected.entries[0].cause != CauseCorruptRecord) ||
+                (expected.entries[0].first_lsn != first.lsn) ||
+                (expected.entries[0].last_lsn != first.lsn)) begin
+              $display("%s: the model does not list the first record alone, at its own lsn", name);
               errors++;
-            end else begin
-              foreach (expected.entries[i]) begin
-                if (expected.entries[i].cause != CauseFaultDrop)
-                  expected.entries[i].first_lsn = first.lsn;
-              end
-              expected.entries[0].last_lsn = first.lsn;
             end
             run_scan(name, 1'b1, 110, 0, 9);
             check_result(name, expected, StsOk);

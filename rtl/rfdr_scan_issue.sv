@@ -118,7 +118,8 @@ module rfdr_scan_issue
   logic     [ MaxLanes-1:0]      adopted_q;
   logic     [ MaxLanes-1:0]      adopted_index_q;
   block_t   [ MaxLanes-1:0]      adopted_block;
-  slot_t                         slot_seen_q;
+  seq_t                          seq_seen_q;
+  slot_t                         slot_ahead;
   logic     [ MaxLanes-1:0][1:0] adopted_phys;
   logic     [ MaxLanes-1:0]      reread_set        [ScanSlots];
   logic     [ MaxLanes-1:0]      reread_q          [ScanSlots];
@@ -142,15 +143,19 @@ module rfdr_scan_issue
   // A spare adopted for a page serves every later page of the block on that lane. Reads of those
   // pages already issued from another block are moved to the spare and read again before they
   // are judged. No stripe read goes out between a probe and its verdict, so the marking, a cycle
-  // after the adoption, meets no new read.
+  // after the adoption, meets no new read. Only slots ahead of the evaluated one are marked, and
+  // each is evaluated, and its mark cleared, before its slot is issued again, so no stripe read
+  // needs to clear a mark.
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
       adopted_phys[l]  = adopted_index_q[l] ? 2'd2 : 2'd1;
       adopted_block[l] = remap_block_q[l][adopted_index_q[l]];
     end
     for (int s = 0; s < ScanSlots; s++) begin
+      slot_ahead = slot_t'(s) - seq_seen_q[SlotBits-1:0];
       for (int l = 0; l < MaxLanes; l++) begin
-        reread_set[s][l] = adopted_q[l] && (slot_t'(s) != slot_seen_q) &&
+        reread_set[s][l] = adopted_q[l] && (slot_ahead != '0) &&
+            (seq_t'(slot_ahead) < (alloc_q - seq_seen_q)) &&
             (slot_block_q[s] == adopted_block[l]) && (slot_phys_q[s][l] != adopted_phys[l]);
       end
     end
@@ -161,8 +166,8 @@ module rfdr_scan_issue
   // several cycles after the slot moves.
   always_ff @(posedge clk_i) begin
     adopted_index_q <= adopt_index_i;
-    slot_seen_q     <= slot_i;
-    slot_reread_q   <= reread_q[slot_seen_q];
+    seq_seen_q      <= eval_seq_i;
+    slot_reread_q   <= reread_q[seq_seen_q[SlotBits-1:0]];
   end
 
   // probes go first, a stripe position goes to every lane at once
@@ -415,7 +420,6 @@ module rfdr_scan_issue
       end
       if (can_alloc) begin
         unit_done_q[alloc_q[SlotBits-1:0]] <= '0;
-        reread_q[alloc_q[SlotBits-1:0]]    <= '0;
         wait_q[alloc_q[SlotBits-1:0]] <= ((alloc_q - free_q) == seq_t'(ScanSlots)) && !free_i;
         alloc_q <= alloc_q + 1'b1;
         if (page_q == LastPage) begin
@@ -454,6 +458,7 @@ module rfdr_scan_issue
         alloc_q    <= '0;
         free_q     <= '0;
         wait_q     <= '0;
+        for (int s = 0; s < ScanSlots; s++) reread_q[s] <= '0;
       end
     end
   end

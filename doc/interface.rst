@@ -1171,8 +1171,8 @@ reported in the completion only.
 The gap list follows the result block, 16 bytes an entry, at most 16 entries.
 The last recovered LSN below is the LSN field of the last record that
 continued the log where no record has been recovered since the first gap.
-Until a record is recovered or a gap is listed, it is one less than the first
-LSN field of the first stripe that continued the log. It is 0 where nothing
+While no record has been recovered, it is one less than the first LSN field of
+the first stripe that continued the log for every gap, and 0 where nothing
 continued at all.
 
 .. list-table::

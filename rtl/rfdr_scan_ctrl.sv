@@ -315,13 +315,13 @@ module rfdr_scan_ctrl
 
   assign gap_mode    = ctrl_gap_q || cap_faulted_q;
 
-  // The first missing lsn follows the last replayed record while nothing was listed since it.
-  // Until a record is replayed or an entry listed it is the first lsn field of the first stripe
-  // that continued the log, and after that the last lsn field of the last one, else 1.
+  // The first missing lsn follows the last replayed record while nothing was listed since it,
+  // else the last lsn field of the last stripe that continued the log. Before any record is
+  // replayed it is the first lsn field of the first stripe that continued, else 1.
   always_comb begin
     if (cap_last_valid_q && !cap_listed_q) first_missing = cap_first_q;
-    else if (!cap_listed_q && first_good_q) first_missing = first_good_lsn_q;
-    else if (good_valid_q) first_missing = good_next_q;
+    else if (cap_last_valid_q && good_valid_q) first_missing = good_next_q;
+    else if (first_good_q) first_missing = first_good_lsn_q;
     else first_missing = 32'd1;
   end
 

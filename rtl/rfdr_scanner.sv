@@ -114,9 +114,6 @@ module rfdr_scanner
   scan_gap_t                           parse_gap;
   scan_gap_t                           parse_entry;
   lsn_t                                first_lsn;
-  logic                                entry_waits_q;
-  logic                                entry_from_first;
-  logic                                entry_from_first_q;
   logic                                ctrl_gap_valid;
   logic                                ctrl_gap_ready;
   scan_gap_t                           ctrl_gap;
@@ -390,28 +387,12 @@ module rfdr_scanner
       .idle_o         (parse_idle)
   );
 
-  // Until a record is replayed or an entry listed, a corrupted record's entry starts at the first
-  // lsn field of the first stripe that continued the log. The parser ends an entry whose header
-  // did not decode at its first lsn, so that end moves with it. The choice is held while the
-  // entry waits, because a control entry taken meanwhile sets the listed flag.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      entry_waits_q <= 1'b0;
-    end else begin
-      entry_waits_q <= parse_gap_valid && !parse_gap_ready;
-    end
-  end
-
-  assign entry_from_first = entry_waits_q ? entry_from_first_q :
-      (!stats.last_valid && !listed_since_q);
-
-  always_ff @(posedge clk_i) begin
-    entry_from_first_q <= entry_from_first;
-  end
-
+  // Before any record is replayed, a corrupted record's entry starts at the first lsn field of the
+  // first stripe that continued the log. The parser ends an entry whose header did not decode at
+  // its first lsn, so that end moves with it.
   always_comb begin
     parse_entry = parse_gap;
-    if (entry_from_first && (parse_gap.cause == CauseCorruptRecord)) begin
+    if (!stats.last_valid && (parse_gap.cause == CauseCorruptRecord)) begin
       parse_entry.first = first_lsn;
       if (parse_gap.last == parse_gap.first) parse_entry.last = first_lsn;
     end

@@ -1124,11 +1124,11 @@ package rfdr_ref_pkg;
 
     // the last recovered LSN of the gap table: the last record replayed while no gap has been
     // listed since, one less than the first lsn field of the first stripe that continued the log
-    // while nothing has been replayed or listed, else the lsn field of the last record that
-    // continued the log, else 0
+    // while nothing has been replayed, else the lsn field of the last record that continued the
+    // log, else 0
     function bit [31:0] last_reference();
       if (result.any && open_from == result.entries.size()) return result.last_lsn;
-      if (!result.any && result.entries.size() == 0 && any_good) return first_good_lsn - 1;
+      if (!result.any && any_good) return first_good_lsn - 1;
       if (any_good) return last_good_lsn;
       return 32'h0;
     endfunction

@@ -552,10 +552,10 @@ module tb_rfdr_ref;
         expect_scan(name, r, 0, 0, 0, 0, 0, 0, 1, 1, 0, 3, 0);
         expect_entry(name, r, 0, CauseCorruptRecord, 0, 0, variant, variant, 1, variant, 1);
       end else begin
-        // after that gap it is the last LSN field of 0/1, LSN 1, so the torn 0/2 starts at LSN 2
+        // and so for every later gap, so the torn 0/2 also starts at LSN 0
         expect_scan(name, r, 0, 0, 0, 0, 0, 0, 2, 2, 0, 2, 0);
         expect_entry(name, r, 0, CauseCorruptRecord, 0, 0, 0, 0, 1, 0, 1);
-        expect_entry(name, r, 1, CauseTornTail, 0, 0, 2, 2, 1, 32'hFFFF_FFFF, 1);
+        expect_entry(name, r, 1, CauseTornTail, 0, 0, 2, 0, 1, 32'hFFFF_FFFF, 1);
       end
     end
 

@@ -28,4 +28,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_recovery.svh"
   `include "rfdr_tests_generation.svh"
   `include "rfdr_tests_commit_place.svh"
+  `include "rfdr_tests_scan_spares.svh"
 endpackage

@@ -367,6 +367,6 @@ function automatic rfdr_test rfdr_make_commit_place_test(string name, rfdr_env e
       rfdr_test_commit_window test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_scan_spare_test(name, env);
   endcase
 endfunction

@@ -73,7 +73,8 @@ Everything below is built and exercised by `make test`.
   ring moves with CTRL.ENABLE clear) are judged on the state of their own
   cycle. HEAD and BBT_SPARE writes also wait for the space manager to be
   idle, in media fault as well. A ring register write is refused from a
-  completion's write until 10 cycles after its write response.
+  completion's write until 10 cycles after its write response. Stray read
+  beats and write responses after a reset leave the log quiesced.
 - Appends of 0 to 65,535 bytes from 16 streams, LSNs in submission order,
   reserved types rejected, payload read errors kept with an abort marker.
 - AXI4 fetch with eight bursts in flight and out-of-order return into a
@@ -83,12 +84,18 @@ Everything below is built and exercised by `make test`.
 - Striping over one to four lanes with pad and fill, protected trailers,
   lockstep programs, erase-ahead, the next stripe launched during the running
   stripe's array time.
-- Durable and lazy barriers, 16 in flight, group commit, completion in issue
-  order.
+- Durable and lazy barriers, 16 in flight, group commit at the window's
+  exact record, completion in issue order.
 - Program-fail retry into up to two spares, erase-fail remap, bad-block
   table, media fault and a new generation after it. A mode command whose
   generation passes the checkpoint waits for a checkpoint write.
-- Redo scan with header and trailer correction, spare probes, lanes judged
+- A HEAD write ends the generation. Records staged while no generation is
+  open (after reset or such a write) wait, and the next mode command opens a
+  generation for them before its own. A NEXT_LSN write above the value read
+  is refused once the open generation has programmed a stripe, and one below
+  it ends the generation.
+- Redo scan with header and trailer correction, spare probes whose adopted
+  spare serves the later pages of its block, even those read ahead, lanes judged
   again when a spare changes lane 0's lane count or epoch, gap list with
   causes, generation continuation across power cycles. The reads at a clean
   log end are queued ahead and held in the flash until the scan takes or

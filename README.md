@@ -105,21 +105,21 @@ Everything below is built and exercised by `make test`.
 ## Measured results
 
 Each figure is the worst over the registered seeds of its test. The rows of
-`make test` and `make coverage` come from their run on revision 905c74b, the
-present RTL, where 313 tests passed, none failed and the 19 listed known
-issues failed as listed.
+`make test` and `make coverage` come from their run in `.ci/run` on revision
+1718e63, the present RTL, where 356 tests passed, none failed and the 19
+listed known issues failed on their named checks alone.
 
 | figure | target | measured, worst | make target |
 |---|---|---|---|
 | payload throughput, four lanes | >= 600 MB/s | 619.0 MB/s (8 seeds) | `make test` (`top_perf_throughput_4*`) |
 | payload throughput, one lane | >= 170 MB/s | 193.0 MB/s (9 seeds) | `make test` (`top_perf_throughput_1*`) |
-| loaded barrier latency, four lanes | <= 3,932 cycles | 3,765 (13 seeds) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
+| loaded barrier latency, four lanes | <= 3,932 cycles | 3,748 (13 seeds) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
 | loaded barrier latency, one lane | <= 3,932 cycles | 5,334 on seed 113, 3,718 on the other 13 seeds | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
 | idle barrier latency | <= 2,062 cycles | 1,999 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
 | scan rate, clean four-lane 2 MiB log, from the scan command to its completion | >= 720 MB/s | 715.4 MB/s (5 seeds), missed | `make test` (`top_perf_scan_user*`) |
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
-| line and branch coverage, total | >= 90% | 99.4% lines, 99.3% branches, every file at 90% or more | `make coverage` |
+| line and branch coverage, total | >= 90% | 99.4% lines, 99.4% branches, every file at 90% or more | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (6c8e7aa) |
 | the same after a global placement and repair_design | >= 0 | -0.925 ns, 78 endpoints, missed (scan control 54, register file 24) | `make synth` (6c8e7aa) |
 | cells, flops, macros and area after synthesis | | 185,045 cells, 38,817 flops, 11 macros, 5.97 mm2 | `make synth` (6c8e7aa) |
@@ -143,10 +143,19 @@ replay DMA proofs (see `doc/verification.rst`). The planted-fault table
 
 `make pnr` lays out each unit at full size in the OpenROAD flow on IHP
 SG13G2 at 96 MHz, the scanner as its control, de-striper, parser and report
-parts. Every unit passes every check: all nets routed, no DRC violation, and
-setup and hold slack >= 0 at the slow and fast corners. The runs were made
-two or three at a time with two cores each, beside simulations. Each row's
-revision has the unit's present RTL.
+parts. Every run in the table passed every check then in force: all nets
+routed, no DRC violation, and setup and hold slack >= 0 at the slow and fast
+corners. The runs were made two or three at a time with two cores each,
+beside simulations.
+
+The table predates two changes, so none of its rows signs off the present
+design. The SDC now times the release of each unit's reset (recovery and
+removal), which these runs did not. And the RTL of the fetch DMA, replay DMA,
+sequencer, register file, space manager and scan control has changed since
+their rows. Layout runs with the present SDC (framer, stripe writer and
+de-striper, then the changed units) were started and had not finished their
+detailed routing, so they give no figure yet. Before routing, the framer's
+clock tree report shows its reset release met (recovery +3.96 ns).
 
 | unit | revision | cells | cell area | macros | core utilization | slow setup / hold | fast setup / hold | routed nets | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -180,11 +189,13 @@ Failing tests, unmet figures, surviving planted faults and cover bins never
 hit are listed with their reasons in `dv/known_issues.list`, which CI
 reports without failing. The main ones:
 
-- Timing after a global placement of the whole design misses by 0.925 ns in
-  the scan control and the register file's table writes.
+- Timing after a global placement of the whole design misses in the scan
+  control and the register file's table writes (see the results table).
+- No unit is laid out with its reset release timed, and six units are not
+  laid out on their present RTL.
 - The scan rate as firmware sees it is 715.4 MB/s against 720.
 - Some barriers that need a second program time miss the latency targets:
-  at one lane behind a record that fills its stripe (up to 5,399 cycles), a
+  at one lane behind a record that fills its stripe (up to 5,400 cycles), a
   cover staged just as its stripe opens (up to 3,952), and idle barriers
   behind a record with no room for its commit (up to 3,967).
 - Erases longer than one block's program time fall behind a sustained load

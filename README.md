@@ -58,9 +58,11 @@ memory in LSN order, with a list of the gaps it found.
 | `make gate` | the netlist of `make synth` from X in Icarus through reset, and three top-level tests on it in Verilator (outside CI) |
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
-mutants and formal. The test command is `make test`. On a clean clone of revision 8d2f404 on
-eight cores, with nothing else running but a paused gate-level run, it
-took 1,866 s (31.1 minutes) and passed with 412 checks.
+mutants and formal. The test command is `make test`. On a clean clone of
+revision 1718e63 on eight cores, beside layout and synthesis runs at low
+priority, its lint, elab, test and coverage stages passed in 26 minutes. Its
+mutants and formal stages were still running when this was written. The
+sequencer proof, whose unit changed most, passes on that revision.
 
 ## Features
 
@@ -120,9 +122,9 @@ listed known issues failed on their named checks alone.
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
 | line and branch coverage, total | >= 90% | 99.4% lines, 99.4% branches, every file at 90% or more | `make coverage` |
-| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (6c8e7aa) |
-| the same after a global placement and repair_design | >= 0 | -0.925 ns, 78 endpoints, missed (scan control 54, register file 24) | `make synth` (6c8e7aa) |
-| cells, flops, macros and area after synthesis | | 185,045 cells, 38,817 flops, 11 macros, 5.97 mm2 | `make synth` (6c8e7aa) |
+| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.482 ns | `make synth` (1718e63) |
+| the same after a global placement and repair_design, earlier RTL | >= 0 | -0.925 ns, 78 endpoints, missed (scan control 54, register file 24); on ec2d513 recovery +0.948 ns and removal +3.418 ns | `make synth` (6c8e7aa, ec2d513) |
+| cells, flops, macros and area after synthesis | | 187,236 cells, 38,964 flops, 11 macros, 6.01 mm2 | `make synth` (1718e63) |
 
 `make gate` passed on the netlist of `make synth` of revision ba2c9ac: the
 reset from X in Icarus with every control output known, and

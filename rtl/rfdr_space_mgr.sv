@@ -288,11 +288,7 @@ module rfdr_space_mgr
       lane_active_q <= Lanes'(1);
       seg_log2_q <= '0;
       epoch_new_q <= '0;
-    end else if (mode_set_i) begin
-      lane_active_q <= lane_active_d;
-      seg_log2_q <= seg_log2_new;
-      epoch_new_q <= mode_new_i.epoch;
-    end else if (open_start) begin
+    end else if (mode_set_i || open_start) begin
       lane_active_q <= lane_active_d;
       seg_log2_q <= seg_log2_new;
       epoch_new_q <= mode_new_i.epoch;

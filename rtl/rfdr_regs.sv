@@ -113,8 +113,11 @@ module rfdr_regs
   logic                           refused;
   logic                           space_guarded;
   logic                           table_busy;
+  logic                           lsn_differs;
+  logic                           lsn_behind;
   logic                           lsn_skip;
-  logic                           store;
+  logic                           quiet_store;
+  logic                           ring_store;
   logic                           read_hit;
   logic                           read_hit_q;
   logic       [             31:0] read_table       [ReadEntries];
@@ -192,13 +195,19 @@ module rfdr_regs
   assign space_guarded = (word_addr == RegBbtSpare) || (word_addr == RegHead);
   assign table_busy = space_guarded && !unit_idle_i[SpaceUnit];
   assign refused = (guarded && !write_quiesced) || (ring_register && !ring_writable) || table_busy;
+  // The pulses and the ring registers take the terms of their own rule rather than refused, so
+  // that the idle flags pass few gates on their way to these flops.
+  assign quiet_store = write && write_quiesced;
+  assign ring_store = write && ring_writable;
   // The scan takes a new LSN only at a generation start, so a NEXT_LSN above the present one is
   // refused once the open generation has programmed a stripe. It reaches only the NEXT_LSN pulses
-  // and pslverr, to keep the subtraction off the enables of the other registers.
-  assign lsn_skip = (word_addr == RegNextLsn) && gen_used_i && !fault_q && ($signed(
-      wdata - next_lsn_i
-  ) > 0);
-  assign store = write && !refused;
+  // and pslverr, to keep the compare off the enables of the other registers. The sign of the
+  // difference comes from a compare of the low 31 bits, because a test of the subtraction's result
+  // for zero waits for its whole carry chain.
+  assign lsn_differs = wdata != next_lsn_i;
+  assign lsn_behind = wdata[31] ^ next_lsn_i[31] ^ (wdata[30:0] < next_lsn_i[30:0]);
+  assign lsn_skip = (word_addr == RegNextLsn) && gen_used_i && !fault_q && lsn_differs
+      && !lsn_behind;
 
   always_comb begin
     case (word_addr)
@@ -298,15 +307,11 @@ module rfdr_regs
 
   assign size_wdata = (wdata[4:0] > MaxSizeLog2) ? MaxSizeLog2 : wdata[4:0];
 
-  // software registers
+  // no rule refuses a write to these, so they load on any write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q         <= 1'b0;
-      sq_base_q        <= '0;
-      sq_size_q        <= '0;
       sq_tail_q        <= '0;
-      cq_base_q        <= '0;
-      cq_size_q        <= '0;
       cq_head_q        <= '0;
       ckpt_lsn_q       <= '0;
       ckpt_epoch_q     <= '0;
@@ -316,14 +321,10 @@ module rfdr_regs
       bbt_logical_q    <= '0;
       bbt_first_page_q <= '0;
       irq_enable_q     <= '0;
-    end else if (store) begin
+    end else if (write) begin
       case (word_addr)
         RegCtrl:      enable_q <= wdata[0];
-        RegSqBase:    sq_base_q <= wdata[31:5];
-        RegSqSize:    sq_size_q <= size_wdata;
         RegSqTail:    sq_tail_q <= wdata[15:0];
-        RegCqBase:    cq_base_q <= wdata[31:4];
-        RegCqSize:    cq_size_q <= size_wdata;
         RegCqHead:    cq_head_q <= wdata[15:0];
         RegCkptLsn:   ckpt_lsn_q <= wdata;
         RegCkptEpoch: ckpt_epoch_q <= wdata[15:0];
@@ -342,15 +343,33 @@ module rfdr_regs
     end
   end
 
+  // ring registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sq_base_q <= '0;
+      sq_size_q <= '0;
+      cq_base_q <= '0;
+      cq_size_q <= '0;
+    end else if (ring_store) begin
+      case (word_addr)
+        RegSqBase: sq_base_q <= wdata[31:5];
+        RegSqSize: sq_size_q <= size_wdata;
+        RegCqBase: cq_base_q <= wdata[31:4];
+        RegCqSize: cq_size_q <= size_wdata;
+        default:   ;
+      endcase
+    end
+  end
+
   // a new ring base or size restarts that ring's indices
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sq_restart_q <= 1'b0;
       cq_restart_q <= 1'b0;
     end else begin
-      sq_restart_q <= store && (((word_addr == RegSqBase) && (wdata[31:5] != sq_base_q))
+      sq_restart_q <= ring_store && (((word_addr == RegSqBase) && (wdata[31:5] != sq_base_q))
           || ((word_addr == RegSqSize) && (size_wdata != sq_size_q)));
-      cq_restart_q <= store && (((word_addr == RegCqBase) && (wdata[31:4] != cq_base_q))
+      cq_restart_q <= ring_store && (((word_addr == RegCqBase) && (wdata[31:4] != cq_base_q))
           || ((word_addr == RegCqSize) && (size_wdata != cq_size_q)));
     end
   end
@@ -428,12 +447,12 @@ module rfdr_regs
       ckpt_wr_q  <= 1'b0;
       bbt_wr_q   <= 1'b0;
     end else begin
-      lsn_wr_q   <= store && (word_addr == RegNextLsn) && !lsn_skip;
+      lsn_wr_q   <= quiet_store && (word_addr == RegNextLsn) && !lsn_skip;
       // nothing in a generation's stripes marks a new LSN, so a changed one ends the generation
-      lsn_jump_q <= store && (word_addr == RegNextLsn) && !lsn_skip && (wdata != next_lsn_i);
-      head_wr_q  <= store && (word_addr == RegHead);
-      ckpt_wr_q  <= store && (word_addr == RegCkptBlock);
-      bbt_wr_q   <= store && (word_addr == RegBbtSpare);
+      lsn_jump_q <= quiet_store && (word_addr == RegNextLsn) && !lsn_skip && lsn_differs;
+      head_wr_q  <= quiet_store && (word_addr == RegHead) && !table_busy;
+      ckpt_wr_q  <= write && (word_addr == RegCkptBlock);
+      bbt_wr_q   <= quiet_store && (word_addr == RegBbtSpare) && !table_busy;
     end
   end
 
@@ -529,6 +548,8 @@ module rfdr_regs
   assert property (apb_req_i.psel && apb_req_i.penable && !ready_q |=> $stable(apb_req_i.paddr));
   assert property (lsn_wr_o || head_wr_o || bbt_wr_o |-> $past(write_quiesced));
   assert property (lsn_jump_o |-> lsn_wr_o);
+  assert property (write && (guarded || ring_register)
+                   |-> refused == !(ring_register ? ring_store : quiet_store && !table_busy));
   assert property (lsn_wr_o |-> $past(!gen_used_i || fault_q || $signed(wdata - next_lsn_i) <= 0));
   assert property (bbt_wr_o |-> $past(unit_idle_i[SpaceUnit]));
   assert property (head_wr_o |-> $past(unit_idle_i[SpaceUnit]));

@@ -629,3 +629,21 @@ later in reviews of the RTL follow them.
        and the placed ``make synth`` run time recovery and removal, and the
        layout sign-off fails on a negative figure.
      - ``make pnr``, ``make synth``
+   * - After a global placement of the whole design the register file failed
+       setup on 68 endpoints. The completion ring's idle flag reached the
+       table, checkpoint and doorbell registers through the quiescence terms
+       and the shared write enable (-0.861 ns), although no rule refuses a
+       write to them, and the NEXT_LSN compare tested the difference for zero
+       after its whole carry chain (-0.316 ns, 25 stages).
+     - medium
+     - Registers that no rule refuses load on any write. The ring registers
+       and the NEXT_LSN, HEAD and BBT_SPARE pulses take the terms of their own
+       rule, and an assertion checks them against the refusal. The compare
+       takes the sign from a 31-bit compare of the low bits and the zero test
+       from an equality. In ``make synth TOP=rfdr_regs`` after placement the
+       worst path from ``cpl_idle_i`` went from +1.522 to +3.876 ns and the
+       one from the APB write data to the NEXT_LSN pulses from +0.300 to
+       +3.356 ns.
+     - ``regs_map*``, ``regs_ring_move*``, ``top_gen_next_lsn_*``,
+       ``top_gen_head_write_*``, ``top_stray_quiesced_*``; the whole-design
+       ``make synth`` was not run on this change

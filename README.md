@@ -145,37 +145,35 @@ replay DMA proofs (see `doc/verification.rst`). The planted-fault table
 
 `make pnr` lays out each unit at full size in the OpenROAD flow on IHP
 SG13G2 at 96 MHz, the scanner as its control, de-striper, parser and report
-parts. Every run in the table passed every check then in force: all nets
-routed, no DRC violation, and setup and hold slack >= 0 at the slow and fast
-corners. The runs were made two or three at a time with two cores each,
-beside simulations.
+parts. A run passes when every net is routed with no DRC violation and the
+setup, hold, recovery and removal slacks are >= 0 at the slow and fast
+corners. Each unit is laid out on its own, with the reset synchronizer's
+output at its reset port, so its whole reset tree is timed for recovery and
+removal. The runs were made three at a time with three cores each, beside
+simulations.
 
-The table predates two changes, so none of its rows signs off the present
-design. The SDC now times the release of each unit's reset (recovery and
-removal), which these runs did not. And the RTL of the fetch DMA, replay DMA,
-sequencer, register file, space manager and scan control has changed since
-their rows. Layout runs with the present SDC (framer, stripe writer and
-de-striper, then the changed units) were started and had not finished their
-detailed routing, so they give no figure yet. Before routing, the framer's
-clock tree report shows its reset release met (recovery +3.96 ns).
+Rows with no recovery and removal figures (-) come from runs made before the
+SDC timed the reset release, and are being run again. So is the register
+file, whose RTL changed after its row's revision. The other rows are of the
+present RTL.
 
-| unit | revision | cells | cell area | macros | core utilization | slow setup / hold | fast setup / hold | routed nets | DRC | wall time |
+| unit | revision | cells | cell area | macros | core utilization | slow setup / hold / recovery / removal | fast setup / hold / recovery / removal | routed nets | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `rfdr_fetch_dma` | 690bf4c | 13,680 | 0.247 mm2 | 2 | 30% | +2.916 / +0.417 ns | +5.692 / +0.169 ns | 13,852 | 0 | 2.77 h |
-| `rfdr_sequencer` | 6c8e7aa | 13,894 | 0.237 mm2 | 0 | 30% | +2.067 / +0.362 ns | +5.263 / +0.149 ns | 14,133 | 0 | 0.47 h |
-| `rfdr_barrier_tracker` | 4076b7f | 12,205 | 0.193 mm2 | 0 | 30% | +2.786 / +0.468 ns | +5.528 / +0.194 ns | 12,367 | 0 | 0.63 h |
-| `rfdr_regs` | 4076b7f | 3,434 | 0.061 mm2 | 0 | 30% | +1.766 / +0.437 ns | +3.235 / +0.180 ns | 3,793 | 0 | 0.14 h |
-| `rfdr_rings` | 4076b7f | 14,510 | 0.278 mm2 | 0 | 30% | +2.253 / +0.421 ns | +3.750 / +0.184 ns | 15,050 | 0 | 0.55 h |
-| `rfdr_framer` | 4f7424d | 26,137 | 0.431 mm2 | 0 | 30% | +2.512 / +0.411 ns | +5.399 / +0.164 ns | 26,204 | 0 | 2.15 h |
-| `rfdr_staging` | 195be7c | 8,416 | 0.122 mm2 | 8 | 30% | +0.900 / +0.389 ns | +5.495 / +0.173 ns | 9,778 | 0 | 3.21 h |
-| `rfdr_stripe_writer` | 4076b7f | 34,229 | 0.612 mm2 | 0 | 30% | +2.808 / +0.460 ns | +5.532 / +0.185 ns | 34,449 | 0 | 1.41 h |
-| `rfdr_lane_engine` | 4076b7f | 6,238 | 0.117 mm2 | 0 | 30% | +3.588 / +0.429 ns | +5.824 / +0.182 ns | 6,532 | 0 | 0.21 h |
-| `rfdr_space_mgr` | 4076b7f | 18,967 | 0.282 mm2 | 0 | 30% | +2.345 / +0.444 ns | +3.449 / +0.183 ns | 19,244 | 0 | 1.80 h |
-| `rfdr_replay_dma` | 4076b7f | 9,366 | 0.166 mm2 | 0 | 30% | +4.230 / +0.416 ns | +6.092 / +0.177 ns | 9,511 | 0 | 0.29 h |
-| `rfdr_scan_ctrl` | 4076b7f | 15,400 | 0.253 mm2 | 0 | 30% | +1.512 / +0.394 ns | +3.118 / +0.161 ns | 15,783 | 0 | 0.83 h |
-| `rfdr_scan_destripe` | 4076b7f | 22,262 | 0.336 mm2 | 0 | 30% | +3.935 / +0.439 ns | +6.059 / +0.187 ns | 22,505 | 0 | 1.64 h |
-| `rfdr_scan_parse` | 690bf4c | 12,442 | 0.185 mm2 | 0 | 30% | +2.149 / +0.404 ns | +3.359 / +0.175 ns | 12,595 | 0 | 3.03 h |
-| `rfdr_scan_report` | 4076b7f | 2,784 | 0.038 mm2 | 1 | 20% | +2.387 / +0.421 ns | +3.593 / +0.183 ns | 3,217 | 0 | 0.14 h |
+| `rfdr_fetch_dma` | 690bf4c | 13,680 | 0.247 mm2 | 2 | 30% | +2.916 / +0.417 / - / - ns | +5.692 / +0.169 / - / - ns | 13,852 | 0 | 2.77 h |
+| `rfdr_sequencer` | 6c8e7aa | 13,894 | 0.237 mm2 | 0 | 30% | +2.067 / +0.362 / - / - ns | +5.263 / +0.149 / - / - ns | 14,133 | 0 | 0.47 h |
+| `rfdr_barrier_tracker` | 4076b7f | 12,205 | 0.193 mm2 | 0 | 30% | +2.786 / +0.468 / - / - ns | +5.528 / +0.194 / - / - ns | 12,367 | 0 | 0.63 h |
+| `rfdr_regs` | c507c11 | 3,988 | 0.066 mm2 | 0 | 30% | +1.792 / +0.393 / +2.336 / +1.363 ns | +3.228 / +0.164 / +5.361 / +0.817 ns | 4,348 | 0 | 0.19 h |
+| `rfdr_rings` | 4076b7f | 14,510 | 0.278 mm2 | 0 | 30% | +2.253 / +0.421 / - / - ns | +3.750 / +0.184 / - / - ns | 15,050 | 0 | 0.55 h |
+| `rfdr_framer` | 4f7424d | 26,137 | 0.431 mm2 | 0 | 30% | +2.512 / +0.411 / - / - ns | +5.399 / +0.164 / - / - ns | 26,204 | 0 | 2.15 h |
+| `rfdr_staging` | c507c11 | 8,480 | 0.123 mm2 | 8 | 30% | +0.273 / +0.326 / +5.981 / +1.299 ns | +5.342 / +0.171 / +6.699 / +0.888 ns | 9,846 | 0 | 1.16 h |
+| `rfdr_stripe_writer` | 4076b7f | 34,229 | 0.612 mm2 | 0 | 30% | +2.808 / +0.460 / - / - ns | +5.532 / +0.185 / - / - ns | 34,449 | 0 | 1.41 h |
+| `rfdr_lane_engine` | 4076b7f | 6,238 | 0.117 mm2 | 0 | 30% | +3.588 / +0.429 / - / - ns | +5.824 / +0.182 / - / - ns | 6,532 | 0 | 0.21 h |
+| `rfdr_space_mgr` | 4076b7f | 18,967 | 0.282 mm2 | 0 | 30% | +2.345 / +0.444 / - / - ns | +3.449 / +0.183 / - / - ns | 19,244 | 0 | 1.80 h |
+| `rfdr_replay_dma` | 4076b7f | 9,366 | 0.166 mm2 | 0 | 30% | +4.230 / +0.416 / - / - ns | +6.092 / +0.177 / - / - ns | 9,511 | 0 | 0.29 h |
+| `rfdr_scan_ctrl` | 4076b7f | 15,400 | 0.253 mm2 | 0 | 30% | +1.512 / +0.394 / - / - ns | +3.118 / +0.161 / - / - ns | 15,783 | 0 | 0.83 h |
+| `rfdr_scan_destripe` | 4076b7f | 22,262 | 0.336 mm2 | 0 | 30% | +3.935 / +0.439 / - / - ns | +6.059 / +0.187 / - / - ns | 22,505 | 0 | 1.64 h |
+| `rfdr_scan_parse` | c507c11 | 12,457 | 0.185 mm2 | 0 | 30% | +2.371 / +0.411 / +4.249 / +1.690 ns | +3.450 / +0.173 / +6.111 / +0.949 ns | 12,604 | 0 | 1.18 h |
+| `rfdr_scan_report` | 4076b7f | 2,784 | 0.038 mm2 | 1 | 20% | +2.387 / +0.421 / - / - ns | +3.593 / +0.183 / - / - ns | 3,217 | 0 | 0.14 h |
 
 The top-level assembly of the units is not laid out. It needs a floorplan of
 unit blocks with their macros and a top-level route of the wide buses between

@@ -330,6 +330,10 @@ module rfdr_barrier_tracker
   assert property (in_flight_q <= FullCount);
   assert property ($countones(occupied_q) + 32'(cpl_valid_q) == 32'(in_flight_q));
   assert property (barrier_ready_o |-> in_flight_q != FullCount);
+
+  // a free slot is kept until a barrier takes it
+  assert property (barrier_ready_o && !arrive |=> barrier_ready_o);
+
   assert property (arrive |-> !occupied_q[tail_ptr_q]);
   assert property (occupied_q != '0 |-> head_occupied);
 
@@ -377,6 +381,7 @@ module rfdr_barrier_tracker
   always_ff @(posedge clk_i) begin
     if (rst_ni && $past(rst_ni)) begin
       if ($past(cpl_valid_o && !cpl_ready_i)) assert (cpl_valid_o && cpl_o == $past(cpl_o));
+      if ($past(barrier_ready_o && !arrive)) assert (barrier_ready_o);
       if ($past(cpl_load)) assert (cpl_valid_o && cpl_o.tag == $past(head_entry.tag));
       if (head_compared_q) begin
         assert (head_entry == $past(head_entry) && head_bound == $past(head_bound) &&

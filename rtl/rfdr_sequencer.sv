@@ -165,6 +165,7 @@ module rfdr_sequencer
 
   // output registers and queues
   logic barrier_valid_q;
+  logic barrier_slot;
   barrier_t barrier_q;
   logic scan_valid;
   logic rec_push;
@@ -283,7 +284,7 @@ module rfdr_sequencer
       .pay_space_i    (pay_space),
       .cpl_space_i    (cpl_space),
       .flush_space_i  (flush_space),
-      .barrier_space_i(!barrier_valid_q || barrier_ready_i),
+      .barrier_space_i(barrier_slot),
       .tight_i        (tight),
       .idle_close_i   (idle_close),
       .commit_close_i (commit_close),
@@ -576,6 +577,11 @@ module rfdr_sequencer
   end
 
   // barrier to the tracker
+  // A barrier is decided only while the tracker has a free slot, which stays free until the
+  // barrier arrives two cycles later. A 17th barrier thus waits at the head with the commands
+  // behind it, and every barrier reaches the tracker at the stream position it was sequenced at.
+  assign barrier_slot = barrier_ready_i && !barrier_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       barrier_valid_q <= 1'b0;

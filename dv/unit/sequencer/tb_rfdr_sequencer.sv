@@ -1463,6 +1463,89 @@ module tb_rfdr_sequencer;
     end
   endtask
 
+  // A durable barrier behind 16 barriers whose completions cannot be written waits with the
+  // appends behind it. Once a slot frees, its commit follows the record that brings the bytes
+  // sequenced after it to the group-commit window.
+  int held_rounds;
+
+  task automatic held_barrier(input int unsigned record_bytes);
+    int unsigned window;
+    int unsigned needed;
+    int unsigned fill;
+    int from;
+    int cover_tag;
+    int cover_at;
+    int run_before;
+    int records_then;
+    int barriers_then;
+    int commits[$];
+    pos_t window_start;
+    window = 1000;
+    rec_ready_pct = 100;
+    pay_ready_pct = 100;
+    desc_gap_pct = 0;
+    program_cycles = 200;
+    post_mode(3'd1, 16'd1024, 32'(window), 16'd6);
+    wait_drained(100000);
+    check_phase(0);
+    from = stream.size();
+
+    // 16 lazy barriers fill the tracker while no completion is taken
+    post_sequenced(100, 4'd1, cover_tag);
+    barriers_then = barrier_done.size();
+    cpl_ready_pct = 0;
+    for (int i = 0; i < 16; i++) post(OpLazy);
+    wait (!barrier_ready);
+    repeat (20) @(negedge clk);
+
+    records_then = host_records;
+    post(OpDurable);
+    for (int i = 0; i < 8; i++) post_append(record_bytes, 4'd2);
+    repeat (2000) @(negedge clk);
+    if (barrier_ready || barrier_done.size() != barriers_then) begin
+      $display("ERROR: case not reached, the tracker must hold 16 barriers");
+      errors++;
+    end
+    if (host_records != records_then) begin
+      $display("ERROR: %0d appends behind a 17th barrier sequenced while 16 were in flight",
+               host_records - records_then);
+      errors++;
+    end
+
+    cpl_ready_pct = 80;
+    post(OpDurable);
+    wait_drained(200000);
+    check_phase(0);
+
+    for (int i = from; i < stream.size(); i++) begin
+      if (stream[i].rec.rtype == RecCommit) commits.push_back(i);
+    end
+    cover_at = stream_at(cover_tag, from);
+    if (commits.size() != 2 || cover_at < 0) begin
+      $display("ERROR: %0d commit records for two durable barriers a run apart, expected 2",
+               commits.size());
+      errors++;
+      return;
+    end
+
+    // no record lies between the cover and the barrier, so the window starts at the cover's end
+    window_start = record_end(cover_at);
+    fill = 32'(stream[commits[0]].rec.pos - window_start);
+    run_before = 0;
+    for (int i = cover_at + 1; i < commits[0]; i++) begin
+      if (stream[i].rec.rtype < RecCommit) run_before++;
+    end
+    needed = (window + record_bytes + RecOverhead - 1) / (record_bytes + RecOverhead);
+    $display("held barrier: %0d-byte records, first commit after %0d bytes and %0d records",
+             record_bytes, fill, run_before);
+    if (run_before != int'(needed) || fill != needed * (record_bytes + RecOverhead)) begin
+      $display("ERROR: commit after %0d bytes (%0d records) of a %0d byte window, expected %0d %s",
+               fill, run_before, window, needed, "records");
+      errors++;
+    end
+    held_rounds++;
+  endtask
+
   // watchdog
   always @(posedge clk) begin
     cycle++;
@@ -1720,12 +1803,22 @@ module tb_rfdr_sequencer;
     whole_behind = 0;
     marker_cases = 0;
     behind_partial = 0;
+    held_rounds = 0;
     abort_tag = -1;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     run_reset();
 
-    if ($test$plusargs("fault_mode")) begin
+    if ($test$plusargs("held_barrier")) begin
+      phase = "held barrier";
+      held_barrier(427);
+      held_barrier(563);
+      held_barrier(467);
+      if (held_rounds != 3) begin
+        $display("ERROR: %0d of 3 held barrier rounds checked", held_rounds);
+        errors++;
+      end
+    end else if ($test$plusargs("fault_mode")) begin
       phase = "mode in media fault";
       fault_mode_pending(PendingBound);
       run_reset();

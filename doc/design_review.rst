@@ -276,9 +276,8 @@ later in reviews of the RTL follow them.
        media fault the quiesced flag is set whatever the units hold, so the
        sequencer's own idle flag is then the only idle term that holds a mode
        command back. A decision without that flag fails
-       ``top_fault_mode_handoff_l1``, ``top_fault_mode_handoff_l2``,
-       ``top_fault_mode_handoff_l4`` and ``top_l2_fault_mode_handoff``, on
-       the sequencer's assertion only (planted fault M110)
+       ``sequencer_fault_mode_queued``, where records still wait for the
+       framer when the mode command arrives (planted fault M110)
    * - The barrier tracker proof leaves the media fault free and counts a
        barrier as pending only from its arrival, so it does not show that a
        barrier held in the sequencer's handoff register while a fault starts
@@ -290,8 +289,8 @@ later in reviews of the RTL follow them.
      - ``make formal`` (barrier tracker and sequencer),
        ``top_fault_mode_handoff_l1``, ``top_fault_mode_handoff_l2``,
        ``top_fault_mode_handoff_l4`` and ``top_l2_fault_mode_handoff`` (a
-       mode command in media fault behind a barrier held in the handoff
-       register, against the sequencer's assertion at the top level)
+       mode command in media fault behind a barrier held at the head of the
+       sequencer, against the sequencer's assertion at the top level)
    * - A HEAD or NEXT_LSN write is judged on the units' idle flags as they
        stood about two cycles earlier, so a CKPT_BLOCK write that releases a
        refused erase on a full, quiesced log can start an erase step in the

@@ -119,9 +119,11 @@ fault has already decided which of them reached the media.
 Mode command behind a held barrier
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A barrier waits in the sequencer's handoff register only while the barrier
-tracker cannot take it. From the ports that happens when the tracker is full
-of barriers whose completions cannot be written, so the
+A barrier is held in the sequencer only while the barrier tracker is full.
+It then waits at the head of the sequencer's input with the commands behind
+it, and is handed over in the cycle after a slot frees. From the ports that
+happens when the tracker is full of barriers whose completions cannot be
+written, so the
 ``top_fault_mode_handoff_*`` tests (at one, two and four lanes) and
 ``top_l2_fault_mode_handoff`` run with a completion ring of two entries.
 Every bad-block entry of lane 0 is loaded first with a log block that the
@@ -134,8 +136,8 @@ behind one doorbell. Once STATUS.MEDIA_FAULT reads set, the remaining
 barriers and a mode command follow behind a second doorbell, and the ring is
 then read one entry every 600 cycles. Each entry read makes room for one more
 completion, so the barriers enter the tracker one at a time, and the last of
-them waits in the handoff register with the mode command behind it for one
-such step. The five rounds post 15, 18, 20, 22 and 24 barriers, of which 0,
+them waits at the head of the sequencer with the mode command behind it for
+one such step. The five rounds post 15, 18, 20, 22 and 24 barriers, of which 0,
 0, 0, 3 and 6 after the fault. There are only five because each round leaves
 two closed entries in the gap list, which holds 16.
 
@@ -408,7 +410,7 @@ Features and cases
    * - a mode command in media fault while records sequenced before the
        fault may still be framed
      - ``top_media_fault_early``, ``top_media_fault_early_s2``,
-       ``stripe_writer_fault_mode*``
+       ``stripe_writer_fault_mode*``, ``sequencer_fault_mode_queued``
    * - a barrier in flight at a media fault whose cover's append completion
        is held by a full completion ring until after a mode command has
        cleared the fault (a durable barrier with its commit placed, one
@@ -416,7 +418,7 @@ Features and cases
      - ``sequencer_fault_mode_pending`` (all three), ``top_fault_mode_held``
        (the first, at the top level)
    * - a mode command in media fault behind more barriers than the tracker
-       holds, the last of them in the sequencer's handoff register, at one,
+       holds, the last of them held at the head of the sequencer, at one,
        two and four lanes
      - ``top_fault_mode_handoff_l1``, ``top_fault_mode_handoff_l2``,
        ``top_fault_mode_handoff_l4``, ``top_l2_fault_mode_handoff``
@@ -689,6 +691,11 @@ Features and cases
        record that brings the stream bytes sequenced after the barrier to
        the window
      - ``top_commit_window_l1``, ``top_commit_window_l4``
+   * - a durable barrier behind 16 barriers whose completions are held, with
+       eight appends queued behind it: no append is placed until a
+       completion is taken, and the commit follows the record that brings
+       the bytes sequenced after the barrier to a 1,000-byte window
+     - ``sequencer_held_barrier``
    * - ring writes with CTRL.ENABLE set, then with CTRL.ENABLE at 0 a CQ_BASE
        or CQ_SIZE write set up in each cycle from 12 before to 14 after the
        write response of a durable barrier's completion, refused up to 10
@@ -1400,15 +1407,13 @@ cycle after a checkpoint write that releases an erase and fails
 ``space_mgr_ring``. M110 decides a mode command without the sequencer's own
 idle flag. The sequencer proof fails its induction with it but passes its base
 case of depth 8 and leaves it UNKNOWN, so the row names
-``top_fault_mode_handoff_l4``. That test fails with it on the sequencer's own
-assertion that no barrier waits in the handoff register while a mode command
-is dispatched, in its 20-barrier round. The one-lane and two-lane tests,
-run on the same mutated build, fail on the same assertion, and so does
-``top_l2_fault_mode_handoff`` on the two-lane build. No check at the
-ports fails with it. Run with the assertion's stop ignored, the four-lane
-test passes, because the mode command clears the media fault one completion
-read earlier and every barrier still completes with MEDIA_ERROR, as the
-specification requires of a barrier in flight during the fault. Row M44 was
+``sequencer_fault_mode_queued``. That test holds two records in the
+sequencer's queue to the framer while a media fault starts and a mode command
+follows. With M110 the mode command is accepted with the records still
+queued, which the testbench reports, and the log never quiesces after it.
+``top_fault_mode_handoff_l4`` passes with M110, because a barrier held by a
+full tracker waits at the head of the sequencer and not in its handoff
+register, and no other top-level test has been run with it. Row M44 was
 moved onto the line that replaced it, with the same fault on the size taken
 modulo the stripe. A run of rows M10, M22, M31 to M34, M41
 to M44, M71 to M74, M96, M98 and M105 to M110 at two jobs took 1,777 s, and

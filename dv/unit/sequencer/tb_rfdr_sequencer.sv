@@ -277,6 +277,10 @@ module tb_rfdr_sequencer;
       $display("ERROR: dispatch while a mode command waits for the space manager");
       errors++;
     end
+    if (rst_n && (mode_set || mode_adopt) && (rec_valid || pay_cmd_valid)) begin
+      $display("ERROR: mode command accepted with records waiting for the framer");
+      errors++;
+    end
     if (rst_n && u_seq.cpl_push && u_seq.cpl_push_data.opcode == OpMode[3:0] &&
         u_seq.cpl_push_data.status == StsOk) begin
       if (!mode_busy_seen) begin
@@ -1546,6 +1550,41 @@ module tb_rfdr_sequencer;
     held_rounds++;
   endtask
 
+  // In media fault the log counts as quiesced, so only the sequencer's own idle flag holds a mode
+  // command back until the records sequenced before the fault have reached the framer.
+  int queued_modes;
+
+  task automatic fault_mode_queued();
+    int modes_before;
+    rec_ready_pct = 0;
+    post_append(200, 4'd1);
+    post_append(300, 4'd2);
+    post_append(100, 4'd3);
+    wait (rec_valid);
+    repeat (50) @(negedge clk);
+    fault_start = 1'b1;
+    @(negedge clk);
+    fault_start = 1'b0;
+    modes_before = mode_sets;
+    post_mode(3'd2, 16'd512, 32'd0, 16'd7);
+    repeat (500) @(negedge clk);
+    if (!media_fault || !rec_valid || mode_sets != modes_before) begin
+      $display("ERROR: case not reached, the mode command must wait in media fault behind %s",
+               "queued records");
+      errors++;
+    end
+
+    rec_ready_pct = 80;
+    wait_drained(100000);
+    check_phase(1);
+    if (mode_sets != modes_before + 1 || media_fault) begin
+      $display("ERROR: mode command not accepted once the records reached the framer");
+      errors++;
+    end else begin
+      queued_modes++;
+    end
+  endtask
+
   // watchdog
   always @(posedge clk) begin
     cycle++;
@@ -1804,6 +1843,7 @@ module tb_rfdr_sequencer;
     marker_cases = 0;
     behind_partial = 0;
     held_rounds = 0;
+    queued_modes = 0;
     abort_tag = -1;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -1816,6 +1856,13 @@ module tb_rfdr_sequencer;
       held_barrier(467);
       if (held_rounds != 3) begin
         $display("ERROR: %0d of 3 held barrier rounds checked", held_rounds);
+        errors++;
+      end
+    end else if ($test$plusargs("fault_mode_queued")) begin
+      phase = "mode in media fault behind records";
+      fault_mode_queued();
+      if (queued_modes != 1) begin
+        $display("ERROR: the mode command behind queued records was not checked");
         errors++;
       end
     end else if ($test$plusargs("fault_mode")) begin

@@ -52,9 +52,9 @@ Environment
    * - reference model
      - ``dv/tb/rfdr_ref_pkg.sv``
      - records, SEC-DED, CRC, stripes, units and trailers at every lane
-       count, completion and barrier prediction, media image checks, exact
-       scan prediction for any image and bad-block table, the four
-       invariants
+       count, completion and barrier prediction, the group-commit rule, media
+       image checks, exact scan prediction for any image and bad-block table,
+       the four invariants
    * - scoreboard and monitors
      - ``dv/tb/rfdr_scoreboard.svh``, ``dv/tb/rfdr_monitors.svh``
      - completion matching, barrier order, throughput, barrier latency and
@@ -689,6 +689,13 @@ Features and cases
        record that brings the stream bytes sequenced after the barrier to
        the window
      - ``top_commit_window_l1``, ``top_commit_window_l4``
+   * - a durable barrier that waits because 16 barriers are in flight, slow programs keeping
+       the first of them in flight, with appends queued behind it whose first records reach
+       the group-commit window exactly or pass it by up to 40 bytes, behind lazy barriers and
+       behind durable ones still without a commit, at one and four lanes. Its commit follows
+       the record that the reference model's group-commit rule names, and no append behind it
+       completes before the first barrier
+     - ``top_commit_window_held_*``
    * - ring writes with CTRL.ENABLE set, then with CTRL.ENABLE at 0 a CQ_BASE
        or CQ_SIZE write set up in each cycle from 12 before to 14 after the
        write response of a durable barrier's completion, refused up to 10

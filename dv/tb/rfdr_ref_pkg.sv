@@ -1835,6 +1835,55 @@ package rfdr_ref_pkg;
     endfunction
   endclass
 
+  // The group-commit rule of the oldest durable barrier that has no commit yet: how many of the
+  // records queued behind it go ahead of its commit. Sizes include the record overhead, and fill
+  // is the open stripe's fill where the barrier is sequenced. The commit follows the record that
+  // brings the bytes sequenced behind the barrier to the window, or goes ahead of a record that
+  // would leave fewer than 24 bytes of the stripe. When the queue ends first only an input that
+  // runs dry places the commit, and decided stays 0.
+  class rfdr_ref_commit_rule;
+    localparam int unsigned CommitRoom = 24;
+
+    int unsigned capacity;
+    int unsigned window;
+
+    function new(int unsigned capacity, int unsigned window);
+      this.capacity = capacity;
+      this.window = window;
+    endfunction
+
+    function int unsigned behind(int unsigned fill, int unsigned waiting[$], output bit decided,
+                                 output bit by_room);
+      int unsigned sequenced;
+      int unsigned count;
+      sequenced = 0;
+      count = 0;
+      decided = 1'b0;
+      by_room = 1'b0;
+      forever begin
+        if (sequenced >= window) begin
+          decided = 1'b1;
+          return count;
+        end
+        if (count == waiting.size()) return count;
+        if (fill + waiting[count] + CommitRoom > capacity) begin
+          decided = 1'b1;
+          by_room = 1'b1;
+          return count;
+        end
+        fill += waiting[count];
+        sequenced += waiting[count];
+        count++;
+      end
+    endfunction
+
+    // the open stripe's fill right behind a record found on the media, whose stripes in between
+    // are full
+    function int unsigned fill_after(rfdr_ref_record r);
+      return r.offset + r.size() - (r.end_stripe - r.stripe_index) * capacity;
+    endfunction
+  endclass
+
   // the log found on the media against the descriptors that made it
   class rfdr_ref_log_checker;
     rfdr_ref_geometry geometry;

@@ -14,6 +14,8 @@ class rfdr_cmd;
   cpl_t cpl;
   longint unsigned submit_cycle;
   longint unsigned cq_cycle;
+  // place among the completions written to the ring, from 1
+  longint unsigned cq_index;
   longint unsigned done_cycle;
 
   // submitted while a media fault was due: MEDIA_ERROR is also a valid outcome
@@ -96,6 +98,7 @@ class rfdr_scoreboard;
   rfdr_cmd appended[$];
   bit keep_appended = 1'b1;
   int unsigned completions;
+  longint unsigned landings;
   int unsigned status_count[int unsigned];
 
   // media fault: commands submitted in the window may complete with MEDIA_ERROR, appends as a
@@ -242,8 +245,11 @@ class rfdr_scoreboard;
 
   // the completion monitor saw the entry land in host memory
   function void landed(logic [15:0] tag, longint unsigned cycle);
-    if (outstanding.exists(tag) && outstanding[tag].cq_cycle == 0)
+    landings++;
+    if (outstanding.exists(tag) && outstanding[tag].cq_cycle == 0) begin
       outstanding[tag].cq_cycle = cycle;
+      outstanding[tag].cq_index = landings;
+    end
   endfunction
 
   function void completed(cpl_t cpl);

@@ -153,16 +153,15 @@ removal. The runs were made three at a time with three cores each, beside
 simulations.
 
 Rows with no recovery and removal figures (-) come from runs made before the
-SDC timed the reset release, and are being run again. So is the register
-file, whose RTL changed after its row's revision. The other rows are of the
-present RTL.
+SDC timed the reset release, and are being run again. The other rows are of
+the present RTL.
 
 | unit | revision | cells | cell area | macros | core utilization | slow setup / hold / recovery / removal | fast setup / hold / recovery / removal | routed nets | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `rfdr_fetch_dma` | 690bf4c | 13,680 | 0.247 mm2 | 2 | 30% | +2.916 / +0.417 / - / - ns | +5.692 / +0.169 / - / - ns | 13,852 | 0 | 2.77 h |
 | `rfdr_sequencer` | 6c8e7aa | 13,894 | 0.237 mm2 | 0 | 30% | +2.067 / +0.362 / - / - ns | +5.263 / +0.149 / - / - ns | 14,133 | 0 | 0.47 h |
 | `rfdr_barrier_tracker` | 4076b7f | 12,205 | 0.193 mm2 | 0 | 30% | +2.786 / +0.468 / - / - ns | +5.528 / +0.194 / - / - ns | 12,367 | 0 | 0.63 h |
-| `rfdr_regs` | c507c11 | 3,988 | 0.066 mm2 | 0 | 30% | +1.792 / +0.393 / +2.336 / +1.363 ns | +3.228 / +0.164 / +5.361 / +0.817 ns | 4,348 | 0 | 0.19 h |
+| `rfdr_regs` | f6b5cb1 | 3,615 | 0.063 mm2 | 0 | 30% | +2.064 / +0.445 / +3.776 / +1.053 ns | +3.332 / +0.184 / +5.921 / +0.707 ns | 3,976 | 0 | 0.52 h |
 | `rfdr_rings` | 4076b7f | 14,510 | 0.278 mm2 | 0 | 30% | +2.253 / +0.421 / - / - ns | +3.750 / +0.184 / - / - ns | 15,050 | 0 | 0.55 h |
 | `rfdr_framer` | 4f7424d | 26,137 | 0.431 mm2 | 0 | 30% | +2.512 / +0.411 / - / - ns | +5.399 / +0.164 / - / - ns | 26,204 | 0 | 2.15 h |
 | `rfdr_staging` | c507c11 | 8,480 | 0.123 mm2 | 8 | 30% | +0.273 / +0.326 / +5.981 / +1.299 ns | +5.342 / +0.171 / +6.699 / +0.888 ns | 9,846 | 0 | 1.16 h |
@@ -170,7 +169,7 @@ present RTL.
 | `rfdr_lane_engine` | 4076b7f | 6,238 | 0.117 mm2 | 0 | 30% | +3.588 / +0.429 / - / - ns | +5.824 / +0.182 / - / - ns | 6,532 | 0 | 0.21 h |
 | `rfdr_space_mgr` | 4076b7f | 18,967 | 0.282 mm2 | 0 | 30% | +2.345 / +0.444 / - / - ns | +3.449 / +0.183 / - / - ns | 19,244 | 0 | 1.80 h |
 | `rfdr_replay_dma` | 4076b7f | 9,366 | 0.166 mm2 | 0 | 30% | +4.230 / +0.416 / - / - ns | +6.092 / +0.177 / - / - ns | 9,511 | 0 | 0.29 h |
-| `rfdr_scan_ctrl` | 4076b7f | 15,400 | 0.253 mm2 | 0 | 30% | +1.512 / +0.394 / - / - ns | +3.118 / +0.161 / - / - ns | 15,783 | 0 | 0.83 h |
+| `rfdr_scan_ctrl` | c507c11 | 16,874 | 0.270 mm2 | 0 | 30% | +1.509 / +0.436 / +4.083 / +1.700 ns | +3.112 / +0.179 / +6.021 / +0.982 ns | 17,264 | 0 | 1.86 h |
 | `rfdr_scan_destripe` | 4076b7f | 22,262 | 0.336 mm2 | 0 | 30% | +3.935 / +0.439 / - / - ns | +6.059 / +0.187 / - / - ns | 22,505 | 0 | 1.64 h |
 | `rfdr_scan_parse` | c507c11 | 12,457 | 0.185 mm2 | 0 | 30% | +2.371 / +0.411 / +4.249 / +1.690 ns | +3.450 / +0.173 / +6.111 / +0.949 ns | 12,604 | 0 | 1.18 h |
 | `rfdr_scan_report` | 4076b7f | 2,784 | 0.038 mm2 | 1 | 20% | +2.387 / +0.421 / - / - ns | +3.593 / +0.183 / - / - ns | 3,217 | 0 | 0.14 h |

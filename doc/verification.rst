@@ -544,6 +544,15 @@ Features and cases
        generation passes over the checkpoint and low with only the
        checkpoint in its first segment
      - ``space_mgr_ring*`` (unit level)
+   * - a new NEXT_LSN reaching the space manager in each of the 13 cycles
+       from a mode command and from the request for a generation for waiting
+       records, and in each cycle of an erase of a generation that has taken
+       stripes: the placed generation opens as soon as without the pulse and
+       its first location carries the generation start and its epoch, and
+       the running one ends with the erase under way finished and no other
+       started
+     - ``space_mgr_lsn_end`` (unit level only), ``make formal`` (space
+       manager)
    * - the space manager's idle flag low in the three cycles before every
        erase request and the two before every table change, also where a
        checkpoint write releases the erase
@@ -1090,8 +1099,9 @@ cycles ahead of the HEAD write that reaches the space manager, so the harness
 is stricter than the block in that window. A table write reaches the manager
 in the cycle after a cycle in which it was idle, as the register file's
 pulse follows the setup phase it judged, so the idle flag may have dropped
-by then. Register writes come at most every second cycle, as APB transfers
-do. A table write can thus meet a program fail in the harness but not an
+by then. A new NEXT_LSN can reach the manager in any cycle, because in media
+fault the register file accepts it whatever the manager is doing. Register
+writes come at most every second cycle, as APB transfers do. A table write can thus meet a program fail in the harness but not an
 erase fail, which ``space_mgr_bbt_race`` covers in simulation.
 
 .. list-table::
@@ -1130,8 +1140,10 @@ Both prove tasks use the relation between the manager's registers and the
 shadow as the induction strengthening. The ``cover`` task reaches an erase step while log is held,
 an erase and a map answer that name a spare, a take after a reset in mid-run,
 the first take of a generation, a checkpoint written for the head's block
-while log is held, a log full caused by the checkpoint and a spare request
-held while the spare list catches up with a table write. ``cover_wrap``
+while log is held, a log full caused by the checkpoint, a spare request
+held while the spare list catches up with a table write, and a new NEXT_LSN
+during an erase step of a generation that has taken a stripe and during a
+mode command's placement. ``cover_wrap``
 reaches a take at the edge of the checkpoint's segment and a wrap with its
 epoch step, which the short ring brings within its depth. ``wrap`` looks for
 a checkpoint written for the block that the head enters, in the cycle it enters
@@ -1140,18 +1152,10 @@ a stripe writer that takes every location. The manager once compared such a
 checkpoint with the next head and took it as the head's own lap, so the whole
 ring counted as free and the erase-ahead erased log. The checkpoint now counts
 as a lap behind, and the task finds no erase of log. In a ``make formal`` run of
-this proof alone, with its six tasks side by side on a machine with a load
-average of about 25, sby reported 44 s (``prove``), 70 s (``prove_two``),
-98 s (``bmc``), 108 s (``cover``) and 85 s (``cover_wrap``) of process time,
-and the run took 230 s. After the checkpoint fix, ``wrap`` took 156 s and the
-prove tasks 25 s and 31 s of process time. With the spare allocation rule, a
-run of the six tasks at two jobs took 278 s, and sby reported 52 s
-(``prove``), 106 s (``prove_two``), 27 s (``bmc``), 76 s (``cover``), 67 s
-(``cover_wrap``) and 269 s (``wrap``) of process time. With the table write
-property, the six tasks were run one after another by sby at two jobs, not
-through ``make formal``, and sby reported 29 s (``prove``), 33 s
-(``prove_two``), 24 s (``bmc``), 9 s (``cover``), 14 s (``cover_wrap``) and
-496 s (``wrap``) of process time. In simulation the same
+this proof alone at two jobs, on a machine with a load average of about 12,
+the six tasks took 500 s, and sby reported 18 s (``prove``), 65 s
+(``prove_two``), 29 s (``bmc``), 49 s (``cover``), 42 s (``cover_wrap``) and
+298 s (``wrap``) of process time. In simulation the same
 properties are concurrent assertions of ``rfdr_space_mgr_check``, which the
 space manager unit testbench instantiates beside the manager. The spare
 allocation and table write rules are checked in the harness only, and in

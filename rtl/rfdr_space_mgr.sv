@@ -440,8 +440,10 @@ module rfdr_space_mgr
       if (mode_state_q != ModeIdle) mode_state_d = ModeDrain;
     end
     // The first stripe of a generation carries the LSN before its first record, and no later one
-    // does, so a new NEXT_LSN after that stripe ends the generation. It comes on a quiesced log.
-    if (lsn_jump_i && !gen_first_q) begin
+    // does, so a new NEXT_LSN after that stripe ends the generation. In media fault the pulse is
+    // not held back while the manager is busy, so it ends only an open generation and leaves one
+    // being placed to open.
+    if (lsn_jump_i && gen_active_q && !gen_first_q) begin
       gen_active_d = 1'b0;
       todo_d       = '0;
     end

@@ -218,7 +218,8 @@ module rfdr_space_mgr_formal
     if (loc_take_i) assume (loc_valid && !head_wr_i && !head_wr_q && !mode_set_i);
     if (mode_set_i || head_wr_i || bbt_wr_i) assume (!check.take_q);
 
-    // register writes come from separate APB transfers
+    // Register writes come from separate APB transfers. A new NEXT_LSN has no other condition,
+    // because in media fault the register file accepts it whatever the manager is doing.
     assume (32'(head_wr_i) + 32'(ckpt_wr_i) + 32'(bbt_wr_i) + 32'(lsn_jump_i) <= 1);
     if (head_wr_i || ckpt_wr_i || bbt_wr_i || lsn_jump_i) assume (!register_write_q);
 
@@ -235,7 +236,6 @@ module rfdr_space_mgr_formal
       assume (mode_new_i.segment_kib == 16'(BlockKib) || mode_new_i.segment_kib == 16'(2 * BlockKib)
               || mode_new_i.segment_kib == 16'(4 * BlockKib));
     end
-    if (lsn_jump_i) assume (idle_q && !loc_take_i && !mode_set_i);
 
     // Firmware loads well-formed table entries. The register file judges a table write on the
     // idle flag of its setup phase and pulses it a cycle later, so the flag may be low by then.
@@ -287,6 +287,8 @@ module rfdr_space_mgr_formal
       cover (check.ckpt_to_head && check.live_q != '0);
       cover (log_full && !dut.mode_blocked && check.live_now != '0);
       cover (loc_take_i && loc.gen_start && opened_q);
+      cover (lsn_jump_i && gen_used && dut.step_active_q);
+      cover (lsn_jump_i && mode_busy && !idle_q);
     end
   end
 

@@ -1092,16 +1092,17 @@ The harness asserts reset in the first cycle and leaves it free after that.
 A lane engine answers an erase only while one is in flight, and a program
 fails only on a programmed page of a block that holds log, which the
 checkpoint does not pass in the next cycle. Firmware writes well-formed table
-entries. It writes the head and issues mode commands only while the space
-manager is idle, and none of these or a table write comes when a location
-was taken in the cycle before. The register file samples quiescence two
-cycles ahead of the HEAD write that reaches the space manager, so the harness
-is stricter than the block in that window. A table write reaches the manager
-in the cycle after a cycle in which it was idle, as the register file's
-pulse follows the setup phase it judged, so the idle flag may have dropped
-by then. A new NEXT_LSN can reach the manager in any cycle, because in media
-fault the register file accepts it whatever the manager is doing. Register
-writes come at most every second cycle, as APB transfers do. A table write can thus meet a program fail in the harness but not an
+entries. A HEAD write or a table write reaches the manager in the cycle after
+a cycle in which it was idle, as the register file's pulse follows the setup
+phase it judged, so the idle flag may have dropped by then. A new NEXT_LSN
+can reach the manager in any cycle, because in media fault the register file
+accepts it whatever the manager is doing. A mode command comes while the
+manager is idle or, as in media fault, while it is busy with anything but the
+placement of an earlier generation. The sequencer completes a mode command
+only after ``mode_busy`` has fallen, and asks for a generation for waiting
+records only outside media fault. No mode command, HEAD write or table write
+comes when a location was taken in the cycle before. Register writes come at
+most every second cycle, as APB transfers do. A table write can thus meet a program fail in the harness but not an
 erase fail, which ``space_mgr_bbt_race`` covers in simulation.
 
 .. list-table::
@@ -1141,9 +1142,9 @@ shadow as the induction strengthening. The ``cover`` task reaches an erase step 
 an erase and a map answer that name a spare, a take after a reset in mid-run,
 the first take of a generation, a checkpoint written for the head's block
 while log is held, a log full caused by the checkpoint, a spare request
-held while the spare list catches up with a table write, and a new NEXT_LSN
-during an erase step of a generation that has taken a stripe and during a
-mode command's placement. ``cover_wrap``
+held while the spare list catches up with a table write, a mode command
+during an erase step, and a new NEXT_LSN during an erase step of a generation
+that has taken a stripe and during a mode command's placement. ``cover_wrap``
 reaches a take at the edge of the checkpoint's segment and a wrap with its
 epoch step, which the short ring brings within its depth. ``wrap`` looks for
 a checkpoint written for the block that the head enters, in the cycle it enters
@@ -1152,10 +1153,10 @@ a stripe writer that takes every location. The manager once compared such a
 checkpoint with the next head and took it as the head's own lap, so the whole
 ring counted as free and the erase-ahead erased log. The checkpoint now counts
 as a lap behind, and the task finds no erase of log. In a ``make formal`` run of
-this proof alone at two jobs, on a machine with a load average of about 12,
-the six tasks took 500 s, and sby reported 18 s (``prove``), 65 s
-(``prove_two``), 29 s (``bmc``), 49 s (``cover``), 42 s (``cover_wrap``) and
-298 s (``wrap``) of process time. In simulation the same
+this proof alone at two jobs, on a machine with a load average of about 18,
+the six tasks took 256 s, and sby reported 40 s (``prove``), 85 s
+(``prove_two``), 19 s (``bmc``), 48 s (``cover``), 62 s (``cover_wrap``) and
+254 s (``wrap``) of process time. In simulation the same
 properties are concurrent assertions of ``rfdr_space_mgr_check``, which the
 space manager unit testbench instantiates beside the manager. The spare
 allocation and table write rules are checked in the harness only, and in

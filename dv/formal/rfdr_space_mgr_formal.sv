@@ -223,14 +223,17 @@ module rfdr_space_mgr_formal
     assume (32'(head_wr_i) + 32'(ckpt_wr_i) + 32'(bbt_wr_i) + 32'(lsn_jump_i) <= 1);
     if (head_wr_i || ckpt_wr_i || bbt_wr_i || lsn_jump_i) assume (!register_write_q);
 
-    // mode commands and head writes only while quiesced
+    // In media fault a mode command comes whatever the manager is doing, but never while an
+    // earlier placement holds mode_busy, because the sequencer completes a mode command only once
+    // it has fallen and asks for a generation for waiting records only outside media fault.
     if (mode_set_i) begin
-      assume (idle);
+      assume (idle || !mode_busy);
       assume (mode_new_i.lanes >= 3'd1 && 32'(mode_new_i.lanes) <= Lanes);
       assume (mode_new_i.segment_kib == 16'(BlockKib) || mode_new_i.segment_kib == 16'(2 * BlockKib)
               || mode_new_i.segment_kib == 16'(4 * BlockKib));
     end
-    if (head_wr_i) assume (idle);
+    // the register file judges a head write on the idle flag of its setup phase
+    if (head_wr_i) assume (idle_q);
     if (gen_request_i) begin
       assume (mode_new_i.lanes >= 3'd1 && 32'(mode_new_i.lanes) <= Lanes);
       assume (mode_new_i.segment_kib == 16'(BlockKib) || mode_new_i.segment_kib == 16'(2 * BlockKib)
@@ -289,6 +292,7 @@ module rfdr_space_mgr_formal
       cover (loc_take_i && loc.gen_start && opened_q);
       cover (lsn_jump_i && gen_used && dut.step_active_q);
       cover (lsn_jump_i && mode_busy && !idle_q);
+      cover (mode_set_i && dut.step_active_q);
     end
   end
 
@@ -473,9 +477,8 @@ module rfdr_space_mgr_formal
         assert (dut.lane_active_q[lane] == (3'(lane) < check.lanes_q));
         assert (erase_busy_q[lane] == (dut.lane_state_q[lane] == LaneWait));
         assert (dut.erase_valid_q[lane] == (dut.lane_state_q[lane] == LaneRequest));
-        if (!dut.step_active_q || !dut.lane_active_q[lane]) begin
-          assert (dut.lane_state_q[lane] == LaneIdle);
-        end
+        // a mode command in media fault can leave out a lane that is still erasing
+        if (!dut.step_active_q) assert (dut.lane_state_q[lane] == LaneIdle);
         if (dut.erase_fresh_q[lane]) begin
           assert (dut.erase_match_q[lane] == dut.erase_match[lane]);
           assert (dut.erase_phys_q[lane] == dut.erase_block[lane]);

@@ -218,24 +218,27 @@ module rfdr_space_mgr_formal
     if (loc_take_i) assume (loc_valid && !head_wr_i && !head_wr_q && !mode_set_i);
     if (mode_set_i || head_wr_i || bbt_wr_i) assume (!check.take_q);
 
-    // register writes come from separate APB transfers
+    // Register writes come from separate APB transfers. A new NEXT_LSN has no other condition,
+    // because in media fault the register file accepts it whatever the manager is doing.
     assume (32'(head_wr_i) + 32'(ckpt_wr_i) + 32'(bbt_wr_i) + 32'(lsn_jump_i) <= 1);
     if (head_wr_i || ckpt_wr_i || bbt_wr_i || lsn_jump_i) assume (!register_write_q);
 
-    // mode commands and head writes only while quiesced
+    // In media fault a mode command comes whatever the manager is doing, but never while an
+    // earlier placement holds mode_busy, because the sequencer completes a mode command only once
+    // it has fallen and asks for a generation for waiting records only outside media fault.
     if (mode_set_i) begin
-      assume (idle);
+      assume (idle || !mode_busy);
       assume (mode_new_i.lanes >= 3'd1 && 32'(mode_new_i.lanes) <= Lanes);
       assume (mode_new_i.segment_kib == 16'(BlockKib) || mode_new_i.segment_kib == 16'(2 * BlockKib)
               || mode_new_i.segment_kib == 16'(4 * BlockKib));
     end
-    if (head_wr_i) assume (idle);
+    // the register file judges a head write on the idle flag of its setup phase
+    if (head_wr_i) assume (idle_q);
     if (gen_request_i) begin
       assume (mode_new_i.lanes >= 3'd1 && 32'(mode_new_i.lanes) <= Lanes);
       assume (mode_new_i.segment_kib == 16'(BlockKib) || mode_new_i.segment_kib == 16'(2 * BlockKib)
               || mode_new_i.segment_kib == 16'(4 * BlockKib));
     end
-    if (lsn_jump_i) assume (idle_q && !loc_take_i && !mode_set_i);
 
     // Firmware loads well-formed table entries. The register file judges a table write on the
     // idle flag of its setup phase and pulses it a cycle later, so the flag may be low by then.
@@ -287,6 +290,9 @@ module rfdr_space_mgr_formal
       cover (check.ckpt_to_head && check.live_q != '0);
       cover (log_full && !dut.mode_blocked && check.live_now != '0);
       cover (loc_take_i && loc.gen_start && opened_q);
+      cover (lsn_jump_i && gen_used && dut.step_active_q);
+      cover (lsn_jump_i && mode_busy && !idle_q);
+      cover (mode_set_i && dut.step_active_q);
     end
   end
 
@@ -471,9 +477,8 @@ module rfdr_space_mgr_formal
         assert (dut.lane_active_q[lane] == (3'(lane) < check.lanes_q));
         assert (erase_busy_q[lane] == (dut.lane_state_q[lane] == LaneWait));
         assert (dut.erase_valid_q[lane] == (dut.lane_state_q[lane] == LaneRequest));
-        if (!dut.step_active_q || !dut.lane_active_q[lane]) begin
-          assert (dut.lane_state_q[lane] == LaneIdle);
-        end
+        // a mode command in media fault can leave out a lane that is still erasing
+        if (!dut.step_active_q) assert (dut.lane_state_q[lane] == LaneIdle);
         if (dut.erase_fresh_q[lane]) begin
           assert (dut.erase_match_q[lane] == dut.erase_match[lane]);
           assert (dut.erase_phys_q[lane] == dut.erase_block[lane]);

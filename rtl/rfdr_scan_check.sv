@@ -22,10 +22,10 @@ module rfdr_scan_check
     input  logic          [MaxLanes-1:0]      slot_done_i,
     input  logic          [MaxLanes-1:0]      slot_fail_i,
     input  logic          [MaxLanes-1:0]      slot_crc_ok_i,
-    input  logic          [MaxLanes-1:0][1:0] slot_phys_i,
+    input  scan_phys_t    [MaxLanes-1:0]      slot_phys_i,
     input  logic          [MaxLanes-1:0]      slot_reread_i,
-    input  block_t        [MaxLanes-1:0][1:0] spare_next_i,
-    input  logic          [MaxLanes-1:0][1:0] spare_next_valid_i,
+    input  block_t        [MaxLanes-1:0][3:0] spare_next_i,
+    input  scan_spares_t  [MaxLanes-1:0]      probe_spares_i,
     output logic                              trl_valid_o,
     input  logic                              trl_ready_i,
     output scan_line_t                        trl_line_o,
@@ -38,7 +38,7 @@ module rfdr_scan_check
     output scan_rd_t      [MaxLanes-1:0]      probe_o,
     output logic          [MaxLanes-1:0]      probe_end_o,
     output logic          [MaxLanes-1:0]      adopt_valid_o,
-    output logic          [MaxLanes-1:0]      adopt_index_o
+    output logic          [MaxLanes-1:0][1:0] adopt_index_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -236,14 +236,10 @@ module rfdr_scan_check
     ref_moved_q <= ref_moved;
   end
 
-  // own unit of each lane, in the spare that a saved remap names
+  // own unit of each lane, in the spare that an adoption names
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
-      case (slot_phys_i[l])
-        2'd1: own_block[l] = spare_next_i[l][0];
-        2'd2: own_block[l] = spare_next_i[l][1];
-        default: own_block[l] = slot_block_i;
-      endcase
+      own_block[l] = slot_phys_i[l].spare ? spare_next_i[l][slot_phys_i[l].index] : slot_block_i;
     end
   end
 
@@ -253,7 +249,7 @@ module rfdr_scan_check
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
       spare_more[l] = (probe_q[l] inside {PrSpare0, PrSpare1}) && !cur_good_q[l] &&
-          (((probe_q[l] == PrSpare0) && spare_next_valid_i[l][1]) || orig_ok_q[l] ||
+          (((probe_q[l] == PrSpare0) && probe_spares_i[l].valid[1]) || orig_ok_q[l] ||
            ((probe_q[l] == PrSpare1) && cont0_q[l]));
       takes_current[l] = (probe_q[l] inside {PrSpare0, PrSpare1}) && !cur_good_q[l] &&
           !spare_more[l] && cur_ok_q[l];
@@ -427,7 +423,7 @@ module rfdr_scan_check
                     own_q[l]                   <= 1'b1;
                     push_q[l]                  <= 1'b1;
                     pushing_q                  <= 1'b1;
-                    push_cmd_q[l].cmd.physical <= (slot_phys_i[l] != 2'd0);
+                    push_cmd_q[l].cmd.physical <= slot_phys_i[l].spare;
                     push_cmd_q[l].cmd.block    <= own_block[l];
                   end
                 end
@@ -446,21 +442,14 @@ module rfdr_scan_check
                 fin_stale_q[l]   <= cur_stale_q[l];
                 fin_erased_q[l]  <= t_erased_q[l];
                 probe_q[l]       <= PrFinal;
-                if (!cur_good_q[l]) begin
-                  if ((slot_phys_i[l] == 2'd0) && spare_next_valid_i[l][0]) begin
-                    probe_q[l]              <= PrSpare0;
-                    push_q[l]               <= 1'b1;
-                    push_end_q[l]           <= t_erased_q[l];
-                    pushing_q               <= 1'b1;
-                    own_q[l]                <= 1'b0;
-                    push_cmd_q[l].cmd.block <= spare_next_i[l][0];
-                  end else if ((slot_phys_i[l] != 2'd2) && spare_next_valid_i[l][1]) begin
-                    probe_q[l]              <= PrSpare1;
-                    push_q[l]               <= 1'b1;
-                    pushing_q               <= 1'b1;
-                    own_q[l]                <= 1'b0;
-                    push_cmd_q[l].cmd.block <= spare_next_i[l][1];
-                  end
+                // only a unit read from its own block starts the reads ahead of a log end
+                if (!cur_good_q[l] && probe_spares_i[l].valid[0]) begin
+                  probe_q[l]              <= PrSpare0;
+                  push_q[l]               <= 1'b1;
+                  push_end_q[l]           <= t_erased_q[l] && !slot_phys_i[l].spare;
+                  pushing_q               <= 1'b1;
+                  own_q[l]                <= 1'b0;
+                  push_cmd_q[l].cmd.block <= probe_spares_i[l].block[0];
                 end
               end else if (active[l] && (probe_q[l] inside {PrSpare0, PrSpare1})) begin
                 fin_ok_q[l]     <= orig_ok_q[l];
@@ -472,31 +461,31 @@ module rfdr_scan_check
                   fin_stale_q[l]   <= 1'b0;
                   fin_erased_q[l]  <= 1'b0;
                   adopt_valid_o[l] <= 1'b1;
-                  adopt_index_o[l] <= (probe_q[l] == PrSpare1);
-                end else if ((probe_q[l] == PrSpare0) && spare_next_valid_i[l][1]) begin
+                  adopt_index_o[l] <= probe_spares_i[l].index[probe_q[l]==PrSpare1];
+                end else if ((probe_q[l] == PrSpare0) && probe_spares_i[l].valid[1]) begin
                   cont0_q[l]              <= cur_ok_q[l];
                   probe_q[l]              <= PrSpare1;
                   push_q[l]               <= 1'b1;
                   pushing_q               <= 1'b1;
-                  push_cmd_q[l].cmd.block <= spare_next_i[l][1];
+                  push_cmd_q[l].cmd.block <= probe_spares_i[l].block[1];
                 end else if (orig_ok_q[l]) begin
                   probe_q[l]                 <= PrRestore;
                   push_q[l]                  <= 1'b1;
                   pushing_q                  <= 1'b1;
                   own_q[l]                   <= 1'b1;
-                  push_cmd_q[l].cmd.physical <= (slot_phys_i[l] != 2'd0);
+                  push_cmd_q[l].cmd.physical <= slot_phys_i[l].spare;
                   push_cmd_q[l].cmd.block    <= own_block[l];
                 end else if ((probe_q[l] == PrSpare1) && cont0_q[l]) begin
                   probe_q[l]              <= PrTake0;
                   push_q[l]               <= 1'b1;
                   pushing_q               <= 1'b1;
-                  push_cmd_q[l].cmd.block <= spare_next_i[l][0];
+                  push_cmd_q[l].cmd.block <= probe_spares_i[l].block[0];
                 end else if (takes_current[l]) begin
                   fin_ok_q[l]      <= 1'b1;
                   fin_stale_q[l]   <= 1'b0;
                   fin_erased_q[l]  <= 1'b0;
                   adopt_valid_o[l] <= 1'b1;
-                  adopt_index_o[l] <= (probe_q[l] == PrSpare1);
+                  adopt_index_o[l] <= probe_spares_i[l].index[probe_q[l]==PrSpare1];
                 end
               end else if (active[l] && (probe_q[l] == PrTake0)) begin
                 fin_ok_q[l]      <= 1'b1;
@@ -504,7 +493,7 @@ module rfdr_scan_check
                 fin_erased_q[l]  <= 1'b0;
                 probe_q[l]       <= PrFinal;
                 adopt_valid_o[l] <= 1'b1;
-                adopt_index_o[l] <= 1'b0;
+                adopt_index_o[l] <= probe_spares_i[l].index[0];
               end else if (active[l] && (probe_q[l] == PrRestore)) begin
                 fin_ok_q[l]     <= 1'b1;
                 fin_stale_q[l]  <= 1'b0;

@@ -11,8 +11,8 @@ module rfdr_scan_ctrl
     input  page_t                             start_page_i,
     input  epoch_t                            start_epoch_i,
     output logic                              done_o,
-    input  block_t       [ MaxLanes-1:0][1:0] spare_next_i,
-    input  logic         [ MaxLanes-1:0][1:0] spare_next_valid_i,
+    input  block_t       [ MaxLanes-1:0][3:0] spare_next_i,
+    input  logic         [ MaxLanes-1:0][3:0] spare_next_valid_i,
     output logic         [ScanSlots-1:0]      slot_wait_o,
     output logic         [ MaxLanes-1:0]      lane_cmd_valid_o,
     input  logic         [ MaxLanes-1:0]      lane_cmd_ready_i,
@@ -110,7 +110,8 @@ module rfdr_scan_ctrl
   logic                              held;
   logic                              finishing;
   logic          [MaxLanes-1:0]      adopt_valid;
-  logic          [MaxLanes-1:0]      adopt_index;
+  logic          [MaxLanes-1:0][1:0] adopt_index;
+  scan_spares_t  [MaxLanes-1:0]      probe_spares;
   slot_t                             ev_slot;
   block_t                            ev_block;
   page_t                             ev_page;
@@ -120,7 +121,7 @@ module rfdr_scan_ctrl
   logic          [MaxLanes-1:0]      slot_done;
   logic          [MaxLanes-1:0]      slot_fail;
   logic          [MaxLanes-1:0]      slot_crc_ok;
-  logic          [MaxLanes-1:0][1:0] slot_phys;
+  scan_phys_t    [MaxLanes-1:0]      slot_phys;
   logic          [MaxLanes-1:0]      slot_reread;
 
   // stripe check
@@ -260,6 +261,7 @@ module rfdr_scan_ctrl
       .adopt_valid_i     (adopt_valid),
       .adopt_index_i     (adopt_index),
       .adopt_block_i     (ev_block),
+      .probe_spares_o    (probe_spares),
       .slot_i            (ev_slot),
       .slot_block_o      (ev_block),
       .slot_page_o       (ev_page),
@@ -294,7 +296,7 @@ module rfdr_scan_ctrl
       .slot_phys_i       (slot_phys),
       .slot_reread_i     (slot_reread),
       .spare_next_i      (spare_next_i),
-      .spare_next_valid_i(spare_next_valid_i),
+      .probe_spares_i    (probe_spares),
       .trl_valid_o       (trl_valid_o),
       .trl_ready_i       (trl_ready_i),
       .trl_line_o        (trl_line_o),

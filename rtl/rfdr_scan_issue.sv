@@ -4,52 +4,53 @@ module rfdr_scan_issue
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            start_i,
-    input  block_t                          start_block_i,
-    input  page_t                           start_page_i,
-    input  logic                            stop_i,
-    input  logic                            limit_i,
-    input  logic       [          2:0]      limit_seq_i,
-    input  logic                            unlimit_i,
-    input  logic                            jump_i,
-    input  block_t                          jump_block_i,
-    input  logic                            lap_room_i,
-    output logic                            alloc_o,
-    output logic       [          2:0]      alloc_seq_o,
-    output logic       [          2:0]      free_seq_o,
-    input  logic                            free_i,
-    input  logic       [          2:0]      eval_seq_i,
-    output logic       [ScanSlots-1:0]      slot_wait_o,
-    input  logic                            finish_i,
-    output logic                            held_o,
-    input  block_t     [ MaxLanes-1:0][1:0] spare_next_i,
-    input  logic       [ MaxLanes-1:0][1:0] spare_next_valid_i,
-    output logic       [ MaxLanes-1:0]      lane_cmd_valid_o,
-    input  logic       [ MaxLanes-1:0]      lane_cmd_ready_i,
-    output scan_rd_t   [ MaxLanes-1:0]      lane_cmd_o,
-    output logic       [ MaxLanes-1:0]      lane_release_o,
-    output logic       [ MaxLanes-1:0]      lane_drop_o,
-    input  logic       [ MaxLanes-1:0]      lane_done_valid_i,
-    input  scan_unit_t [ MaxLanes-1:0]      lane_done_i,
-    input  logic                            probe_wait_i,
-    input  logic                            probe_busy_i,
-    input  logic       [ MaxLanes-1:0]      probe_valid_i,
-    output logic       [ MaxLanes-1:0]      probe_ready_o,
-    input  scan_rd_t   [ MaxLanes-1:0]      probe_i,
-    input  logic       [ MaxLanes-1:0]      probe_end_i,
-    input  logic       [ MaxLanes-1:0]      adopt_valid_i,
-    input  logic       [ MaxLanes-1:0]      adopt_index_i,
-    input  block_t                          adopt_block_i,
-    input  slot_t                           slot_i,
-    output block_t                          slot_block_o,
-    output page_t                           slot_page_o,
-    output logic       [ MaxLanes-1:0]      slot_done_o,
-    output logic       [ MaxLanes-1:0]      slot_fail_o,
-    output logic       [ MaxLanes-1:0]      slot_crc_ok_o,
-    output logic       [ MaxLanes-1:0][1:0] slot_phys_o,
-    output logic       [ MaxLanes-1:0]      slot_reread_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              start_i,
+    input  block_t                            start_block_i,
+    input  page_t                             start_page_i,
+    input  logic                              stop_i,
+    input  logic                              limit_i,
+    input  logic         [          2:0]      limit_seq_i,
+    input  logic                              unlimit_i,
+    input  logic                              jump_i,
+    input  block_t                            jump_block_i,
+    input  logic                              lap_room_i,
+    output logic                              alloc_o,
+    output logic         [          2:0]      alloc_seq_o,
+    output logic         [          2:0]      free_seq_o,
+    input  logic                              free_i,
+    input  logic         [          2:0]      eval_seq_i,
+    output logic         [ScanSlots-1:0]      slot_wait_o,
+    input  logic                              finish_i,
+    output logic                              held_o,
+    input  block_t       [ MaxLanes-1:0][3:0] spare_next_i,
+    input  logic         [ MaxLanes-1:0][3:0] spare_next_valid_i,
+    output logic         [ MaxLanes-1:0]      lane_cmd_valid_o,
+    input  logic         [ MaxLanes-1:0]      lane_cmd_ready_i,
+    output scan_rd_t     [ MaxLanes-1:0]      lane_cmd_o,
+    output logic         [ MaxLanes-1:0]      lane_release_o,
+    output logic         [ MaxLanes-1:0]      lane_drop_o,
+    input  logic         [ MaxLanes-1:0]      lane_done_valid_i,
+    input  scan_unit_t   [ MaxLanes-1:0]      lane_done_i,
+    input  logic                              probe_wait_i,
+    input  logic                              probe_busy_i,
+    input  logic         [ MaxLanes-1:0]      probe_valid_i,
+    output logic         [ MaxLanes-1:0]      probe_ready_o,
+    input  scan_rd_t     [ MaxLanes-1:0]      probe_i,
+    input  logic         [ MaxLanes-1:0]      probe_end_i,
+    input  logic         [ MaxLanes-1:0]      adopt_valid_i,
+    input  logic         [ MaxLanes-1:0][1:0] adopt_index_i,
+    input  block_t                            adopt_block_i,
+    output scan_spares_t [ MaxLanes-1:0]      probe_spares_o,
+    input  slot_t                             slot_i,
+    output block_t                            slot_block_o,
+    output page_t                             slot_page_o,
+    output logic         [ MaxLanes-1:0]      slot_done_o,
+    output logic         [ MaxLanes-1:0]      slot_fail_o,
+    output logic         [ MaxLanes-1:0]      slot_crc_ok_o,
+    output scan_phys_t   [ MaxLanes-1:0]      slot_phys_o,
+    output logic         [ MaxLanes-1:0]      slot_reread_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -61,83 +62,107 @@ module rfdr_scan_issue
   typedef logic [2:0] seq_t;
   typedef logic [AheadBits-1:0] ahead_t;
 
-  logic                          issuing_q;
-  logic                          limited_q;
-  seq_t                          stop_seq_q;
-  block_t                        block_q;
-  page_t                         page_q;
-  seq_t                          alloc_q;
-  seq_t                          free_q;
-  logic                          probing;
-  logic                          can_alloc;
-  logic                          alloc_wanted;
-  logic                          past_stop;
-  logic     [ MaxLanes-1:0]      lanes_ready_q;
-  logic     [ MaxLanes-1:0]      alloc_ready;
-  scan_rd_t [ MaxLanes-1:0]      alloc_cmd;
-  logic     [ MaxLanes-1:0][1:0] alloc_phys;
-  block_t   [ MaxLanes-1:0]      alloc_block;
-  logic     [ MaxLanes-1:0][1:0] remap_valid_q;
-  logic     [ScanSlots-1:0]      wait_q;
-  block_t   [ MaxLanes-1:0][1:0] remap_block_q;
+  logic                              issuing_q;
+  logic                              limited_q;
+  seq_t                              stop_seq_q;
+  block_t                            block_q;
+  page_t                             page_q;
+  seq_t                              alloc_q;
+  seq_t                              free_q;
+  logic                              probing;
+  logic                              can_alloc;
+  logic                              alloc_wanted;
+  logic                              past_stop;
+  logic         [ MaxLanes-1:0]      lanes_ready_q;
+  logic         [ MaxLanes-1:0]      alloc_ready;
+  scan_rd_t     [ MaxLanes-1:0]      alloc_cmd;
+  scan_phys_t   [ MaxLanes-1:0]      alloc_phys;
+  block_t       [ MaxLanes-1:0]      alloc_block;
+  logic         [ScanSlots-1:0]      wait_q;
+
+  // spares adopted by probes, and the next two that neither the table nor an adoption holds
+  logic         [ MaxLanes-1:0][3:0] held_q;
+  logic         [ MaxLanes-1:0][3:0] serve_q;
+  block_t       [ MaxLanes-1:0][3:0] remap_block_q;
+  scan_spares_t [ MaxLanes-1:0]      picks;
+  scan_spares_t [ MaxLanes-1:0]      picks_q;
 
   // reads queued ahead at the end of a log
-  logic     [ MaxLanes-1:0]      ahead_q;
-  ahead_t   [ MaxLanes-1:0]      ahead_next_q;
-  ahead_t   [ MaxLanes-1:0]      ahead_used_q;
-  slot_t    [ MaxLanes-1:0]      ahead_slot_q;
-  page_t    [ MaxLanes-1:0]      ahead_page_q;
-  page_t    [ MaxLanes-1:0]      ahead_page_next_q;
-  block_t   [ MaxLanes-1:0]      ahead_seg_q;
-  block_t   [ MaxLanes-1:0][1:0] ahead_spare_q;
-  scan_rd_t [ MaxLanes-1:0]      ahead_head;
-  scan_rd_t [ MaxLanes-1:0]      ahead_offer;
-  logic     [ MaxLanes-1:0]      want;
-  logic     [ MaxLanes-1:0]      held;
-  logic     [ MaxLanes-1:0]      match;
-  logic     [ MaxLanes-1:0]      hit;
-  logic     [ MaxLanes-1:0]      alloc_match;
-  logic     [ MaxLanes-1:0]      alloc_take_q;
-  logic     [ MaxLanes-1:0]      alloc_miss_q;
-  logic     [ MaxLanes-1:0]      ahead_moved;
-  logic     [ MaxLanes-1:0]      taken;
-  logic     [ MaxLanes-1:0]      ahead_start;
-  logic     [ MaxLanes-1:0]      ahead_stop;
-  logic     [ MaxLanes-1:0]      offer;
-  block_t                        end_block;
-  block_t                        seg_block;
+  logic         [ MaxLanes-1:0]      ahead_q;
+  ahead_t       [ MaxLanes-1:0]      ahead_next_q;
+  ahead_t       [ MaxLanes-1:0]      ahead_used_q;
+  slot_t        [ MaxLanes-1:0]      ahead_slot_q;
+  page_t        [ MaxLanes-1:0]      ahead_page_q;
+  page_t        [ MaxLanes-1:0]      ahead_page_next_q;
+  block_t       [ MaxLanes-1:0]      ahead_seg_q;
+  block_t       [ MaxLanes-1:0][1:0] ahead_spare_q;
+  scan_rd_t     [ MaxLanes-1:0]      ahead_head;
+  scan_rd_t     [ MaxLanes-1:0]      ahead_offer;
+  logic         [ MaxLanes-1:0]      want;
+  logic         [ MaxLanes-1:0]      held;
+  logic         [ MaxLanes-1:0]      match;
+  logic         [ MaxLanes-1:0]      hit;
+  logic         [ MaxLanes-1:0]      alloc_match;
+  logic         [ MaxLanes-1:0]      alloc_take_q;
+  logic         [ MaxLanes-1:0]      alloc_miss_q;
+  logic         [ MaxLanes-1:0]      ahead_moved;
+  logic         [ MaxLanes-1:0]      taken;
+  logic         [ MaxLanes-1:0]      ahead_start;
+  logic         [ MaxLanes-1:0]      ahead_stop;
+  logic         [ MaxLanes-1:0]      offer;
+  block_t                            end_block;
+  block_t                            seg_block;
 
-  block_t                        slot_block_q      [ScanSlots];
-  page_t                         slot_page_q       [ScanSlots];
-  logic     [ MaxLanes-1:0][1:0] slot_phys_q       [ScanSlots];
-  logic     [ MaxLanes-1:0]      unit_done_q       [ScanSlots];
-  logic     [ MaxLanes-1:0]      unit_fail_q       [ScanSlots];
-  logic     [ MaxLanes-1:0]      unit_crc_ok_q     [ScanSlots];
+  block_t                            slot_block_q      [ScanSlots];
+  page_t                             slot_page_q       [ScanSlots];
+  scan_phys_t   [ MaxLanes-1:0]      slot_phys_q       [ScanSlots];
+  logic         [ MaxLanes-1:0]      unit_done_q       [ScanSlots];
+  logic         [ MaxLanes-1:0]      unit_fail_q       [ScanSlots];
+  logic         [ MaxLanes-1:0]      unit_crc_ok_q     [ScanSlots];
 
   // reads issued ahead of an adoption in the same block
-  logic     [ MaxLanes-1:0]      adopted_q;
-  logic     [ MaxLanes-1:0]      adopted_index_q;
-  block_t   [ MaxLanes-1:0]      adopted_block;
-  seq_t                          seq_seen_q;
-  slot_t                         slot_ahead;
-  logic     [ MaxLanes-1:0][1:0] adopted_phys;
-  logic     [ MaxLanes-1:0]      reread_set        [ScanSlots];
-  logic     [ MaxLanes-1:0]      reread_q          [ScanSlots];
-  logic     [ MaxLanes-1:0]      slot_reread_q;
+  logic         [ MaxLanes-1:0]      adopted_q;
+  logic         [ MaxLanes-1:0][1:0] adopted_index_q;
+  block_t       [ MaxLanes-1:0]      adopted_block;
+  seq_t                              seq_seen_q;
+  slot_t                             slot_ahead;
+  scan_phys_t   [ MaxLanes-1:0]      adopted_phys;
+  logic         [ MaxLanes-1:0]      reread_set        [ScanSlots];
+  logic         [ MaxLanes-1:0]      reread_q          [ScanSlots];
+  logic         [ MaxLanes-1:0]      slot_reread_q;
 
-  // lanes remapped by a probe read that block from the spare
+  // Lanes remapped by a probe read that block from the spare. A block serves from its latest
+  // adoption only, so at most one spare matches.
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
-      alloc_phys[l]  = 2'd0;
+      alloc_phys[l]  = '0;
       alloc_block[l] = block_q;
-      if (remap_valid_q[l][1] && (remap_block_q[l][1] == block_q)) begin
-        alloc_phys[l]  = 2'd2;
-        alloc_block[l] = spare_next_i[l][1];
-      end else if (remap_valid_q[l][0] && (remap_block_q[l][0] == block_q)) begin
-        alloc_phys[l]  = 2'd1;
-        alloc_block[l] = spare_next_i[l][0];
+      for (int k = 0; k < 4; k++) begin
+        if (serve_q[l][k] && (remap_block_q[l][k] == block_q)) begin
+          alloc_phys[l]  = '{spare: 1'b1, index: 2'(k)};
+          alloc_block[l] = spare_next_i[l][k];
+        end
       end
     end
+  end
+
+  // The probe spares are registered. They move two cycles after an adoption, and the lane that
+  // adopted probes again only in a later stripe.
+  always_comb begin
+    for (int l = 0; l < MaxLanes; l++) begin
+      picks[l] = '0;
+      for (int k = 3; k >= 0; k--) begin
+        if (spare_next_valid_i[l][k] && !held_q[l][k]) begin
+          picks[l].valid = {picks[l].valid[0], 1'b1};
+          picks[l].index = {picks[l].index[0], 2'(k)};
+          picks[l].block = {picks[l].block[0], spare_next_i[l][k]};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    picks_q <= picks;
   end
 
   // A spare adopted for a page serves every later page of the block on that lane. Reads of those
@@ -148,7 +173,7 @@ module rfdr_scan_issue
   // needs to clear a mark.
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
-      adopted_phys[l]  = adopted_index_q[l] ? 2'd2 : 2'd1;
+      adopted_phys[l]  = '{spare: 1'b1, index: adopted_index_q[l]};
       adopted_block[l] = remap_block_q[l][adopted_index_q[l]];
     end
     for (int s = 0; s < ScanSlots; s++) begin
@@ -201,7 +226,7 @@ module rfdr_scan_issue
       alloc_cmd[l]              = '0;
       alloc_cmd[l].cmd.block    = alloc_block[l];
       alloc_cmd[l].cmd.page     = page_q;
-      alloc_cmd[l].cmd.physical = (alloc_phys[l] != 2'd0);
+      alloc_cmd[l].cmd.physical = alloc_phys[l].spare;
       alloc_cmd[l].slot         = alloc_q[SlotBits-1:0];
     end
   end
@@ -277,7 +302,7 @@ module rfdr_scan_issue
       match[l] = ahead_q[l] && (ahead_used_q[l] != ahead_t'(AheadReads)) &&
           (probe_i[l].cmd == ahead_head[l].cmd) && (probe_i[l].slot == ahead_head[l].slot);
       alloc_match[l] = ahead_q[l] && (ahead_used_q[l] != ahead_t'(AheadReads)) &&
-          (alloc_phys[l] == 2'd0) && !ahead_head[l].cmd.physical &&
+          !alloc_phys[l].spare && !ahead_head[l].cmd.physical &&
           (block_q == ahead_head[l].cmd.block) && (page_q == ahead_head[l].cmd.page) &&
           (alloc_q[SlotBits-1:0] == ahead_head[l].slot);
       hit[l] = probing ? match[l] : alloc_take_q[l];
@@ -317,7 +342,7 @@ module rfdr_scan_issue
         end
       end
       ahead_start[l] = taken[l] && probing && probe_end_i[l] && !ahead_q[l] &&
-          ((alloc_q - eval_seq_i) >= seq_t'(2)) && (spare_next_valid_i[l] == 2'b11);
+          ((alloc_q - eval_seq_i) >= seq_t'(2)) && (picks_q[l].valid == 2'b11);
       ahead_stop[l] = lane_drop_o[l] || (taken[l] && !hit[l]) || finish_i;
       ahead_moved[l] = can_alloc || start_i || jump_i || (adopt_valid_i != '0) || taken[l] ||
           offer[l] || ahead_stop[l] || ahead_start[l];
@@ -370,7 +395,7 @@ module rfdr_scan_issue
         ahead_page_q[l]      <= probe_i[l].cmd.page;
         ahead_page_next_q[l] <= slot_page_q[probe_i[l].slot+1'b1];
         ahead_seg_q[l]       <= seg_block;
-        ahead_spare_q[l]     <= spare_next_i[l];
+        ahead_spare_q[l]     <= picks_q[l].block;
       end
     end
   end
@@ -386,7 +411,8 @@ module rfdr_scan_issue
       page_q        <= '0;
       alloc_q       <= '0;
       free_q        <= '0;
-      remap_valid_q <= '0;
+      held_q        <= '0;
+      serve_q       <= '0;
       remap_block_q <= '0;
       wait_q        <= '0;
       adopted_q     <= '0;
@@ -410,7 +436,11 @@ module rfdr_scan_issue
           reread_q[probe_i[l].slot][l]    <= 1'b0;
         end
         if (adopt_valid_i[l]) begin
-          remap_valid_q[l][adopt_index_i[l]] <= 1'b1;
+          for (int k = 0; k < 4; k++) begin
+            if (remap_block_q[l][k] == adopt_block_i) serve_q[l][k] <= 1'b0;
+          end
+          held_q[l][adopt_index_i[l]]        <= 1'b1;
+          serve_q[l][adopt_index_i[l]]       <= 1'b1;
           remap_block_q[l][adopt_index_i[l]] <= adopt_block_i;
         end
       end
@@ -439,15 +469,16 @@ module rfdr_scan_issue
         issuing_q <= 1'b0;
       end
       if (start_i) begin
-        issuing_q     <= 1'b1;
-        limited_q     <= 1'b0;
-        block_q       <= start_block_i;
-        page_q        <= start_page_i;
-        alloc_q       <= '0;
-        free_q        <= '0;
-        remap_valid_q <= '0;
-        wait_q        <= '0;
-        adopted_q     <= '0;
+        issuing_q <= 1'b1;
+        limited_q <= 1'b0;
+        block_q   <= start_block_i;
+        page_q    <= start_page_i;
+        alloc_q   <= '0;
+        free_q    <= '0;
+        held_q    <= '0;
+        serve_q   <= '0;
+        wait_q    <= '0;
+        adopted_q <= '0;
         for (int s = 0; s < ScanSlots; s++) reread_q[s] <= '0;
       end else if (jump_i) begin
         issuing_q  <= 1'b1;
@@ -481,17 +512,19 @@ module rfdr_scan_issue
     end
   end
 
-  assign slot_wait_o   = wait_q;
-  assign alloc_o       = can_alloc;
-  assign alloc_seq_o   = alloc_q;
-  assign free_seq_o    = free_q;
-  assign slot_block_o  = slot_block_q[slot_i];
-  assign slot_page_o   = slot_page_q[slot_i];
-  assign slot_done_o   = unit_done_q[slot_i];
-  assign slot_fail_o   = unit_fail_q[slot_i];
-  assign slot_crc_ok_o = unit_crc_ok_q[slot_i];
-  assign slot_phys_o   = slot_phys_q[slot_i];
-  assign slot_reread_o = slot_reread_q;
+  assign slot_wait_o    = wait_q;
+  assign alloc_o        = can_alloc;
+  assign alloc_seq_o    = alloc_q;
+  assign free_seq_o     = free_q;
+  assign slot_block_o   = slot_block_q[slot_i];
+  assign slot_page_o    = slot_page_q[slot_i];
+  assign slot_done_o    = unit_done_q[slot_i];
+  assign slot_fail_o    = unit_fail_q[slot_i];
+  assign slot_crc_ok_o  = unit_crc_ok_q[slot_i];
+  assign slot_phys_o    = slot_phys_q[slot_i];
+  assign slot_reread_o  = slot_reread_q;
+
+  assign probe_spares_o = picks_q;
 
   // assertions, each one cycle late because the first edge can come before reset
   default clocking @(posedge clk_i);

@@ -28,6 +28,20 @@ package rfdr_scan_pkg;
     logic      hold;
   } scan_rd_t;
 
+  // where a lane's unit of a slot is read from, its own block or one of the lane's next unused
+  // spares of the loaded table
+  typedef struct packed {
+    logic       spare;
+    logic [1:0] index;
+  } scan_phys_t;
+
+  // the two spares that a lane probes next, and their places among its unused spares
+  typedef struct packed {
+    logic [1:0]      valid;
+    logic [1:0][1:0] index;
+    block_t [1:0]    block;
+  } scan_spares_t;
+
   // a unit fully written to staging, with its read status and whether its body crc matches the
   // one in its trailer
   typedef struct packed {

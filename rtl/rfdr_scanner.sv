@@ -13,8 +13,8 @@ module rfdr_scanner
     /* verilator lint_off UNUSEDSIGNAL */
     input  ckpt_t                         ckpt_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  block_t    [MaxLanes-1:0][1:0] spare_next_i,
-    input  logic      [MaxLanes-1:0][1:0] spare_next_valid_i,
+    input  block_t    [MaxLanes-1:0][3:0] spare_next_i,
+    input  logic      [MaxLanes-1:0][3:0] spare_next_valid_i,
     output logic      [MaxLanes-1:0]      rd_cmd_valid_o,
     input  logic      [MaxLanes-1:0]      rd_cmd_ready_i,
     output read_cmd_t [MaxLanes-1:0]      rd_cmd_o,

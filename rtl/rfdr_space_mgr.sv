@@ -29,8 +29,8 @@ module rfdr_space_mgr
     input  map_req_t    [MaxLanes-1:0]      spare_req_i,
     output logic        [MaxLanes-1:0]      spare_rsp_valid_o,
     output spare_rsp_t  [MaxLanes-1:0]      spare_rsp_o,
-    output block_t      [MaxLanes-1:0][1:0] spare_next_o,
-    output logic        [MaxLanes-1:0][1:0] spare_next_valid_o,
+    output block_t      [MaxLanes-1:0][3:0] spare_next_o,
+    output logic        [MaxLanes-1:0][3:0] spare_next_valid_o,
     output head_t                           head_o,
     input  logic                            head_wr_i,
     input  head_t                           head_wdata_i,
@@ -208,10 +208,10 @@ module rfdr_space_mgr
   logic        [  Lanes-1:0]                 spare_list_stale_q;
   logic        [  Lanes-1:0]                 alloc_hold;
   logic        [  Lanes-1:0]                 spare_wait;
-  block_t      [  Lanes-1:0][           1:0] spare_next_d;
-  logic        [  Lanes-1:0][           1:0] spare_next_valid_d;
-  block_t      [  Lanes-1:0][           1:0] spare_next_q;
-  logic        [  Lanes-1:0][           1:0] spare_next_valid_q;
+  block_t      [  Lanes-1:0][           3:0] spare_next_d;
+  logic        [  Lanes-1:0][           3:0] spare_next_valid_d;
+  block_t      [  Lanes-1:0][           3:0] spare_next_q;
+  logic        [  Lanes-1:0][           3:0] spare_next_valid_q;
   logic        [  Lanes-1:0]                 alloc;
   logic        [  Lanes-1:0]                 alloc_ok;
   logic        [  Lanes-1:0]                 alloc_erase;
@@ -642,7 +642,8 @@ module rfdr_space_mgr
     end
   end
 
-  // next two unused spares of each lane, lowest block first
+  // Next four unused spares of each lane, lowest block first. Allocation takes the first two, and
+  // the scanner probes past the spares that it adopts, so it needs the others.
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       spare_next_d[lane]       = '0;
@@ -655,6 +656,12 @@ module rfdr_space_mgr
           end else if (!spare_next_valid_d[lane][1]) begin
             spare_next_d[lane][1]       = block_t'(LogBlocks + j);
             spare_next_valid_d[lane][1] = 1'b1;
+          end else if (!spare_next_valid_d[lane][2]) begin
+            spare_next_d[lane][2]       = block_t'(LogBlocks + j);
+            spare_next_valid_d[lane][2] = 1'b1;
+          end else if (!spare_next_valid_d[lane][3]) begin
+            spare_next_d[lane][3]       = block_t'(LogBlocks + j);
+            spare_next_valid_d[lane][3] = 1'b1;
           end
         end
       end

@@ -184,8 +184,8 @@ module rfdr_top
   map_req_t [MaxLanes-1:0] spare_req;
   logic [MaxLanes-1:0] spare_rsp_valid;
   spare_rsp_t [MaxLanes-1:0] spare_rsp;
-  block_t [MaxLanes-1:0][1:0] spare_next;
-  logic [MaxLanes-1:0][1:0] spare_next_valid;
+  block_t [MaxLanes-1:0][3:0] spare_next;
+  logic [MaxLanes-1:0][3:0] spare_next_valid;
 
   // scanner and lanes
   logic [MaxLanes-1:0] rd_cmd_valid;

@@ -55,8 +55,8 @@ module rfdr_space_mgr_formal
   block_t      [MaxLanes-1:0]      map_rsp_block;
   logic        [MaxLanes-1:0]      spare_rsp_valid;
   spare_rsp_t  [MaxLanes-1:0]      spare_rsp;
-  block_t      [MaxLanes-1:0][1:0] spare_next;
-  logic        [MaxLanes-1:0][1:0] spare_next_valid;
+  block_t      [MaxLanes-1:0][3:0] spare_next;
+  logic        [MaxLanes-1:0][3:0] spare_next_valid;
   head_t                           head;
   ckpt_t                           ckpt;
   logic                            ckpt_refused;

@@ -22,8 +22,8 @@ module tb_rfdr_scanner;
   logic scan_ready;
   scan_cmd_t scan_cmd;
   ckpt_t ckpt;
-  block_t [MaxLanes-1:0][1:0] spare_next;
-  logic [MaxLanes-1:0][1:0] spare_next_valid;
+  block_t [MaxLanes-1:0][3:0] spare_next;
+  logic [MaxLanes-1:0][3:0] spare_next_valid;
   logic [MaxLanes-1:0] rd_cmd_valid;
   logic [MaxLanes-1:0] rd_cmd_ready;
   read_cmd_t [MaxLanes-1:0] rd_cmd;
@@ -454,9 +454,8 @@ module tb_rfdr_scanner;
     rsp_latency_max = 120;
     ckpt = '0;
     for (int l = 0; l < MaxLanes; l++) begin
-      spare_next[l][0] = block_t'(SpareBase);
-      spare_next[l][1] = block_t'(SpareBase + 1);
-      spare_next_valid[l] = 2'b11;
+      for (int k = 0; k < 4; k++) spare_next[l][k] = block_t'(SpareBase + k);
+      spare_next_valid[l] = '1;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -535,6 +534,18 @@ module tb_rfdr_scanner;
       image.write_page(lane, spare, b.stripes[s].page, b.stripes[s].unit(lane));
       image.erase_page(lane, block, b.stripes[s].page);
     end
+  endfunction
+
+  // a lane's units of a block from a page on, moved from one spare to another after a program fail
+  // in the first, whose unit at that page is left garbled
+  function automatic void move_between_spares(rfdr_ref_log_builder b, int lane, int block,
+                                              int first, int from, int to);
+    for (int s = 0; s < b.stripes.size(); s++) begin
+      if ((b.stripes[s].block != block) || (b.stripes[s].page < first)) continue;
+      image.write_page(lane, to, b.stripes[s].page, b.stripes[s].unit(lane));
+      image.erase_page(lane, from, b.stripes[s].page);
+    end
+    garble(lane, from, first);
   endfunction
 
   // one header bit of the first record that starts in a stripe, flipped in a lane's stored unit
@@ -961,6 +972,79 @@ module tb_rfdr_scanner;
             flip_header(b, 2, lane, spare);
             if (variant == 2) flip_header(b, 2, lane, SpareBase + 1);
             run_scan(name, 1'b1, 100, 0, 8);
+            check_result(name, expected, StsOk);
+          end
+        end
+      end
+    end
+
+    // A page read from a spare that a probe adopted for an earlier page of its block fails there,
+    // and the block's later pages are in a spare further on. The probes read the next two spares
+    // that neither the table nor an adoption holds: the spare after the adopted first one behind a
+    // garbled second, the third behind an adopted second, the second itself, the same with two
+    // spares already in the loaded table, and a later block after another block's adoption.
+    if (want_named("adopted_probe")) begin
+      for (int lanes = 1; lanes <= 4; lanes++) begin
+        for (int variant = 0; variant < 5; variant++) begin
+          for (int lane = 0; lane < lanes; lane += (lanes > 1) ? lanes - 1 : 1) begin
+            string name;
+            int spares[4];
+            int block;
+            int start;
+            int first;
+            int later;
+            rfdr_ref_scanner model;
+            rfdr_ref_scan_result expected;
+            name = $sformatf("adopted_probe_%0d_lanes_lane_%0d_variant_%0d", lanes, lane, variant);
+            reset_env();
+            spares = '{SpareBase, SpareBase + 1, SpareBase + 2, SpareBase + 3};
+            if (variant == 3) begin
+              spares = '{SpareBase + 1, SpareBase + 3, SpareBase + 4, SpareBase + 5};
+              for (int l = 0; l < MaxLanes; l++) begin
+                for (int k = 0; k < 4; k++) spare_next[l][k] = block_t'(spares[k]);
+              end
+            end
+            block = 40;
+            start = (variant == 4) ? Pages - 4 : 0;
+            first = (variant == 4) ? Pages - 3 : 2;
+            later = 5;
+            b = new_log(block, start, 5, lanes, 4,
+                        32'h000C_0000 + 32'(lanes * 16 + variant) * 32'h100);
+            fill_log(b, 10, 1500, 2);
+            b.write(image);
+            case (variant)
+              1: begin
+                garble(lane, spares[0], first);
+                move_to_spare(b, lane, block, first, spares[1]);
+                move_between_spares(b, lane, block, later, spares[1], spares[2]);
+              end
+              2: begin
+                move_to_spare(b, lane, block, first, spares[0]);
+                move_between_spares(b, lane, block, later, spares[0], spares[1]);
+              end
+              4: begin
+                move_to_spare(b, lane, block, first, spares[0]);
+                move_to_spare(b, lane, block + 1, 2, spares[1]);
+                move_between_spares(b, lane, block + 1, 2, spares[1], spares[2]);
+                garble(lane, block + 1, 2);
+              end
+              default: begin
+                move_to_spare(b, lane, block, first, spares[0]);
+                move_between_spares(b, lane, block, later, spares[0], spares[1]);
+                move_between_spares(b, lane, block, later, spares[1], spares[2]);
+              end
+            endcase
+            garble(lane, block, first);
+            model = new(geometry, image);
+            if (variant == 3) begin
+              for (int l = 0; l < MaxLanes; l++) begin
+                model.add_remap(l, 200, 0, SpareBase);
+                model.add_remap(l, 201, 0, SpareBase + 2);
+              end
+            end
+            expected = model.run(block, start, 5);
+            expect_whole(name, b, expected);
+            run_scan(name, 1'b1, block, start, 5);
             check_result(name, expected, StsOk);
           end
         end

@@ -473,21 +473,28 @@ module tb_rfdr_space_mgr;
   endtask
 
   task automatic check_spare_next(input int lane);
-    int first;
-    int second;
-    first  = ref_spare(lane, 0);
-    second = ref_spare(lane, 1);
-    if (spare_next_valid_o[lane][0] != (first >= 0) || (first >= 0 && int'(spare_next_o[lane][0]) != first)
-        || spare_next_valid_o[lane][1] != (second >= 0)
-        || (second >= 0 && int'(spare_next_o[lane][1]) != second)) begin
+    int expected[4];
+    bit wrong;
+    wrong = 1'b0;
+    for (int rank = 0; rank < 4; rank++) begin
+      expected[rank] = ref_spare(lane, rank);
+      if ((spare_next_valid_o[lane][rank] != (expected[rank] >= 0)) ||
+          ((expected[rank] >= 0) && (int'(spare_next_o[lane][rank]) != expected[rank])))
+        wrong = 1'b1;
+    end
+    if (wrong) begin
       fail($sformatf(
-           "lane %0d next spares %0d/%0d valid %b, expected %0d/%0d",
+           "lane %0d next spares %0d/%0d/%0d/%0d valid %b, expected %0d/%0d/%0d/%0d",
            lane,
            spare_next_o[lane][0],
            spare_next_o[lane][1],
+           spare_next_o[lane][2],
+           spare_next_o[lane][3],
            spare_next_valid_o[lane],
-           first,
-           second
+           expected[0],
+           expected[1],
+           expected[2],
+           expected[3]
            ));
     end
   endtask

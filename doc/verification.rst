@@ -525,6 +525,16 @@ Features and cases
    * - a failed program whose trailer survives over a bad body, the retry
        passing in the spare, a power cut before the table is saved
      - ``top_program_fail_trailer``, ``top_program_fail_trailer_s2``
+   * - unsaved remaps along the spares of one block: program fails at a
+       page of block 0 and at a later page of each spare it takes, two or
+       three in a row or with the first also failing in the first spare,
+       with no table or with the lane's first spare held by a loaded entry,
+       on lane 0 or another lane. Each image is scanned as written, then
+       with a correctable header flip on a later page of each spare and on
+       the first page that the spare took, where no spare passes its body
+       CRC
+     - ``top_scan_spare_chain_*``, ``top_l2_scan_spare_chain*``,
+       ``top_scan_spare_third_*``, ``top_scan_spare_twice_*``
    * - log full at the checkpoint's segment with the staging ring full and
        a durable barrier waiting, released by a checkpoint write, a second
        checkpoint write during the erase, refused writes (backward and past

@@ -106,7 +106,7 @@ class rfdr_ref_checker extends rfdr_checker;
   endfunction
 
   function void flush(rfdr_ref_report report);
-    foreach (report.messages[i]) rfdr_log::error({"ref: ", report.messages[i]});
+    foreach (report.messages[i]) rfdr_log::error({"ref: ", report.messages[i]}, report.checks[i]);
     if (report.count > report.messages.size())
       rfdr_log::info($sformatf("ref: %0d further findings not shown",
                                report.count - report.messages.size()));
@@ -462,17 +462,17 @@ class rfdr_ref_checker extends rfdr_checker;
 
     if (scan.cpl.w3 != r.completion_w3())
       report.fail($sformatf("scan: %s completion word 3 0x%08x, predicted 0x%08x", what,
-                            scan.cpl.w3, r.completion_w3()));
+                            scan.cpl.w3, r.completion_w3()), "ref:scan_prediction");
     if (scan.cpl.result != r.tail)
       report.fail($sformatf("scan: %s durable tail 0x%08x, predicted 0x%08x", what,
-                            scan.cpl.result, r.tail));
+                            scan.cpl.result, r.tail), "ref:scan_prediction");
     if (scan.cpl.w2 != r.last_lsn)
       report.fail($sformatf("scan: %s last recovered LSN 0x%08x, predicted 0x%08x", what,
-                            scan.cpl.w2, r.last_lsn));
+                            scan.cpl.w2, r.last_lsn), "ref:scan_prediction");
     for (int w = 0; w < 8; w++) begin
       if (word[w] != r.word(w))
         report.fail($sformatf("scan: %s result word %0d is 0x%08x, predicted 0x%08x", what, w,
-                              word[w], r.word(w)));
+                              word[w], r.word(w)), "ref:scan_prediction");
     end
 
     // gap list: the predicted entries, and nothing written after them
@@ -485,16 +485,16 @@ class rfdr_ref_checker extends rfdr_checker;
         report.fail($sformatf(
                     "scan: %s gap entry %0d is cause %0d closed %0d at %0d/%0d, predicted %s",
                     what, i, entry[2][7:0], entry[2][8], entry[3][15:0], entry[3][23:16],
-                    g.describe()));
+                    g.describe()), "ref:scan_prediction");
       if (g.first_fixed && entry[0] != g.first_lsn)
         report.fail($sformatf("scan: %s gap entry %0d first missing LSN 0x%08x, predicted %s",
-                              what, i, entry[0], g.describe()));
+                              what, i, entry[0], g.describe()), "ref:scan_prediction");
       if (g.last_fixed && entry[1] != g.last_lsn)
         report.fail($sformatf("scan: %s gap entry %0d last missing LSN 0x%08x, predicted %s",
-                              what, i, entry[1], g.describe()));
+                              what, i, entry[1], g.describe()), "ref:scan_prediction");
       if (!g.last_fixed && entry[1] != 32'hFFFF_FFFF && ref_lsn_before(entry[1], entry[0]))
         report.fail($sformatf("scan: %s gap entry %0d range 0x%08x..0x%08x runs backwards", what,
-                              i, entry[0], entry[1]));
+                              i, entry[0], entry[1]), "ref:scan_prediction");
     end
     if (r.listed() < MaxGapEntries) begin
       addr_t after;
@@ -502,7 +502,7 @@ class rfdr_ref_checker extends rfdr_checker;
       for (int w = 0; w < 4; w++) begin
         if (mem.read32(after + 4 * w) != 32'hEEEE_EEEE) begin
           report.fail($sformatf("scan: %s wrote gap entry %0d, %0d predicted", what, r.listed(),
-                                r.listed()));
+                                r.listed()), "ref:scan_prediction");
           break;
         end
       end
@@ -522,7 +522,7 @@ class rfdr_ref_checker extends rfdr_checker;
       value = mem.read_byte(dest + i);
       if (value != r.replay[i]) begin
         report.fail($sformatf("scan: %s replay byte %0d (0x%08x) is 0x%02x, predicted 0x%02x",
-                              what, i, dest + i, value, r.replay[i]));
+                              what, i, dest + i, value, r.replay[i]), "ref:scan_prediction");
         break;
       end
     end
@@ -590,7 +590,7 @@ class rfdr_ref_checker extends rfdr_checker;
         if (!host_at.exists(want.lsn)) begin
           report.fail($sformatf(
                       "invariant: %s lost LSN 0x%08x of %s, covered by an acknowledged durable barrier",
-                      what, want.lsn, gen.describe()));
+                      what, want.lsn, gen.describe()), "ref:durable_lost");
           break;
         end
         if (idents[host_at[want.lsn]] != {want.stream, want.rtype} ||

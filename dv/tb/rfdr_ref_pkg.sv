@@ -38,12 +38,17 @@ package rfdr_ref_pkg;
   // findings of one check, handed to whoever reports errors
   class rfdr_ref_report;
     string messages[$];
+    string checks[$];
     int unsigned count;
     int unsigned limit = 40;
 
-    function void fail(string message);
+    // a named check is counted apart in the log, so that a known issue can waive it alone
+    function void fail(string message, string check = "");
       count++;
-      if (messages.size() < limit) messages.push_back(message);
+      if (messages.size() < limit) begin
+        messages.push_back(message);
+        checks.push_back(check);
+      end
     endfunction
 
     function bit ok();
@@ -725,6 +730,7 @@ package rfdr_ref_pkg;
     int unsigned logical;
     int unsigned first_page;
     int unsigned spare;
+    bit adopted;
   endclass
 
   // The bad-block table of every lane. A remap takes the lane's lowest spare block that no valid
@@ -954,12 +960,13 @@ package rfdr_ref_pkg;
     endfunction
 
     function void add_remap(int unsigned lane, int unsigned logical, int unsigned first_page,
-                            int unsigned spare);
+                            int unsigned spare, bit adopted = 1'b0);
       rfdr_ref_remap entry;
       entry = new();
       entry.logical = logical;
       entry.first_page = first_page;
       entry.spare = spare;
+      entry.adopted = adopted;
       remaps[lane].push_back(entry);
     endfunction
 
@@ -973,10 +980,19 @@ package rfdr_ref_pkg;
       return where;
     endfunction
 
-    // the lowest spare blocks that no entry uses, in the order the writer takes them
-    function void unused_spares(int unsigned lane, output int unsigned spares[$]);
+    // The lowest spare blocks that no entry uses, in the order the writer takes them. The writer
+    // takes the lowest spare outside its table, so every spare below one that the block adopted
+    // was already in the table then, a failed spare included, and is skipped.
+    function void unused_spares(int unsigned lane, int unsigned block,
+                                output int unsigned spares[$]);
+      int unsigned first;
+      first = geometry.log_blocks();
+      foreach (remaps[lane][i])
+        if (remaps[lane][i].adopted && remaps[lane][i].logical == block &&
+            remaps[lane][i].spare >= first)
+          first = remaps[lane][i].spare + 1;
       spares.delete();
-      for (int unsigned b = geometry.log_blocks(); b < geometry.blocks_per_lane; b++) begin
+      for (int unsigned b = first; b < geometry.blocks_per_lane; b++) begin
         bit used;
         used = 1'b0;
         foreach (remaps[lane][i]) if (remaps[lane][i].spare == b) used = 1'b1;
@@ -1026,13 +1042,13 @@ package rfdr_ref_pkg;
         u.kind = UnitGood;
         return u;
       end
-      unused_spares(lane, spares);
+      unused_spares(lane, block, spares);
       foreach (spares[i]) begin
         rfdr_ref_unit probe;
         probe = load(lane, spares[i], page);
         if (continues(probe, block, page, epoch, lane, lanes, allow_generation) &&
             probe.body_ok) begin
-          add_remap(lane, block, page, spares[i]);
+          add_remap(lane, block, page, spares[i], 1'b1);
           probe.kind = UnitGood;
           probe.from_probe = 1'b1;
           if (tracing)
@@ -1051,7 +1067,7 @@ package rfdr_ref_pkg;
         rfdr_ref_unit probe;
         probe = load(lane, spares[i], page);
         if (continues(probe, block, page, epoch, lane, lanes, allow_generation)) begin
-          add_remap(lane, block, page, spares[i]);
+          add_remap(lane, block, page, spares[i], 1'b1);
           probe.kind = UnitGood;
           probe.from_probe = 1'b1;
           if (tracing)

@@ -674,14 +674,14 @@ class rfdr_scoreboard;
         rfdr_log::error(
             $sformatf(
             "scan: durable LSN 0x%08x acknowledged, replay ends at 0x%08x", durable_lsn, last_host
-            ));
+            ), "scan:durable");
       if (!word[7][16] || rfdr_lsn_before(word[1], durable_lsn))
         rfdr_log::error($sformatf(
                         "scan: durable tail 0x%08x (valid %0d) behind acknowledged 0x%08x",
                         word[1],
                         word[7][16],
                         durable_lsn
-                        ));
+                        ), "scan:durable");
     end
     if (word[7][16] && (!any_host || rfdr_lsn_before(last_host, word[1])))
       rfdr_log::error($sformatf("scan: durable tail 0x%08x past the last recovered record", word[1]
@@ -722,10 +722,12 @@ class rfdr_scoreboard;
     end
 
     if (clean) begin
-      if (gap_count != 0) rfdr_log::error($sformatf("scan: %0d gaps in a clean log", gap_count));
+      if (gap_count != 0)
+        rfdr_log::error($sformatf("scan: %0d gaps in a clean log", gap_count), "scan:clean_log");
       if (log_any && (!any_host || last_host != log_last))
         rfdr_log::error(
-            $sformatf("scan: clean log ends at 0x%08x, last appended 0x%08x", last_host, log_last));
+            $sformatf("scan: clean log ends at 0x%08x, last appended 0x%08x", last_host, log_last),
+            "scan:clean_log");
     end
   endfunction
 

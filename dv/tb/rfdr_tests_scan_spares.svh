@@ -356,6 +356,313 @@ class rfdr_test_scan_first_corrupt extends rfdr_fault_test;
   endtask
 endclass
 
+// Unsaved remaps along the spares of one block: a program fail at page p of block 0 on one lane
+// moves the block's later pages to the lane's next unused spare, a fail at a later page of that
+// spare moves them on to the next one, and so on for +moves fails. With +twice the first fail
+// also fails in the first spare, and with +loaded the table already holds the lane's first spare
+// for a block the log never reaches, both while logging and at every scan. Each scan starts at
+// block 0. The first reads the image as it is, then each spare gets a correctable header flip,
+// once on a later page of it and once on the first page that it took, where no spare passes its
+// body crc.
+class rfdr_test_scan_spare_chain extends rfdr_fault_test;
+  localparam int unsigned Unreached = RfdrDefaultCfg.BlocksPerLane - RfdrDefaultCfg.SpareBlocks - 1;
+
+  int unsigned moves;
+  bit twice;
+  bit loaded;
+  int unsigned lane;
+  int unsigned appended;
+
+  // the block that holds the lane's pages from each first page on
+  int unsigned holders[$];
+  int unsigned firsts[$];
+
+  // the table entries the writer must leave on the lane, in index order
+  int unsigned entry_block[$];
+  int unsigned entry_page[$];
+  int unsigned entry_spare[$];
+
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 4_000_000;
+    if (!$value$plusargs("moves=%d", moves)) moves = 2;
+    twice  = $test$plusargs("twice");
+    loaded = $test$plusargs("loaded");
+  endfunction
+
+  function void arm(int unsigned block, int unsigned page);
+    env.lanes[lane].program_fails_at[env.lanes[lane].key(block, page)] = 1'b1;
+  endfunction
+
+  function void expect_entry(int unsigned block, int unsigned page, int unsigned spare);
+    entry_block.push_back(block);
+    entry_page.push_back(page);
+    entry_spare.push_back(spare);
+  endfunction
+
+  task load_table();
+    if (loaded) load_bbt_entry(lane, 0, 16'(Unreached), 8'd0, 16'(first_spare));
+  endtask
+
+  // the fails, and where each one leaves the lane's pages
+  function void plan();
+    int unsigned next;
+    int unsigned page;
+    next = first_spare;
+    if (loaded) begin
+      expect_entry(Unreached, 0, first_spare);
+      next++;
+    end
+    holders.push_back(0);
+    firsts.push_back(0);
+    page = rng.range(1, 4);
+    for (int unsigned m = 0; m < moves; m++) begin
+      arm(holders[m], page);
+      expect_entry(0, page, next);
+      if (twice && m == 0) begin
+        arm(next, page);
+        next++;
+        expect_entry(0, page, next);
+      end
+      holders.push_back(next);
+      firsts.push_back(page);
+      next++;
+      page += rng.range(2, 5);
+    end
+  endfunction
+
+  function int unsigned holder_of(int unsigned page);
+    int unsigned block;
+    foreach (firsts[i]) if (page >= firsts[i]) block = holders[i];
+    return block;
+  endfunction
+
+  // the table as saved against the fails planned
+  task check_table();
+    int unsigned found;
+    save_bbt();
+    found = 0;
+    foreach (saved[i]) begin
+      int unsigned e;
+      if (saved[i].lane != lane) continue;
+      e = saved[i].entry;
+      found++;
+      if (e >= entry_block.size() || saved[i].logical[15:0] != entry_block[e] ||
+          saved[i].logical[23:16] != entry_page[e] || saved[i].spare != entry_spare[e])
+        rfdr_log::error($sformatf("bbt lane %0d entry %0d: block %0d page %0d spare %0d, not an expected entry",
+                                  lane, e, saved[i].logical[15:0], saved[i].logical[23:16],
+                                  saved[i].spare));
+    end
+    if (found != entry_block.size())
+      rfdr_log::error($sformatf("%0d valid bbt entries on lane %0d, expected %0d", found, lane,
+                                entry_block.size()));
+  endtask
+
+  // every page of the lane in the block that should hold it, and junk where a program failed
+  function bit image_reached(int unsigned last);
+    bit reached;
+    reached = 1'b1;
+    for (int unsigned page = 0; page <= last; page++) begin
+      int unsigned k;
+      k = env.lanes[lane].key(holder_of(page), page);
+      if (!env.lanes[lane].programmed_at.exists(k)) begin
+        rfdr_log::error($sformatf("scenario not reached: lane %0d page %0d/%0d not programmed",
+                                  lane, holder_of(page), page));
+        reached = 1'b0;
+      end
+    end
+    foreach (env.lanes[lane].program_fails_at[k]) begin
+      if (!env.lanes[lane].store.exists(k) || env.lanes[lane].programmed_at.exists(k)) begin
+        rfdr_log::error($sformatf("scenario not reached: lane %0d page %0d/%0d is not junk", lane,
+                                  k >> 16, k & 8'hFF));
+        reached = 1'b0;
+      end
+    end
+    return reached;
+  endfunction
+
+  // one bit of a host record header whose byte lies in the lane's unit at the page
+  task flip_header(rfdr_ref_scan_result walked, int unsigned page, output bit done);
+    int unsigned choices[$];
+    int unsigned pick;
+    int unsigned header_byte;
+    int unsigned found_lane;
+    int unsigned block;
+    int unsigned found_page;
+    int unsigned unit_byte;
+    rfdr_ref_record target;
+    done = 1'b0;
+    foreach (walked.parsed[i]) begin
+      rfdr_ref_record r;
+      r = walked.parsed[i];
+      if (!r.host() || r.stripe_index != page) continue;
+      for (int unsigned b = 0; b < HeaderBytes; b++)
+        if (r.offset + b < walked.stripes[page].data.size() &&
+            (r.offset + b) % walked.stripes[page].lanes == lane)
+          choices.push_back(i * HeaderBytes + b);
+    end
+    if (choices.size() == 0) return;
+    pick = choices[rng.range(0, choices.size() - 1)];
+    target = walked.parsed[pick/HeaderBytes];
+    header_byte = pick % HeaderBytes;
+    if (!model.locate(walked, page, target.offset + header_byte, found_lane, block, found_page,
+                      unit_byte) || found_lane != lane || block != holder_of(page) ||
+        found_page != page) begin
+      rfdr_log::error($sformatf("header byte of LSN 0x%08x not found in lane %0d at %0d/%0d",
+                                target.lsn, lane, holder_of(page), page));
+      return;
+    end
+    pick = rng.range(0, 7);
+    rfdr_log::info($sformatf("flip header byte %0d bit %0d of LSN 0x%08x: lane %0d block %0d page %0d byte %0d",
+                             header_byte, pick, target.lsn, lane, block, page, unit_byte));
+    add_read_flip(lane, block, page, unit_byte * 8 + pick);
+    rfdr_coverage::get().injected(rfdr_coverage::FaultHeaderSingle);
+    done = 1'b1;
+  endtask
+
+  // a page of the range whose lane unit holds a host header byte, tried from a random start
+  task flip_in(rfdr_ref_scan_result walked, int unsigned low, int unsigned high,
+               output int unsigned page, output bit done);
+    int unsigned start;
+    done = 1'b0;
+    start = rng.range(low, high);
+    for (int unsigned i = 0; i <= high - low && !done; i++) begin
+      page = low + (start - low + i) % (high - low + 1);
+      flip_header(walked, page, done);
+    end
+  endtask
+
+  task scan_once(string what, output bit clean);
+    rfdr_cmd scan;
+    rfdr_ref_scan_result predicted;
+    logic [31:0] word5;
+    logic [31:0] word6;
+    clean = 1'b0;
+    restart();
+    load_table();
+    scan_check(scan, 1'b1);
+    if (!scan.done) return;
+    predicted = model.last_prediction;
+    if (predicted == null || predicted.records != appended || predicted.gap_count != 0)
+      rfdr_log::error($sformatf("scenario not reached with %s: %s", what,
+                                predicted == null ? "no prediction" : predicted.summary()));
+    word5 = env.mem.read32(scan.desc.w3 + 20);
+    word6 = env.mem.read32(scan.desc.w3 + 24);
+    rfdr_log::info($sformatf("%s: %0d of %0d records, %0d gaps, end %0d/%0d (expected %0d records, no gap, end %0d/%0d)",
+                             what, env.mem.read32(scan.desc.w3 + 12), appended, word5[15:0],
+                             word6[15:0], word6[23:16], appended,
+                             predicted == null ? 0 : predicted.end_block,
+                             predicted == null ? 0 : predicted.end_page));
+    clean = env.mem.read32(scan.desc.w3 + 12) == appended && word5[15:0] == 0;
+    if (!clean) rfdr_show_gaps(env.mem, scan, what);
+  endtask
+
+  virtual task run();
+    rfdr_cmd cmd;
+    rfdr_ref_scan_result walked;
+    int unsigned last;
+    int unsigned scans;
+    int unsigned clean_scans;
+    bit clean;
+    string moved;
+    lanes = pick_lanes();
+    lane = 0;
+    if ($test$plusargs("other_lane")) lane = rng.range(1, lanes - 1);
+    if (lane >= lanes) begin
+      rfdr_log::error($sformatf("no lane other than 0 at %0d lanes", lanes));
+      return;
+    end
+    fw.init();
+    load_table();
+    plan();
+    moved = "";
+    for (int unsigned i = 1; i < holders.size(); i++)
+      moved = {moved, $sformatf(", to spare %0d from page %0d", holders[i], firsts[i])};
+    rfdr_log::info($sformatf("lane %0d of %0d: block 0 moved%s%s%s", lane, lanes, moved,
+                             ref_when(twice, ", the first fail also failing in the first spare"),
+                             ref_when(loaded, $sformatf(", spare %0d held by the table", first_spare))));
+    start_log(lanes);
+
+    // two records and a durable barrier a stripe, well past the last move
+    appended = 0;
+    while (env.lanes[lane].programs < firsts[moves] + moves + 8) begin
+      fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 1500), cmd);
+      fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 1500), cmd);
+      appended += 2;
+      fw.fdr_barrier(1'b1, cmd);
+      fw.wait_cmd(cmd);
+    end
+    flush();
+    check_irq(IrqBadBlock, 1'b1, "IRQ_STATUS.BAD_BLOCK");
+    check_table();
+
+    restart();
+    load_table();
+    walked = model.walk(0, 0, 0, 1'b0);
+    last = walked.stripes.size() - 1;
+    if (walked.recovered.size() != appended || walked.stripes.size() < firsts[moves] + 3 ||
+        walked.stripes[last].block != 0 || walked.stripes[last].page != last) begin
+      rfdr_log::error($sformatf("scenario not reached: no clean log of %0d records in block 0: %s",
+                                appended, walked.summary()));
+      return;
+    end
+    if (!image_reached(last)) return;
+    for (int unsigned page = 0; page <= last; page++) begin
+      if (walked.stripes[page].units[lane].block != holder_of(page)) begin
+        rfdr_log::error($sformatf("the stored walk reads lane %0d page %0d from block %0d, not %0d",
+                                  lane, page, walked.stripes[page].units[lane].block,
+                                  holder_of(page)));
+        return;
+      end
+    end
+
+    scans = 0;
+    clean_scans = 0;
+    foreach (env.lanes[l]) env.lanes[l].read_flips.delete();
+    scan_once("no flip", clean);
+    scans++;
+    clean_scans += clean;
+
+    for (int unsigned i = 1; i < holders.size(); i++) begin
+      int unsigned low;
+      int unsigned high;
+      int unsigned page;
+      bit done;
+      high = (i + 1 < holders.size()) ? firsts[i+1] - 1 : last;
+
+      // a later page of the spare: its probes find nothing, and the unit read first is used
+      low = firsts[i] + 1;
+      foreach (env.lanes[l]) env.lanes[l].read_flips.delete();
+      flip_in(walked, low, high, page, done);
+      if (!done) begin
+        rfdr_log::error($sformatf("scenario not reached: no header byte in lane %0d of spare %0d, pages %0d to %0d",
+                                  lane, holders[i], low, high));
+      end else begin
+        scan_once($sformatf("a flip at page %0d of spare %0d", page, holders[i]), clean);
+        scans++;
+        clean_scans += clean;
+      end
+
+      // the spare's first page: the unit read first is junk and no spare passes its body crc
+      foreach (env.lanes[l]) env.lanes[l].read_flips.delete();
+      flip_header(walked, firsts[i], done);
+      if (!done) begin
+        rfdr_log::error($sformatf("scenario not reached: no header byte in lane %0d at the first page %0d of spare %0d",
+                                  lane, firsts[i], holders[i]));
+      end else begin
+        scan_once($sformatf("a flip at the first page %0d of spare %0d", firsts[i], holders[i]),
+                  clean);
+        scans++;
+        clean_scans += clean;
+      end
+    end
+    foreach (env.lanes[l]) env.lanes[l].read_flips.delete();
+    if (clean_scans != scans)
+      rfdr_log::error($sformatf("%0d of %0d scans do not recover all %0d records with no gap",
+                                scans - clean_scans, scans, appended), "scan:adopted_spare");
+  endtask
+endclass
+
 function automatic rfdr_test rfdr_make_scan_spare_test(string name, rfdr_env env);
   case (name)
     "scan_spare_flip": begin
@@ -368,6 +675,10 @@ function automatic rfdr_test rfdr_make_scan_spare_test(string name, rfdr_env env
     end
     "scan_first_corrupt": begin
       rfdr_test_scan_first_corrupt test = new(env);
+      return test;
+    end
+    "scan_spare_chain": begin
+      rfdr_test_scan_spare_chain test = new(env);
       return test;
     end
     default: return null;

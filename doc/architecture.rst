@@ -610,7 +610,17 @@ that the registered verdict sees the drained parser state.
 The scanner's parts start one cycle after the scan command is taken, from
 registers. The issue unit registers the lane queues' ready flags, and any read
 offered clears them for a cycle, so stripe reads go out at most every other
-cycle. A read can go out one stripe beyond the free slots once the stripe in
+cycle. Whether a stripe read can go out is decided from flops. The room ahead
+of the evaluated stripe and of the free slots, the stop position of a limit
+and the lap count's zero test are registered from their values of the next
+cycle, whether a lane holds a read is registered like the compare with its
+oldest held read, and the spare that a remapped block is read from is looked
+up a cycle ahead. A step of the evaluation reaches the room a cycle late, and
+no stripe read goes out in the cycle after the block or a remap changes. The
+evaluated slot's position, read places and unit flags reach the trailer check
+and the controller through registers, and the unit flags take the updates of
+their own cycle, so the check never waits on a flag that a probe has just
+cleared. A read can go out one stripe beyond the free slots once the stripe in
 its slot has its verdict. Its lanes hold the page in the flash until the slot
 is freed, so its array time runs while the de-striper empties the slot, and
 a probe never waits behind a page held for a slot whose stripe still needs
@@ -652,8 +662,8 @@ never reaches the group buffers or their counters.
 
 A unit that does not continue the log, or whose body CRC fails, is probed
 in the first two of the lane's four listed spares that no probe of the scan
-has adopted, one after the other. A block reads from the spare of its latest
-adoption. The other lanes
+has adopted and that lie above every spare adopted for the same block, one
+after the other. A block reads from the spare of its latest adoption. The other lanes
 are judged against lane 0's first read while lane 0 is probed, and judged
 again from their own units if a spare moves its lane count, epoch or
 generation start. Each lane is checked against both references in parallel,

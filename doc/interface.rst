@@ -1114,14 +1114,15 @@ that firmware had not saved. Where no spare passes its body CRC, the unit read
 first is used if it continues the log, else the first spare whose unit
 continues the log, because records are judged by their own header code and
 CRC. A spare used for a page of a lane's block is read for every later page of
-that block on that lane. Such a spare is no longer unused, so a later probe on
-that lane, also of a page read from that spare, reads the next two spares that
-neither the table nor an earlier probe holds. A later page already read ahead
-from the block is read again from the spare before it is judged. A spare used
-for lane 0 gives the stripe's lane count, and a spare that is not used does
-not. The other units of the stripe are judged against the unit that is used
-for lane 0, with its lane count, epoch and generation start, also where that
-differs from lane 0's first read.
+that block on that lane. Such a spare is no longer unused, and the block would
+take only spares above it, so a later probe of a page of that block on that
+lane, also one read from that spare, reads the next two unused spares above
+the highest spare used for the block. A later page already read ahead from the
+block is read again from the spare before it is judged. A spare used for lane
+0 gives the stripe's lane count, and a spare that is not used does not. The
+other units of the stripe are judged against the unit that is used for lane 0,
+with its lane count, epoch and generation start, also where that differs from
+lane 0's first read.
 
 A stripe read can be issued before the scanner has room for its pages, up to
 one stripe ahead. The scanner then holds back such a page with ``rd_ready``

@@ -95,7 +95,7 @@ module rfdr_scan_ctrl
   seq_t                              inflight;
   lap_t                              lap_left_q;
   logic                              alloc;
-  logic                              lap_room;
+  logic                              lap_room_q;
   logic                              issue_start;
   logic                              issue_stop;
   logic                              issue_limit;
@@ -207,7 +207,6 @@ module rfdr_scan_ctrl
   assign ev_slot      = eval_q[SlotBits-1:0];
   assign ev_last_pos  = (ev_block_q == LastBlock) && (ev_page_q == LastPage);
   assign inflight     = alloc_seq - eval_q;
-  assign lap_room     = (lap_left_q != '0);
   assign jump_seg_idx = lap_t'({jump_block_q, PageBits'(0)});
 
   // the slot's position is registered for the decision, which comes cycles after the slot
@@ -234,7 +233,7 @@ module rfdr_scan_ctrl
       .unlimit_i         (issue_unlimit),
       .jump_i            (issue_jump),
       .jump_block_i      (jump_block_q),
-      .lap_room_i        (lap_room),
+      .lap_room_i        (lap_room_q),
       .finish_i          (finishing),
       .held_o            (held),
       .alloc_o           (alloc),
@@ -424,7 +423,7 @@ module rfdr_scan_ctrl
   // issue controls, one cycle pulses out of the evaluation steps
   assign issue_stop = ((ev_q == EvRelease) && (!stripe_valid_o || stripe_ready_i) &&
                        (next_q != NextAdvance)) ||
-      ((ev_q == EvWait) && (eval_q == alloc_seq) && !lap_room);
+      ((ev_q == EvWait) && (eval_q == alloc_seq) && !lap_room_q);
   assign issue_limit = (ev_q == EvDecide) && plan_end && !(plan_gap && !drain_ok_q);
   assign issue_unlimit = (ev_q == EvDecide) && plan_good && !(plan_gap && !drain_ok_q);
   assign issue_jump = (ev_q == EvJump) && jump_quiet_q && (jump_step_q == 3'd4) && (jump_rest_q > 0);
@@ -458,6 +457,7 @@ module rfdr_scan_ctrl
       eval_q           <= '0;
       rel_q            <= '0;
       lap_left_q       <= '0;
+      lap_room_q       <= 1'b0;
       jump_idx_q       <= '0;
       jump_diff_q      <= '0;
       jump_left_q      <= '0;
@@ -516,8 +516,10 @@ module rfdr_scan_ctrl
       if (gap_valid_o && gap_ready_i) begin
         gap_valid_o <= 1'b0;
       end
+      // the lap count's zero test is kept in a flop beside it, off the read issue
       if (alloc) begin
         lap_left_q <= lap_left_q - 1'b1;
+        lap_room_q <= (lap_left_q != lap_t'(1));
       end
 
       case (ev_q)
@@ -528,6 +530,7 @@ module rfdr_scan_ctrl
             rel_q            <= '0;
             ev_epoch_q       <= start_epoch_i;
             lap_left_q       <= lap_t'(RingStripes);
+            lap_room_q       <= 1'b1;
             started_q        <= 1'b0;
             ctrl_gap_q       <= 1'b0;
             end_phase_q      <= '0;
@@ -550,7 +553,7 @@ module rfdr_scan_ctrl
           drain_ok_q <= 1'b0;
           if (eval_q != alloc_seq) begin
             ev_q <= EvCheck;
-          end else if (!lap_room) begin
+          end else if (!lap_room_q) begin
             if (pend_q) begin
               ev_q           <= EvDrain;
               drain_return_q <= EvLapGap;
@@ -708,6 +711,7 @@ module rfdr_scan_ctrl
               eval_q      <= '0;
               rel_q       <= '0;
               lap_left_q  <= jump_rest_q;
+              lap_room_q  <= 1'b1;
               ev_epoch_q  <= jump_epoch_q;
               end_phase_q <= 2'd2;
               pend_q      <= 1'b0;
@@ -748,6 +752,7 @@ module rfdr_scan_ctrl
 
   assert property (1'b1 ##1 ((alloc_seq - eval_q) <= (alloc_seq - free_seq)));
   assert property (stripe_valid_o && !stripe_ready_i |=> stripe_valid_o && $stable(stripe_o));
+  assert property (1'b1 ##1 (lap_room_q == (lap_left_q != '0)));
   assert property (gap_valid_o && !gap_ready_i |=> gap_valid_o && $stable(gap_o));
   assert property (1'b1 ##1 (free_i) |-> rel_q != free_seq);
   assert property (1'b1 ##1 (verdict_valid) |-> !need_parser);

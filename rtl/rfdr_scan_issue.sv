@@ -72,7 +72,15 @@ module rfdr_scan_issue
   logic                              probing;
   logic                              can_alloc;
   logic                              alloc_wanted;
-  logic                              past_stop;
+  logic                              past_stop_q;
+  logic                              free_room_q;
+  logic                              limited_next;
+  seq_t                              stop_next;
+  seq_t                              alloc_after;
+  logic                              eval_room_q;
+  logic                              remap_moved_q;
+  logic                              eval_two_q;
+  seq_t                              alloc_next;
   logic         [ MaxLanes-1:0]      lanes_ready_q;
   logic         [ MaxLanes-1:0]      alloc_ready;
   scan_rd_t     [ MaxLanes-1:0]      alloc_cmd;
@@ -105,12 +113,12 @@ module rfdr_scan_issue
   logic         [ MaxLanes-1:0]      alloc_match;
   logic         [ MaxLanes-1:0]      alloc_take_q;
   logic         [ MaxLanes-1:0]      alloc_miss_q;
+  logic         [ MaxLanes-1:0]      alloc_free_q;
   logic         [ MaxLanes-1:0]      ahead_moved;
   logic         [ MaxLanes-1:0]      taken;
   logic         [ MaxLanes-1:0]      ahead_start;
   logic         [ MaxLanes-1:0]      ahead_stop;
   logic         [ MaxLanes-1:0]      offer;
-  block_t                            end_block;
   block_t                            seg_block;
 
   block_t                            slot_block_q      [ScanSlots];
@@ -132,27 +140,46 @@ module rfdr_scan_issue
   logic         [ MaxLanes-1:0]      slot_reread_q;
 
   // Lanes remapped by a probe read that block from the spare. A block serves from its latest
-  // adoption only, so at most one spare matches.
-  always_comb begin
+  // adoption only, so at most one spare matches. The lookup is registered, to keep the remap
+  // compare off the lane commands, and no stripe read goes out in the cycle after the block or a
+  // remap moves.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      remap_moved_q <= 1'b1;
+    end else begin
+      remap_moved_q <= start_i || jump_i || (adopt_valid_i != '0) ||
+          (can_alloc && (page_q == LastPage));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     for (int l = 0; l < MaxLanes; l++) begin
-      alloc_phys[l]  = '0;
-      alloc_block[l] = block_q;
+      alloc_phys[l]  <= '0;
+      alloc_block[l] <= block_q;
       for (int k = 0; k < 4; k++) begin
         if (serve_q[l][k] && (remap_block_q[l][k] == block_q)) begin
-          alloc_phys[l]  = '{spare: 1'b1, index: 2'(k)};
-          alloc_block[l] = spare_next_i[l][k];
+          alloc_phys[l]  <= '{spare: 1'b1, index: 2'(k)};
+          alloc_block[l] <= spare_next_i[l][k];
         end
       end
     end
   end
 
-  // The probe spares are registered. They move two cycles after an adoption, and the lane that
-  // adopted probes again only in a later stripe.
+  // The evaluated block's probes read the next two spares that neither the table nor an adoption
+  // holds, above every spare that the block has adopted, because the block took its spares in
+  // that order. The choice is registered. It follows the evaluated slot two cycles late and an
+  // adoption three cycles late, and the check probes a slot, or a lane after its adoption, only
+  // several cycles after that.
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
+      logic [3:0] above;
+      above = '1;
+      for (int k = 0; k < 4; k++) begin
+        if (held_q[l][k] && (remap_block_q[l][k] == slot_block_o)) above = 4'hE << k;
+      end
       picks[l] = '0;
       for (int k = 3; k >= 0; k--) begin
-        if (spare_next_valid_i[l][k] && !held_q[l][k]) begin
+        if (spare_next_valid_i[l][k] && !held_q[l][k] && above[k]) begin
           picks[l].valid = {picks[l].valid[0], 1'b1};
           picks[l].index = {picks[l].index[0], 2'(k)};
           picks[l].block = {picks[l].block[0], spare_next_i[l][k]};
@@ -199,14 +226,62 @@ module rfdr_scan_issue
   assign probing = probe_busy_i;
   // no stripe read goes out while a probe is under way, so the probes do not queue behind reads
   // ahead, and a limit holds from its stop position on, wherever the reads ahead already are
-  assign past_stop = limited_q && ((alloc_q - stop_seq_q) < seq_t'(ScanSlots));
   // A read can go out one stripe ahead of the free slots once the stripe in its slot has its
   // verdict. Its lanes then hold the page in the flash until the slot is freed, so its array time
   // runs while the de-striper empties the slot.
-  assign alloc_wanted = issuing_q && !probing && !probe_wait_i &&
-      ((alloc_q - free_q) <= seq_t'(ScanSlots)) && ((alloc_q - eval_seq_i) < seq_t'(ScanSlots)) &&
-      lap_room_i && !past_stop;
+  assign alloc_wanted = issuing_q && !probing && !probe_wait_i && free_room_q && eval_room_q &&
+      lap_room_i && !past_stop_q && !remap_moved_q;
   assign can_alloc = alloc_wanted && (&alloc_ready[Lanes-1:0]);
+  assign alloc_next = alloc_q + seq_t'(can_alloc);
+
+  // The reads ahead of the evaluated stripe are counted in flops, to keep the evaluation sequence
+  // off the lane commands. They count this cycle's read, and a step of the evaluation reaches them
+  // a cycle late, which only holds a read back for that cycle. The evaluation does not step while
+  // a probe is under way, where the reads ahead at a log end use the count.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eval_room_q <= 1'b0;
+      eval_two_q  <= 1'b0;
+    end else if (start_i || jump_i) begin
+      eval_room_q <= 1'b1;
+      eval_two_q  <= 1'b0;
+    end else begin
+      eval_room_q <= ((alloc_next - eval_seq_i) < seq_t'(ScanSlots));
+      eval_two_q  <= ((alloc_next - eval_seq_i) >= seq_t'(2));
+    end
+  end
+
+  // the free slots and the stop position, from the values of the next cycle
+  always_comb begin
+    limited_next = limited_q;
+    stop_next    = stop_seq_q;
+    alloc_after  = alloc_next;
+    if (limit_i) begin
+      limited_next = 1'b1;
+      stop_next    = limit_seq_i;
+    end else if (unlimit_i) begin
+      limited_next = 1'b0;
+    end
+    if (start_i) begin
+      limited_next = 1'b0;
+      alloc_after  = '0;
+    end else if (jump_i) begin
+      limited_next = 1'b1;
+      stop_next    = 3'd1;
+      alloc_after  = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_room_q <= 1'b1;
+      past_stop_q <= 1'b0;
+    end else begin
+      free_room_q <= (start_i || jump_i) ||
+          ((alloc_next - (free_q + seq_t'(free_i))) <= seq_t'(ScanSlots));
+      past_stop_q <= limited_next && ((alloc_after - stop_next) < seq_t'(ScanSlots));
+    end
+  end
 
   // The lane queues' readiness is registered, so no lane ready reaches a lane valid. A queue that
   // had room and took nothing still has room, and any command offered clears the flag for a
@@ -235,8 +310,7 @@ module rfdr_scan_issue
   // the log.
   always_comb begin
     logic [16:0] next_seg;
-    end_block = slot_block_q[eval_seq_i[SlotBits-1:0]];
-    next_seg  = ((({1'b0, end_block} >> SearchLog2) + 17'd1) << SearchLog2);
+    next_seg  = ((({1'b0, slot_block_o} >> SearchLog2) + 17'd1) << SearchLog2);
     seg_block = (next_seg >= 17'(LogBlocks)) ? '0 : next_seg[15:0];
   end
 
@@ -306,7 +380,8 @@ module rfdr_scan_issue
           (block_q == ahead_head[l].cmd.block) && (page_q == ahead_head[l].cmd.page) &&
           (alloc_q[SlotBits-1:0] == ahead_head[l].slot);
       hit[l] = probing ? match[l] : alloc_take_q[l];
-      alloc_ready[l] = (lanes_ready_q[l] && (!held[l] || alloc_miss_q[l])) || alloc_take_q[l];
+      alloc_ready[l] = (lanes_ready_q[l] && (alloc_free_q[l] || alloc_miss_q[l])) ||
+          alloc_take_q[l];
       lane_drop_o[l] = held[l] && ((want[l] && !hit[l] && (probing || alloc_miss_q[l])) ||
                                    finish_i);
       offer[l] = ahead_q[l] && (ahead_next_q[l] != ahead_t'(AheadReads)) && !want[l] &&
@@ -341,24 +416,28 @@ module rfdr_scan_issue
           taken[l]            = can_alloc;
         end
       end
-      ahead_start[l] = taken[l] && probing && probe_end_i[l] && !ahead_q[l] &&
-          ((alloc_q - eval_seq_i) >= seq_t'(2)) && (picks_q[l].valid == 2'b11);
+      // a lane that reads nothing ahead has no held read to release, so its probe is taken
+      // whenever its queue has room
+      ahead_start[l] = (l < Lanes) && probing && probe_valid_i[l] && lane_cmd_ready_i[l] &&
+          probe_end_i[l] && !ahead_q[l] && eval_two_q && (picks_q[l].valid == 2'b11);
       ahead_stop[l] = lane_drop_o[l] || (taken[l] && !hit[l]) || finish_i;
       ahead_moved[l] = can_alloc || start_i || jump_i || (adopt_valid_i != '0) || taken[l] ||
           offer[l] || ahead_stop[l] || ahead_start[l];
     end
   end
 
-  // The compare of a stripe read with the oldest held read is registered, to keep it off the
-  // stripe read's valid. It is left out for a cycle after anything that it depends on moves, so
-  // a stripe read waits a cycle after such a change.
+  // The compare of a stripe read with the oldest held read, and whether a lane holds a read, are
+  // registered, to keep them off the stripe read's valid. They are left out for a cycle after
+  // anything that they depend on moves, so a stripe read waits a cycle after such a change.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_take_q <= '0;
       alloc_miss_q <= '0;
+      alloc_free_q <= '0;
     end else begin
       alloc_take_q <= ~ahead_moved & held & alloc_match;
       alloc_miss_q <= ~ahead_moved & held & ~alloc_match;
+      alloc_free_q <= ~ahead_moved & ~held;
     end
   end
 
@@ -512,16 +591,34 @@ module rfdr_scan_issue
     end
   end
 
+  // The evaluated slot is read out through flops, to keep the evaluation sequence's select off
+  // the trailer check. Its units' flags take this cycle's updates, so the check's wait for the
+  // units never sees a flag that a probe has just cleared. Its position and read places change
+  // only while the slot is not evaluated, and the check starts on a slot a cycle after it moves.
+  always_ff @(posedge clk_i) begin
+    slot_block_o <= slot_block_q[slot_i];
+    slot_page_o  <= slot_page_q[slot_i];
+    slot_phys_o  <= slot_phys_q[slot_i];
+    for (int l = 0; l < MaxLanes; l++) begin
+      slot_done_o[l]   <= unit_done_q[slot_i][l];
+      slot_fail_o[l]   <= unit_fail_q[slot_i][l];
+      slot_crc_ok_o[l] <= unit_crc_ok_q[slot_i][l];
+      if (lane_done_valid_i[l] && (lane_done_i[l].slot == slot_i)) begin
+        slot_done_o[l]   <= 1'b1;
+        slot_fail_o[l]   <= lane_done_i[l].fail;
+        slot_crc_ok_o[l] <= lane_done_i[l].crc_ok;
+      end
+      if (probe_valid_i[l] && probe_ready_o[l] && (probe_i[l].slot == slot_i)) begin
+        slot_done_o[l] <= 1'b0;
+      end
+      if (can_alloc && (alloc_q[SlotBits-1:0] == slot_i)) slot_done_o[l] <= 1'b0;
+    end
+  end
+
   assign slot_wait_o    = wait_q;
   assign alloc_o        = can_alloc;
   assign alloc_seq_o    = alloc_q;
   assign free_seq_o     = free_q;
-  assign slot_block_o   = slot_block_q[slot_i];
-  assign slot_page_o    = slot_page_q[slot_i];
-  assign slot_done_o    = unit_done_q[slot_i];
-  assign slot_fail_o    = unit_fail_q[slot_i];
-  assign slot_crc_ok_o  = unit_crc_ok_q[slot_i];
-  assign slot_phys_o    = slot_phys_q[slot_i];
   assign slot_reread_o  = slot_reread_q;
 
   assign probe_spares_o = picks_q;
@@ -533,6 +630,11 @@ module rfdr_scan_issue
 
   assert property (1'b1 ##1 ((alloc_q - free_q) <= seq_t'(ScanSlots + 1)));
   assert property (1'b1 ##1 ((alloc_q - eval_seq_i) <= seq_t'(ScanSlots)));
+  assert property (1'b1 ##1 (eval_room_q) |-> ((alloc_q - eval_seq_i) < seq_t'(ScanSlots)));
+  assert property (1'b1 ##1 (free_room_q == ((alloc_q - free_q) <= seq_t'(ScanSlots))));
+  assert property (1'b1 ##1 (past_stop_q == (limited_q && ((alloc_q - stop_seq_q) <
+                                                            seq_t'(ScanSlots)))));
+  assert property (1'b1 ##1 (probing) |-> (eval_two_q == ((alloc_q - eval_seq_i) >= seq_t'(2))));
   assert property (1'b1 ##1 (jump_i) |-> (wait_q == '0));
   assert property (1'b1 ##1 (free_i) |-> alloc_q != free_q);
   assert property (1'b1 ##1 (!(start_i && jump_i)));

@@ -980,9 +980,10 @@ module tb_rfdr_scanner;
 
     // A page read from a spare that a probe adopted for an earlier page of its block fails there,
     // and the block's later pages are in a spare further on. The probes read the next two spares
-    // that neither the table nor an adoption holds: the spare after the adopted first one behind a
-    // garbled second, the third behind an adopted second, the second itself, the same with two
-    // spares already in the loaded table, and a later block after another block's adoption.
+    // above the adopted one that neither the table nor an adoption holds: the third behind an
+    // adopted first and a garbled second, the fourth behind an adopted second and a garbled third,
+    // the second itself, the first case with two spares held by the loaded table, and a later block
+    // after another block's adoption.
     if (want_named("adopted_probe")) begin
       for (int lanes = 1; lanes <= 4; lanes++) begin
         for (int variant = 0; variant < 5; variant++) begin
@@ -1017,6 +1018,7 @@ module tb_rfdr_scanner;
                 garble(lane, spares[0], first);
                 move_to_spare(b, lane, block, first, spares[1]);
                 move_between_spares(b, lane, block, later, spares[1], spares[2]);
+                move_between_spares(b, lane, block, later, spares[2], spares[3]);
               end
               2: begin
                 move_to_spare(b, lane, block, first, spares[0]);

@@ -645,7 +645,9 @@ queue of bursts waiting for a response write their free slot in every cycle,
 so the command take and the address issue reach only their pointers and
 counts.
 
-Each lane takes the lane engine's read beats through a skid buffer, so the
+Each lane's read queue writes the command into its free entry in every cycle,
+so the issue unit's valid reaches only the queue's pointers and count. Each
+lane takes the lane engine's read beats through a skid buffer, so the
 lane engine sees a registered ready, and keeps the tag of the page being read
 in registers rather than choosing it from the tag table in front of the
 ready. The lane gathers eight read beats into one line and pauses its read

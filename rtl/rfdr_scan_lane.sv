@@ -113,10 +113,12 @@ module rfdr_scan_lane
     $error("rfdr_scan_lane is placed for a lane that is not built");
   end
 
-  // read queue
+  // Read queue. Its free entry takes the command in every cycle, so the issue unit's late valid
+  // reaches only the queue's pointers and count.
   rfdr_fifo #(
-      .data_t(scan_rd_t),
-      .Depth (2)
+      .data_t    (scan_rd_t),
+      .Depth     (2),
+      .WriteAhead(1'b1)
   ) u_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

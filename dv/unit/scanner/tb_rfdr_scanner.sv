@@ -1404,8 +1404,9 @@ module tb_rfdr_scanner;
           b.prev_last = b2.last_host;
           fill_log(b, 4, 3000, 50);
         end else begin
+          // the new log covers every page of the older lap, so no stale unit shows past its end
           b = new_log(60, 0, 11, 4, 1, 32'h0000_9000);
-          fill_log(b, 6, 3000, 50);
+          fill_log(b, old.stripes.size(), 3000, 50);
         end
         b.write(image);
         first_page = (variant == 3) ? b.stripes[0].page : 2;

@@ -561,8 +561,9 @@ register, so the compare never drives the register's enable. The
 spares in use are kept as
 a bitmap per lane, set on an allocation and rebuilt from the entries of the
 lane that firmware writes, so the spare list needs no compare of its own.
-The list of the next two unused spares is registered from the bitmap, so it
-is loaded two cycles after the pulse of a firmware write. A lane makes no
+The list of the next four unused spares is registered from the bitmap, so it
+is loaded two cycles after the pulse of a firmware write. Allocation takes the
+first two, and the scanner probes past the spares that it adopts. A lane makes no
 allocation in those two cycles, because it would take a spare that the written
 entry holds or miss one that it frees. A spare request that meets them is
 answered up to two cycles late, which the lane engine waits for, and an erase
@@ -609,7 +610,17 @@ that the registered verdict sees the drained parser state.
 The scanner's parts start one cycle after the scan command is taken, from
 registers. The issue unit registers the lane queues' ready flags, and any read
 offered clears them for a cycle, so stripe reads go out at most every other
-cycle. A read can go out one stripe beyond the free slots once the stripe in
+cycle. Whether a stripe read can go out is decided from flops. The room ahead
+of the evaluated stripe and of the free slots, the stop position of a limit
+and the lap count's zero test are registered from their values of the next
+cycle, whether a lane holds a read is registered like the compare with its
+oldest held read, and the spare that a remapped block is read from is looked
+up a cycle ahead. A step of the evaluation reaches the room a cycle late, and
+no stripe read goes out in the cycle after the block or a remap changes. The
+evaluated slot's position, read places and unit flags reach the trailer check
+and the controller through registers, and the unit flags take the updates of
+their own cycle, so the check never waits on a flag that a probe has just
+cleared. A read can go out one stripe beyond the free slots once the stripe in
 its slot has its verdict. Its lanes hold the page in the flash until the slot
 is freed, so its array time runs while the de-striper empties the slot, and
 a probe never waits behind a page held for a slot whose stripe still needs
@@ -634,7 +645,9 @@ queue of bursts waiting for a response write their free slot in every cycle,
 so the command take and the address issue reach only their pointers and
 counts.
 
-Each lane takes the lane engine's read beats through a skid buffer, so the
+Each lane's read queue writes the command into its free entry in every cycle,
+so the issue unit's valid reaches only the queue's pointers and count. Each
+lane takes the lane engine's read beats through a skid buffer, so the
 lane engine sees a registered ready, and keeps the tag of the page being read
 in registers rather than choosing it from the tag table in front of the
 ready. The lane gathers eight read beats into one line and pauses its read
@@ -650,7 +663,9 @@ The de-striper's words pass through a skid buffer, so the parser's ready
 never reaches the group buffers or their counters.
 
 A unit that does not continue the log, or whose body CRC fails, is probed
-in the lane's next two unused spares, one after the other. The other lanes
+in the first two of the lane's four listed spares that no probe of the scan
+has adopted and that lie above every spare adopted for the same block, one
+after the other. A block reads from the spare of its latest adoption. The other lanes
 are judged against lane 0's first read while lane 0 is probed, and judged
 again from their own units if a spare moves its lane count, epoch or
 generation start. Each lane is checked against both references in parallel,

@@ -262,6 +262,7 @@ package rfdr_pkg;
   localparam logic [7:0] StsBadMode = 8'h05;
   localparam logic [7:0] StsWriteError = 8'h06;
   localparam logic [7:0] StsBadOpcode = 8'h07;
+  localparam logic [7:0] StsNoGeneration = 8'h08;
 
   // completion entry, byte 0 in bits 7:0
   typedef struct packed {

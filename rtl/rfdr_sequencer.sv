@@ -150,6 +150,8 @@ module rfdr_sequencer
   pos_t commit_end_q;
   logic scan_wait;
   logic mode_wait_q;
+  logic gen_open_q;
+  logic gen_closed_q;
   logic gen_missing_q;
   logic gen_request_q;
   logic gen_hold_q;
@@ -195,6 +197,8 @@ module rfdr_sequencer
   logic idle_close;
   logic commit_close;
   logic header_admitted;
+  logic window_ok;
+  logic window_fresh;
   logic flush_space;
   logic host_append;
 
@@ -289,6 +293,10 @@ module rfdr_sequencer
       .idle_close_i   (idle_close),
       .commit_close_i (commit_close),
       .header_ok_i    (header_admitted),
+      .no_generation_i(gen_closed_q && !media_fault_i),
+      .window_ok_i    (window_ok),
+      .window_fresh_i (window_fresh),
+      .barrier_full_i (!barrier_ready_i && !barrier_valid_q),
       .dispatch_o     (decided),
       .dispatch_none_o(decided_none),
       .status_o       (complete_status)
@@ -333,6 +341,8 @@ module rfdr_sequencer
       .idle_close_o  (idle_close),
       .commit_close_o(commit_close),
       .header_ok_o   (header_admitted),
+      .window_ok_o   (window_ok),
+      .window_fresh_o(window_fresh),
       .flush_space_o (flush_space)
   );
 
@@ -393,6 +403,24 @@ module rfdr_sequencer
       mode_wait_q <= 1'b1;
     end else if (dispatch.complete) begin
       mode_wait_q <= 1'b0;
+    end
+  end
+
+  // No generation is open from reset, and from a head write or a next-lsn jump until a mode
+  // command opens one. Both of these come on a quiesced log. An erase fault also ends the
+  // generation, and the media fault follows only once the lanes stop, so a close that leaves
+  // records to program is not counted and appends and barriers wait for the fault as before.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_open_q   <= 1'b0;
+      gen_closed_q <= 1'b1;
+    end else begin
+      gen_open_q <= gen_open_i;
+      if (gen_open_i) begin
+        gen_closed_q <= 1'b0;
+      end else if (gen_open_q) begin
+        gen_closed_q <= seq_pos == prog_pos_i;
+      end
     end
   end
 

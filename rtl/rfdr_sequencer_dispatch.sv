@@ -40,6 +40,10 @@ module rfdr_sequencer_dispatch
     input  logic            idle_close_i,
     input  logic            commit_close_i,
     input  logic            header_ok_i,
+    input  logic            no_generation_i,
+    input  logic            window_ok_i,
+    input  logic            window_fresh_i,
+    input  logic            barrier_full_i,
     output dispatch_t       dispatch_o,
     output logic            dispatch_none_o,
     output logic      [7:0] status_o
@@ -95,7 +99,10 @@ module rfdr_sequencer_dispatch
       if (mode_done_i && cpl_space_i) decision = ActComplete;
     end else if (scan_wait_i || stepping_i) begin
       decision = ActNone;
-    end else if (commit_req_i && !commit_done_i) begin
+    end else if (commit_req_i && !commit_done_i && (flush_space_i || !no_generation_i)) begin
+      // With no generation open the stripes closed by commits are not programmed, so once the
+      // flushed stripes fill their queue a commit waits for the generation and the commands
+      // behind it go on. No append fits the window by then.
       if (rec_space_i && flush_space_i) decision = ActCommit;
     end else if (window_wait_q) begin
       decision = ActNone;
@@ -113,6 +120,12 @@ module rfdr_sequencer_dispatch
           end else if (media_fault_i) begin
             decision_status = StsMediaError;
             if (cpl_space_i) decision = ActComplete;
+          end else if (no_generation_i && !(window_fresh_i && window_ok_i)) begin
+            // with no generation open the record must end inside the staging window
+            if (window_fresh_i) begin
+              decision_status = StsNoGeneration;
+              if (cpl_space_i) decision = ActComplete;
+            end
           end else if (durable_open_i && tight_i) begin
             decision = ActNone;
           end else if (closes_stripe) begin
@@ -123,7 +136,13 @@ module rfdr_sequencer_dispatch
           end
         end
         KindDurable, KindLazy: begin
-          if (barrier_space_i) decision = ActBarrier;
+          if (barrier_space_i) begin
+            decision = ActBarrier;
+          end else if (no_generation_i && barrier_full_i) begin
+            // a full tracker with no generation open would keep the mode command out
+            decision_status = StsNoGeneration;
+            if (cpl_space_i) decision = ActComplete;
+          end
         end
         // in media fault the log counts as quiesced while this unit may still be draining, so
         // an accepted mode or scan also waits for the own idle flag. A mode command held for

@@ -26,6 +26,8 @@ module rfdr_sequencer_stream
     output logic                        idle_close_o,
     output logic                        commit_close_o,
     output logic                        header_ok_o,
+    output logic                        window_ok_o,
+    output logic                        window_fresh_o,
     output logic                        flush_space_o
 );
 
@@ -156,6 +158,8 @@ module rfdr_sequencer_stream
   logic idle_close_q;
   logic commit_close_q;
   logic header_ok_q;
+  logic window_ok_q;
+  logic [2:0] close_trail_q;
 
   assign seq_high = seq_pos_q[$bits(pos_t)-1:SumSplit];
 
@@ -354,14 +358,22 @@ module rfdr_sequencer_stream
       idle_close_q   <= 1'b0;
       commit_close_q <= 1'b0;
       header_ok_q    <= 1'b0;
+      window_ok_q    <= 1'b0;
+      close_trail_q  <= '0;
     end else begin
       tight_q <= room_q < head_need_i;
       idle_close_q <= room_q != capacity_q && room_q < room_t'(head_size_i) &&
           room_t'(head_size_i) <= capacity_q;
       commit_close_q <= room_q != capacity_q && short_end && !short_fresh;
       header_ok_q <= $signed(fetch_pos_q - seq_pos_q - pos_t'(HeaderBytes)) >= 0;
+      window_ok_q <= $signed(admit_pos_q - seq_pos_q - pos_t'(head_size_i)) >= 0;
+      close_trail_q <= {close_trail_q[1:0], put_eob_i || put_mode_i};
     end
   end
+
+  // A close or a mode reaches admit_pos three cycles later, and window_ok a cycle after that.
+  // Until then window_ok may still hold the limit from before, which can lie further on.
+  assign window_fresh_o = close_trail_q == '0;
 
   assign seq_pos_o      = seq_pos_q;
   assign admit_pos_o    = admit_pos_q;
@@ -371,6 +383,7 @@ module rfdr_sequencer_stream
   assign idle_close_o   = idle_close_q;
   assign commit_close_o = commit_close_q;
   assign header_ok_o    = header_ok_q;
+  assign window_ok_o    = window_ok_q;
   assign flush_space_o  = flush_count_q < FlushCountWidth'(FlushDepth);
 
   // assertions

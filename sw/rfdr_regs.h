@@ -216,6 +216,7 @@ typedef struct {
 #define RFDR_STS_BAD_MODE 0x05u
 #define RFDR_STS_WRITE_ERROR 0x06u
 #define RFDR_STS_BAD_OPCODE 0x07u
+#define RFDR_STS_NO_GENERATION 0x08u
 
 /* scan result block: 32 bytes at the result address, gap entries follow */
 #define RFDR_SCAN_RESULT_BYTES 32u

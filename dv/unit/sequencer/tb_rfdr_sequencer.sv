@@ -761,10 +761,17 @@ module tb_rfdr_sequencer;
           model_cover = model_lsn;
           model_has_cover = 1;
           model_lsn++;
+        end else if (d.ident[3:0] >= RecCommit) begin
+          expect_seq(seq_at, s, StsReservedType, 0);
+          seq_at++;
         end else begin
-          expect_seq(seq_at, s, d.ident[3:0] >= RecCommit ? StsReservedType : StsMediaError, 0);
+          expect_seq(seq_at, s, refused_at(seq_at, s) ? StsNoGeneration : StsMediaError, 0);
           seq_at++;
         end
+      end else if ((d.opcode == OpDurable || d.opcode == OpLazy) && refused_at(seq_at, s)) begin
+        // a barrier refused with no generation open completes ahead of the barriers in flight
+        expect_seq(seq_at, s, StsNoGeneration, 0);
+        seq_at++;
       end else if (d.opcode == OpDurable || d.opcode == OpLazy) begin
         cpl_req_t c;
         if (barrier_at >= barrier_done.size() || barrier_done[barrier_at].index != s) begin
@@ -849,6 +856,13 @@ module tb_rfdr_sequencer;
     checked_seq = seq_at;
     checked_barrier = barrier_at;
   endtask
+
+  // The monitor below checks each NO_GENERATION completion against the state it was decided in,
+  // so here it is enough that the completion belongs to this descriptor.
+  function automatic bit refused_at(input int at, input int s);
+    return at < seq_done.size() && seq_done[at].index == s &&
+        seq_done[at].cpl.status == StsNoGeneration;
+  endfunction
 
   function automatic bit mode_valid(input desc_t d);
     bit segment;
@@ -1546,6 +1560,167 @@ module tb_rfdr_sequencer;
     held_rounds++;
   endtask
 
+  // With no generation open a record is staged only if it ends within the staging window, and
+  // NO_GENERATION is given only to an append that would end past it or to a barrier that found
+  // the tracker full.
+  int   refused_appends;
+  int   refused_barriers;
+  int   placed_after_refusal;
+  logic tracker_full_q;
+
+  always @(posedge clk) begin
+    if (rst_n && u_seq.cpl_push && u_seq.cpl_push_data.status == StsNoGeneration) begin
+      logic [3:0] opcode;
+      opcode = u_seq.cpl_push_data.opcode;
+      if (gen_open) begin
+        $display("ERROR: NO_GENERATION for tag %0d while a generation is open",
+                 u_seq.cpl_push_data.tag);
+        errors++;
+      end
+      if (opcode == OpAppend[3:0]) begin
+        if (!earlier(
+                admit_pos, seq_pos + pos_t'(RecOverhead) + pos_t'(u_seq.head_q.desc.w1[15:0])
+            )) begin
+          $display("ERROR: append %0d of %0d bytes at %0h refused, the window ends at %0h",
+                   u_seq.cpl_push_data.tag, u_seq.head_q.desc.w1[15:0], seq_pos, admit_pos);
+          errors++;
+        end
+        refused_appends++;
+      end else if (opcode == OpDurable[3:0] || opcode == OpLazy[3:0]) begin
+        if (!tracker_full_q) begin
+          $display("ERROR: barrier %0d refused with a free tracker slot", u_seq.cpl_push_data.tag);
+          errors++;
+        end
+        refused_barriers++;
+      end else begin
+        $display("ERROR: NO_GENERATION for opcode %0d", opcode);
+        errors++;
+      end
+    end
+    if (rst_n && u_seq.rec_push && u_seq.rec_push_data.rtype < RecCommit && !gen_open) begin
+      if (earlier(
+              admit_pos,
+              u_seq.rec_push_data.pos + pos_t'(RecOverhead) + pos_t'(u_seq.rec_push_data.len)
+          )) begin
+        $display("ERROR: record %0d at %0h ends past the window at %0h with no generation open",
+                 u_seq.rec_push_data.tag, u_seq.rec_push_data.pos, admit_pos);
+        errors++;
+      end
+      if (refused_appends != 0) placed_after_refusal++;
+    end
+    tracker_full_q <= !barrier_ready && rst_n;
+  end
+
+  task automatic close_generation();
+    gen_closed = 1;
+    repeat (4) @(negedge clk);
+    if (gen_open) begin
+      $display("ERROR: generation model did not close");
+      errors++;
+    end
+  endtask
+
+  // Appends past the window and a barrier past a full tracker complete with NO_GENERATION, and
+  // the mode command behind them opens a generation for the records that wait.
+  task automatic closed_window(input logic [2:0] lanes);
+    int unsigned len;
+    int modes_before;
+    rec_ready_pct  = 100;
+    pay_ready_pct  = 100;
+    cpl_ready_pct  = 80;
+    desc_gap_pct   = 0;
+    program_cycles = 200;
+    post_mode(lanes, 16'd256, 32'd0, 16'd10);
+    wait_drained(100000);
+    check_phase(0);
+
+    // Eight records leave 48 bytes in each of the two stripes, and the first stripe is closed 16
+    // bytes on. The ninth record does not fit, a bare header does and leaves room for its commit,
+    // and a 300-byte record does not.
+    close_generation();
+    refused_appends = 0;
+    placed_after_refusal = 0;
+    modes_before = mode_waits;
+    len = capacity_for(lanes) / 4 - 24;
+    for (int i = 0; i < 9; i++) post_append(len, 4'(i));
+    post_append(0, 4'd9);
+    post_append(300, 4'd10);
+    post(OpDurable);
+    post_mode(lanes, 16'd512, 32'd0, 16'd11);
+    wait_drained(200000);
+    check_phase(0);
+    $display("closed window, %0d lanes: %0d appends refused, %0d placed after a refusal", lanes,
+             refused_appends, placed_after_refusal);
+    if (refused_appends != 2 || placed_after_refusal != 1 || mode_waits != modes_before + 1) begin
+      $display("ERROR: expected 2 refused appends, 1 record behind them and the mode accepted");
+      errors++;
+    end
+  endtask
+
+  task automatic closed_tracker(input logic [2:0] lanes);
+    int modes_before;
+    int barriers_before;
+    rec_ready_pct  = 100;
+    pay_ready_pct  = 100;
+    cpl_ready_pct  = 80;
+    desc_gap_pct   = 0;
+    program_cycles = 200;
+    post_mode(lanes, 16'd256, 32'd0, 16'd12);
+    wait_drained(100000);
+    check_phase(0);
+
+    close_generation();
+    refused_barriers = 0;
+    refused_appends = 0;
+    placed_after_refusal = 0;
+    modes_before = mode_waits;
+    barriers_before = barrier_done.size();
+    post_append(100, 4'd1);
+    for (int i = 0; i < 17; i++) post(OpDurable);
+    post_append(50, 4'd2);
+    post_mode(lanes, 16'd256, 32'd0, 16'd13);
+    wait_drained(200000);
+    check_phase(0);
+    $display("closed tracker, %0d lanes: %0d barriers refused, %0d completed", lanes,
+             refused_barriers, barrier_done.size() - barriers_before);
+    if (refused_barriers != 1 || barrier_done.size() != barriers_before + 16 ||
+        mode_waits != modes_before + 1) begin
+      $display("ERROR: expected the 17th barrier refused, 16 completed and the mode accepted");
+      errors++;
+    end
+  endtask
+
+  // Durable barriers between appends close a stripe each with their commits, so the window ends
+  // after two of them and the commits wait once four closed stripes are held.
+  task automatic closed_commits(input logic [2:0] lanes, input int unsigned rounds);
+    int modes_before;
+    rec_ready_pct  = 100;
+    pay_ready_pct  = 100;
+    cpl_ready_pct  = 80;
+    desc_gap_pct   = 0;
+    program_cycles = 200;
+    post_mode(lanes, 16'd256, 32'd0, 16'd14);
+    wait_drained(100000);
+    check_phase(0);
+
+    close_generation();
+    refused_appends = 0;
+    modes_before = mode_waits;
+    for (int unsigned i = 0; i < rounds; i++) begin
+      post_append(50, 4'(i));
+      post(OpDurable);
+    end
+    post_mode(lanes, 16'd256, 32'd0, 16'd15);
+    wait_drained(200000);
+    check_phase(0);
+    $display("closed commits, %0d lanes, %0d rounds: %0d appends refused", lanes, rounds,
+             refused_appends);
+    if (refused_appends != int'(rounds) - 2 || mode_waits != modes_before + 1) begin
+      $display("ERROR: expected %0d refused appends and the mode accepted", rounds - 2);
+      errors++;
+    end
+  endtask
+
   // watchdog
   always @(posedge clk) begin
     cycle++;
@@ -1804,12 +1979,25 @@ module tb_rfdr_sequencer;
     marker_cases = 0;
     behind_partial = 0;
     held_rounds = 0;
+    refused_appends = 0;
+    refused_barriers = 0;
+    placed_after_refusal = 0;
     abort_tag = -1;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
     run_reset();
 
-    if ($test$plusargs("held_barrier")) begin
+    if ($test$plusargs("no_generation")) begin
+      phase = "closed window";
+      closed_window(3'd1);
+      closed_window(3'd4);
+      phase = "closed tracker";
+      closed_tracker(3'd1);
+      closed_tracker(3'd2);
+      phase = "closed commits";
+      closed_commits(3'd1, 8);
+      closed_commits(3'd3, 8);
+    end else if ($test$plusargs("held_barrier")) begin
       phase = "held barrier";
       held_barrier(427);
       held_barrier(563);

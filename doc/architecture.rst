@@ -140,6 +140,20 @@ stripe is already in flight, held in the reorder buffer, when staging opens.
 Payload may run up to one burst past ``fetch_pos``. Commit and end-of-burst
 records skip the check.
 
+While no generation is open nothing is programmed, and both limits stand
+still. The sequencer then completes at once, with NO_GENERATION, an append
+whose record would end past ``admit_pos`` and a barrier that finds the tracker
+full, so that a mode command posted behind them is reached.
+The append is checked where its header is admitted, ahead of the wait for
+commit room and of a stripe close, and three cycles after a close or a mode,
+when ``admit_pos`` has taken the new stripe. A commit that finds all four
+flushed stripes taken waits for the generation, and the commands behind it go
+on. No append fits by then. The sequencer counts the generation as closed
+from reset, and from a fall of ``gen_open`` while ``seq_pos`` equals
+``prog_pos``, until ``gen_open`` rises. An erase fault ends the generation
+with records still to program and the media fault follows, so it does not
+count.
+
 Because ``staged_pos`` moves only after the append's completion has been
 accepted by the rings, and every barrier, lazy or durable, waits for
 ``staged_pos`` to reach its cover, a barrier can never be written to the

@@ -152,6 +152,8 @@ module rfdr_sequencer
   logic mode_wait_q;
   logic gen_open_q;
   logic gen_closed_q;
+  logic [2:0] closed_age_q;
+  logic no_generation;
   logic gen_missing_q;
   logic gen_request_q;
   logic gen_hold_q;
@@ -293,7 +295,7 @@ module rfdr_sequencer
       .idle_close_i   (idle_close),
       .commit_close_i (commit_close),
       .header_ok_i    (header_admitted),
-      .no_generation_i(gen_closed_q && !media_fault_i),
+      .no_generation_i(no_generation),
       .window_ok_i    (window_ok),
       .window_fresh_i (window_fresh),
       .barrier_full_i (!barrier_ready_i && !barrier_valid_q),
@@ -410,12 +412,16 @@ module rfdr_sequencer
   // command opens one. Both of these come on a quiesced log. An erase fault also ends the
   // generation, and the media fault follows only once the lanes stop, so a close that leaves
   // records to program is not counted and appends and barriers wait for the fault as before.
+  // The window is judged only once admit_pos has followed prog_pos for three cycles, because a
+  // media fault and the mode command that ends it move prog_pos.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_open_q   <= 1'b0;
       gen_closed_q <= 1'b1;
+      closed_age_q <= '0;
     end else begin
-      gen_open_q <= gen_open_i;
+      gen_open_q   <= gen_open_i;
+      closed_age_q <= {closed_age_q[1:0], gen_closed_q && !media_fault_i};
       if (gen_open_i) begin
         gen_closed_q <= 1'b0;
       end else if (gen_open_q) begin
@@ -423,6 +429,8 @@ module rfdr_sequencer
       end
     end
   end
+
+  assign no_generation = gen_closed_q && !media_fault_i && &closed_age_q;
 
   // Records staged with no generation open would keep a mode command out for good, so the command
   // waits for them instead and asks the space manager for a generation to program them in, with
@@ -702,6 +710,7 @@ module rfdr_sequencer
   logic check_eob_q;
   pos_t check_commit_end_q;
   pos_t check_commit_end;
+  logic window_kept;
 
   assign rec_take = rec_valid_o && rec_ready_i;
   assign rec_host = rec_o.rtype < RecCommit;
@@ -709,6 +718,7 @@ module rfdr_sequencer
       rec_o.pos + pos_t'(RecOverhead + LineBytes - 1)
   ) : rec_o.pos + pos_t'(RecOverhead) + pos_t'(rec_o.len);
   assign check_commit_end = commit_done_o ? commit_end_o : check_commit_end_q;
+  assign window_kept = $signed(admit_pos - append_end) >= 0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -774,6 +784,9 @@ module rfdr_sequencer
   assert property (mode_set_o |->
                    32'(u_stream.capacity_q) == 32'(mode_new_o.lanes) * UnitBodyBytes);
   assert property (!mode_set_o |-> 32'(u_stream.capacity_q) == 32'(mode_i.lanes) * UnitBodyBytes);
+
+  // with no generation open a record staged ends inside the staging window
+  assert property (dispatch.append |-> !$past(no_generation) || window_kept);
 
   // commit room is kept while a durable barrier waits, and headers stay inside admission
   assert property (dispatch.append && durable_open_q |-> u_stream.room_q >= head_q.need);

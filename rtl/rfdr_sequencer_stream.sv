@@ -359,7 +359,7 @@ module rfdr_sequencer_stream
       commit_close_q <= 1'b0;
       header_ok_q    <= 1'b0;
       window_ok_q    <= 1'b0;
-      close_trail_q  <= '0;
+      close_trail_q  <= '1;
     end else begin
       tight_q <= room_q < head_need_i;
       idle_close_q <= room_q != capacity_q && room_q < room_t'(head_size_i) &&
@@ -371,8 +371,8 @@ module rfdr_sequencer_stream
     end
   end
 
-  // A close or a mode reaches admit_pos three cycles later, and window_ok a cycle after that.
-  // Until then window_ok may still hold the limit from before, which can lie further on.
+  // A close, a mode or a reset reaches admit_pos three cycles later, and window_ok a cycle after
+  // that. Until then window_ok may still hold a limit from before.
   assign window_fresh_o = close_trail_q == '0;
 
   assign seq_pos_o      = seq_pos_q;

@@ -236,6 +236,30 @@ module rfdr_sequencer_formal
     end
   end
 
+  // An append or barrier completes with NO_GENERATION only as decided with no generation open.
+  // That an append placed then ends inside the staging window is asserted in simulation, because
+  // the proof would need the stream positions bounded against one another, which this harness
+  // does not state.
+  logic decided_closed_q;
+  logic refused_append;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) decided_closed_q <= 1'b0;
+    else decided_closed_q <= dut.no_generation;
+  end
+
+  assign refused_append = dut.dispatch.complete && dut.complete_status == StsNoGeneration &&
+      dut.head_q.kind == rfdr_sequencer_pkg::KindAppend;
+
+  always_comb begin
+    if (rst_ni && dut.dispatch.complete && dut.complete_status == StsNoGeneration) begin
+      assert (decided_closed_q);
+      assert (dut.head_q.kind inside {rfdr_sequencer_pkg::KindAppend,
+                                      rfdr_sequencer_pkg::KindDurable,
+                                      rfdr_sequencer_pkg::KindLazy});
+    end
+  end
+
   // reachability of the cases the properties are about
   always_comb begin
     if (rst_ni) begin
@@ -256,6 +280,11 @@ module rfdr_sequencer_formal
       cover (dut.dispatch.complete && dut.mode_wait_q);
       cover (dut.dispatch.mode && dut.gen_hold_q);
       cover (mode_adopt);
+      cover (refused_append);
+      cover (dut.dispatch.complete && dut.complete_status == StsNoGeneration &&
+             dut.head_q.kind == rfdr_sequencer_pkg::KindDurable);
+      cover (dut.dispatch.append && decided_closed_q);
+      cover (dut.dispatch != '0 && dut.gen_closed_q && commit_req_i && !dut.commit_done_q);
     end
   end
 

@@ -748,6 +748,26 @@ Features and cases
        acknowledged record
      - ``top_gen_head_write_l1`` to ``_l4``, ``top_gen_head_write_l2_to_l4``,
        ``top_gen_head_write_l4_to_l1``, ``top_gen_next_lsn_l1`` to ``_l4``
+   * - a NEXT_LSN write in a running generation once a stripe of it is
+       programmed: 1 below the value read, 2 or more below it, 0, above it
+       and equal to it. After a write below, the appends behind it must
+       complete while their durable barrier waits with no unit programmed,
+       and the next mode command, with the same lane count or another, must
+       log them and complete after the barrier. A write above must be
+       refused and one equal to it accepted, with logging going on. After
+       more logging, a power cut and a scan from the first generation, which
+       stops at the write's generation because its start names the written
+       value minus one, that generation is scanned from its own first block
+     - ``top_next_lsn_one_l1``, ``_l4``, ``top_next_lsn_many_l1``, ``_l4``,
+       ``top_next_lsn_zero_l1``, ``_l4``, ``top_next_lsn_many_l4_to_l1``,
+       ``top_l2_next_lsn_many``, ``top_next_lsn_above_l1``, ``_l4``,
+       ``top_next_lsn_equal_l1``, ``_l4``
+   * - a NEXT_LSN write in media fault while the erase-ahead of the next
+       segment is under way, 1 below the value read or the last LSN on the
+       media plus one, then a mode command, logging, a power cut and the
+       same two scans
+     - ``top_next_lsn_fault_one_l1``, ``_l4``,
+       ``top_next_lsn_fault_recovered_l1``, ``_l4``
 
 LSNs are carried past 2^32 by writing NEXT_LSN while the log is quiesced.
 Stream byte positions cannot be set from the ports: HEAD and NEXT_LSN are the

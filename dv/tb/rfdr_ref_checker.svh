@@ -288,28 +288,41 @@ class rfdr_ref_checker extends rfdr_checker;
   function void check_media(bit [15:0] block, bit [7:0] page, bit [15:0] epoch,
                             rfdr_ref_report report);
     rfdr_ref_generation resumed;
+    rfdr_ref_scan_result walked;
     bit [15:0] start_block;
+    bit [15:0] head_block;
+    bit [7:0] head_page;
+    bit [15:0] head_epoch;
     if (resumed_generation < 0 || resumed_generation >= model.generations.size()) begin
-      check_walk(block, page, epoch, 0, model.generations.size(), report);
+      check_walk(block, page, epoch, 0, model.generations.size(), report, walked);
       return;
     end
 
     // up to the abandoned records, then the resumed generations from their first stripe
     resumed = model.generations[resumed_generation];
-    check_walk(block, page, epoch, 0, resumed_generation, report);
-    if (!resumed.from_head) begin
-      report.fail($sformatf("media: %s resumed with no head written", resumed.describe()));
+    check_walk(block, page, epoch, 0, resumed_generation, report, walked);
+    if (resumed.from_head) begin
+      head_block = resumed.head_block;
+      head_page  = resumed.head_page;
+    end else if (walked.stripes.size() != 0) begin
+      // with no HEAD write, the head as the last stripe on the media leaves it
+      head_block = walked.stripes[walked.stripes.size()-1].block;
+      head_page  = walked.stripes[walked.stripes.size()-1].page;
+      head_epoch = 0;
+      geometry.step(head_block, head_page, head_epoch);
+    end else begin
+      report.fail($sformatf("media: %s resumed with no head written and no stripe before it",
+                            resumed.describe()));
       return;
     end
-    log_check.boundary(resumed.head_block, resumed.head_page, start_block);
+    log_check.boundary(head_block, head_page, start_block);
     check_walk(start_block, 0, resumed.epoch, resumed_generation, model.generations.size(),
-               report);
+               report, walked);
   endfunction
 
   // one stored walk, held against the generations first to last - 1 only
   function void check_walk(bit [15:0] block, bit [7:0] page, bit [15:0] epoch, int first,
-                           int last, rfdr_ref_report report);
-    rfdr_ref_scan_result walked;
+                           int last, rfdr_ref_report report, output rfdr_ref_scan_result walked);
     int unsigned earlier_findings;
     bit in_scope[$];
     foreach (model.generations[i]) begin

@@ -1576,6 +1576,15 @@ package rfdr_ref_pkg;
       end
     endfunction
 
+    // A NEXT_LSN write below the value read, once a stripe of the generation is programmed and
+    // outside media fault, ends the generation. Records after it open one that waits for a mode
+    // command, and its start names the written value minus one.
+    function void end_generation();
+      if (current == null) return;
+      current.closed = 1'b1;
+      current = null;
+    endfunction
+
     // after a media fault the start names the later of the last full program and the last
     // NEXT_LSN write, which is known here only when no record followed the write
     function bit start_known(rfdr_ref_generation faulted);

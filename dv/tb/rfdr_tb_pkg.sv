@@ -29,4 +29,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_generation.svh"
   `include "rfdr_tests_commit_place.svh"
   `include "rfdr_tests_scan_spares.svh"
+  `include "rfdr_tests_next_lsn.svh"
 endpackage

@@ -370,6 +370,6 @@ function automatic rfdr_test rfdr_make_scan_spare_test(string name, rfdr_env env
       rfdr_test_scan_first_corrupt test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_next_lsn_test(name, env);
   endcase
 endfunction

@@ -93,6 +93,15 @@ resumed generation's first stripe, the first multiple of 16 blocks at or
 after the HEAD that firmware wrote, and is held against the generations from
 there on.
 
+A NEXT_LSN write below the value read ends the generation in the model too,
+and the records behind it open a generation whose start names the written
+value minus one. Unless that is the last LSN on the media, a walk from the
+generation before stops at that start, so the image is walked twice in the
+same way. With no HEAD written, the second
+walk starts at the first multiple of 16 blocks at or after the page behind
+the last stripe of the first walk. ``top_next_lsn_*`` scan the log from both
+starts, and each scan is held against the generations it reaches.
+
 Media faults
 ~~~~~~~~~~~~
 
@@ -750,18 +759,22 @@ Features and cases
        ``top_gen_head_write_l4_to_l1``, ``top_gen_next_lsn_l1`` to ``_l4``
    * - a NEXT_LSN write in a running generation once a stripe of it is
        programmed: 1 below the value read, 2 or more below it, 0, above it
-       and equal to it. After a write below, the appends behind it must
-       complete while their durable barrier waits with no unit programmed,
-       and the next mode command, with the same lane count or another, must
-       log them and complete after the barrier. A write above must be
-       refused and one equal to it accepted, with logging going on. After
-       more logging, a power cut and a scan from the first generation, which
-       stops at the write's generation because its start names the written
-       value minus one, that generation is scanned from its own first block
+       and equal to it. A barrier right after an accepted write must have
+       no cover, and one after the refused write above keeps it. After a
+       write below, the appends behind it must complete while their durable
+       barriers (one, or 16 filling the barrier slots) wait with no unit
+       programmed, and the next mode command, with the same lane count or
+       another, must log them and complete after the barriers. A write
+       above must be refused and one equal to it accepted, with logging
+       going on. After more logging, a power cut and a scan from the first
+       generation, which stops at the write's generation because its start
+       names the written value minus one, that generation is scanned from
+       its own first block
      - ``top_next_lsn_one_l1``, ``_l4``, ``top_next_lsn_many_l1``, ``_l4``,
        ``top_next_lsn_zero_l1``, ``_l4``, ``top_next_lsn_many_l4_to_l1``,
-       ``top_l2_next_lsn_many``, ``top_next_lsn_above_l1``, ``_l4``,
-       ``top_next_lsn_equal_l1``, ``_l4``
+       ``top_l2_next_lsn_many``, ``top_next_lsn_slots_l1``, ``_l4``,
+       ``top_next_lsn_above_l1``, ``_l4``, ``top_next_lsn_equal_l1``,
+       ``_l4``
    * - a NEXT_LSN write in media fault while the erase-ahead of the next
        segment is under way, 1 below the value read or the last LSN on the
        media plus one, then a mode command, logging, a power cut and the

@@ -340,9 +340,11 @@ class rfdr_ref_checker extends rfdr_checker;
     foreach (in_scope[i]) model.generations[i].in_scope = in_scope[i];
   endfunction
 
-  // the stream position of a barrier: behind its cover, or ahead of every record of its generation
+  // the stream position of a barrier: behind its cover, behind a NEXT_LSN write with no append
+  // since, or ahead of every record of its generation
   function lsn_t barrier_position(rfdr_ref_prediction p, rfdr_ref_generation g);
     if (p.has_cover && p.cover_generation == g) return p.result;
+    if (p.written_before) return p.position;
     return g.first_lsn - 1;
   endfunction
 

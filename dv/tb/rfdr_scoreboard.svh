@@ -162,6 +162,9 @@ class rfdr_scoreboard;
     end
     log_any  = records.exists(lsn - 1);
     log_last = lsn - 1;
+    // a barrier has no cover until an append follows the write
+    have_last = 1'b0;
+    last_append = null;
     foreach (checkers[i]) checkers[i].resumed(lsn);
   endfunction
 

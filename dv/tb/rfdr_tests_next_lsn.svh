@@ -15,6 +15,8 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
   int waiting = -1;
   int unsigned programs_at_write;
   bit stalled;
+  // durable barriers behind the appends, 16 filling the barrier slots
+  int unsigned durable_count;
 
   // the log as the scoreboard held it before the write, for a scan that stops ahead of it
   rfdr_cmd kept_records[lsn_t];
@@ -27,6 +29,7 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
     max_cycles = 4_000_000;
     if (!$value$plusargs("value=%s", value)) value = "one";
     fault = $test$plusargs("fault");
+    if (!$value$plusargs("barriers=%d", durable_count)) durable_count = 1;
     // the erase-ahead of the second segment is still under way when the media fault is seen
     if (fault) erase_cycles = 200_000;
   endfunction
@@ -117,11 +120,16 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
     rfdr_cmd appends[$];
     rfdr_cmd cmd;
     rfdr_cmd barrier;
+    rfdr_cmd lone;
+    rfdr_cmd durables[$];
     rfdr_cmd mode;
     logic [31:0] status;
     int unsigned waited;
     int unsigned bytes;
     programs_at_write = programs();
+
+    // an accepted write leaves the next barrier without a cover, a refused one keeps it
+    fw.fdr_barrier(!ends, lone);
     bytes = 0;
     for (int i = rng.range(3, 8); i > 0; i--) begin
       fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 3000), cmd);
@@ -129,12 +137,22 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
       bytes += RecOverhead + cmd.payload.size();
     end
     if (ends) waiting = model.model.current.index;
-    fw.fdr_barrier(1'b1, barrier);
+    for (int i = 0; i < durable_count; i++) begin
+      fw.fdr_barrier(1'b1, barrier);
+      durables.push_back(barrier);
+    end
     waited = 0;
     while (!barrier.done && waited < WaitCycles) begin
       env.idle(100);
       waited += 100;
     end
+    if (!lone.done)
+      rfdr_log::error($sformatf("%s right after the write not complete after %0d cycles",
+                                lone.describe(), waited), "next_lsn:cover");
+    else
+      rfdr_log::info($sformatf("%s right after the write completes %s with cover 0x%08x",
+                               lone.describe(), rfdr_status_name(lone.cpl.status),
+                               lone.cpl.result));
 
     if (ends) begin
       // no generation is open: the appends complete, the barrier and the records wait
@@ -142,10 +160,12 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
         if (!appends[i].done)
           rfdr_log::error($sformatf("%s behind the write has no completion after %0d cycles",
                                     appends[i].describe(), WaitCycles), "next_lsn:waiting");
-      if (barrier.done)
-        rfdr_log::error($sformatf("%s completed %0d cycles after it was posted, with no generation open",
-                                  barrier.describe(), barrier.done_cycle - barrier.submit_cycle),
-                        "next_lsn:waiting");
+      foreach (durables[i])
+        if (durables[i].done)
+          rfdr_log::error($sformatf("%s completed %0d cycles after it was posted, with no generation open",
+                                    durables[i].describe(),
+                                    durables[i].done_cycle - durables[i].submit_cycle),
+                          "next_lsn:waiting");
       if (programs() != programs_at_write)
         rfdr_log::error($sformatf("%0d units programmed after the write ended the generation",
                                   programs() - programs_at_write), "next_lsn:waiting");
@@ -153,9 +173,9 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
       if (status[StatusQuiesced])
         rfdr_log::error("STATUS.QUIESCED set while records wait for a generation",
                         "next_lsn:waiting");
-      rfdr_log::info($sformatf("%0d appends of %0d stream bytes behind the write (%0d a stripe), barrier done %0d after %0d cycles, STATUS 0x%08x",
-                               appends.size(), bytes, lanes * UnitBodyBytes, barrier.done, waited,
-                               status));
+      rfdr_log::info($sformatf("%0d appends of %0d stream bytes and %0d durable barriers behind the write (%0d a stripe), last barrier done %0d after %0d cycles, STATUS 0x%08x",
+                               appends.size(), bytes, durables.size(), lanes * UnitBodyBytes,
+                               barrier.done, waited, status));
     end else if (!barrier.done) begin
       rfdr_log::error($sformatf("%s behind the write not complete after %0d cycles",
                                 barrier.describe(), WaitCycles), "next_lsn:waiting");

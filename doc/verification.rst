@@ -1420,8 +1420,12 @@ idle_o low with no payload work in flight.
 Rows M115 and M116 were placed by hand in the stripe writer's previous
 last LSN. M115 ignores a NEXT_LSN write in media fault, and M116 names NEXT_LSN
 minus one in the generation start instead of the later of the last full
-program and the last write. Rows M103 and M104, which were placed in the
-hold of the last programmed LSN after a fault, left the table with that hold.
+program and the last write. Built by hand in a copy of the tree, M115 also
+fails ``top_next_lsn_fault_one_l1``, whose generation start then names the
+last LSN programmed instead of the written value minus one, while
+``top_next_lsn_fault_recovered_l4``, where the two are equal, passes. Rows
+M103 and M104, which were placed in the hold of the last programmed LSN after
+a fault, left the table with that hold.
 
 Rows M105 to M110 were placed by hand. M105 completes a mode command without
 waiting for ``mode_busy`` and fails ``sequencer_tracker``, M106 drops

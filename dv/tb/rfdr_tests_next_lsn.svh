@@ -1,7 +1,5 @@
-// A NEXT_LSN write in a running generation, below the value read (+value=one, many or zero),
-// above it or equal to it, then appends and a durable barrier, a mode command, more logging, a
-// power cut and scans. With +fault the write comes in media fault while an erase is under way,
-// and +value=recovered writes the last LSN on the media plus one.
+// NEXT_LSN written below, above or at the value read in a running generation, or below it in
+// media fault while an erase is under way, then logging, a power cut and scans
 class rfdr_test_next_lsn extends rfdr_fault_test;
   localparam int unsigned WaitCycles = 30_000;
   string value;

@@ -1512,6 +1512,9 @@ package rfdr_ref_pkg;
     rfdr_ref_record record;
     rfdr_ref_generation cover_generation;
     int unsigned cover_index;
+    // a barrier with no cover after a NEXT_LSN write sits behind the written value minus one
+    bit written_before;
+    bit [31:0] position;
     bit done;
     bit may_fault;
     bit faulted;
@@ -1521,6 +1524,7 @@ package rfdr_ref_pkg;
     int unsigned max_lanes = TbCfg.Lanes;
     bit [31:0] next_lsn;
     bit have_last;
+    bit lsn_written;
     rfdr_ref_generation last_generation;
     int unsigned last_index;
     bit [2:0] lanes;
@@ -1552,6 +1556,7 @@ package rfdr_ref_pkg;
     function void reset_state();
       next_lsn = 32'h0;
       have_last = 1'b0;
+      lsn_written = 1'b0;
       last_generation = null;
       lanes = 3'd1;
       segment_kib = 16'd256;
@@ -1580,6 +1585,8 @@ package rfdr_ref_pkg;
     // records keeps it in case it ends in a media fault.
     function void resume(bit [31:0] lsn);
       next_lsn = lsn;
+      have_last = 1'b0;
+      lsn_written = 1'b1;
       if (current == null) return;
       if (current.placed && !current.faulted && current.hosts.size() == 0) begin
         current.first_lsn = lsn;
@@ -1590,6 +1597,15 @@ package rfdr_ref_pkg;
         current.written_last = lsn - 1;
         current.written_index = current.hosts.size();
       end
+    endfunction
+
+    // A NEXT_LSN write below the value read, once a stripe of the generation is programmed and
+    // outside media fault, ends the generation. Records after it open one that waits for a mode
+    // command, and its start names the written value minus one.
+    function void end_generation();
+      if (current == null) return;
+      current.closed = 1'b1;
+      current = null;
     endfunction
 
     // after a media fault the start names the later of the last full program and the last
@@ -1664,6 +1680,7 @@ package rfdr_ref_pkg;
         current.hosts.push_back(p.record);
         current.read_error.push_back(p.status == StsReadError);
         have_last = 1'b1;
+        lsn_written = 1'b0;
         last_generation = current;
         last_index = current.hosts.size() - 1;
         next_lsn++;
@@ -1679,6 +1696,8 @@ package rfdr_ref_pkg;
       p.result = have_last ? last_generation.hosts[last_index].lsn : 32'h0;
       p.cover_generation = last_generation;
       p.cover_index = last_index;
+      p.written_before = !have_last && lsn_written;
+      p.position = next_lsn - 1;
       barriers.push_back(p);
       return p;
     endfunction

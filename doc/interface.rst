@@ -628,6 +628,11 @@ A completion entry is 16 bytes at ``CQ_BASE + 16 * index``.
    * - 0x07
      - BAD_OPCODE
      - An unknown opcode.
+   * - 0x08
+     - NO_GENERATION
+     - An append or barrier while no generation is open that the waiting
+       records leave no room for (see Mode). It takes no LSN and changes
+       nothing.
 
 Completions are written in the order they arise. A barrier's completion is
 written after the completions of every append it covers, and barriers complete
@@ -722,7 +727,14 @@ segment).
 A HEAD write ends the generation, and so does a NEXT_LSN write below the value
 read once a stripe of the generation has been programmed. From then until the
 next mode command, as from reset until the first, no generation is open and no
-stripe is programmed. Appends are staged, complete as usual and wait. A mode
+stripe is programmed. Appends are staged, complete as usual and wait. The
+records that wait are limited to the staging window, which ends two stripes of
+the lane count that MODE reads after the last stripe programmed. An append
+whose record does not fit in that window, and a barrier that finds 16 barriers
+in flight, complete at once with NO_GENERATION. Such an append takes no LSN
+and nothing of it is logged. Such a barrier is not made durable and is not
+ordered with the barriers in flight. The commands behind them go on, so a mode
+command posted after them is reached. A mode
 command with a valid mode that meets such waiting records does not complete
 with NOT_QUIESCED. It first opens a generation for them with its own segment
 size and epoch and the lane count that MODE reads, placed and started as

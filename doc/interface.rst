@@ -637,7 +637,8 @@ A completion entry is 16 bytes at ``CQ_BASE + 16 * index``.
 Completions are written in the order they arise. A barrier's completion is
 written after the completions of every append it covers, and barriers complete
 in issue order, except one that completes with NO_GENERATION (see Mode). Apart
-from that, completions of different commands are in no fixed order (an append that follows a barrier can complete before it). The
+from that, completions of different commands are in no fixed order (an append
+that follows a barrier can complete before it). The
 completion ring is never overrun: the block writes an entry only while
 ``CQ_TAIL + 1 != CQ_HEAD`` modulo the ring size, so a ring of 2^n entries holds
 2^n - 1 completions, and further completions wait.
@@ -733,10 +734,10 @@ second stripe after the last stripe programmed. A stripe has the lane count
 that MODE reads, and counts whole also where an end-of-burst record closed it
 early. An append whose record does not fit in that window, where the stream
 stands when the append is taken, and a barrier that finds 16 barriers in
-flight, complete at once with NO_GENERATION. A commit that finds no room in
-the window waits for the generation. Such an append takes no LSN
+flight, complete at once with NO_GENERATION. Such an append takes no LSN
 and nothing of it is logged. Such a barrier is not made durable and is not
-ordered with the barriers in flight. The commands behind them go on, so a mode
+ordered with the barriers in flight. A commit that finds no room in the
+window waits for the generation. The commands behind them go on, so a mode
 command posted after them is reached. A mode
 command with a valid mode that meets such waiting records does not complete
 with NOT_QUIESCED. It first opens a generation for them with its own segment

@@ -153,12 +153,13 @@ removal. The runs were made three at a time with three cores each, beside
 simulations.
 
 Rows with no recovery and removal figures (-) come from runs made before the
-SDC timed the reset release, and are being run again. The other rows are of
-the present RTL.
+SDC timed the reset release, and are being run again, as is the scan
+control, whose RTL changed after its row's revision. The other rows are of the
+present RTL.
 
 | unit | revision | cells | cell area | macros | core utilization | slow setup / hold / recovery / removal | fast setup / hold / recovery / removal | routed nets | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `rfdr_fetch_dma` | 690bf4c | 13,680 | 0.247 mm2 | 2 | 30% | +2.916 / +0.417 / - / - ns | +5.692 / +0.169 / - / - ns | 13,852 | 0 | 2.77 h |
+| `rfdr_fetch_dma` | c507c11 | 13,432 | 0.244 mm2 | 2 | 30% | +2.683 / +0.437 / +4.293 / +1.419 ns | +5.700 / +0.174 / +6.115 / +0.861 ns | 13,604 | 0 | 0.40 h |
 | `rfdr_sequencer` | 6c8e7aa | 13,894 | 0.237 mm2 | 0 | 30% | +2.067 / +0.362 / - / - ns | +5.263 / +0.149 / - / - ns | 14,133 | 0 | 0.47 h |
 | `rfdr_barrier_tracker` | 98ff603 | 12,202 | 0.193 mm2 | 0 | 30% | +3.029 / +0.431 / +4.465 / +1.566 ns | +5.621 / +0.164 / +6.174 / +0.892 ns | 12,365 | 0 | 0.60 h |
 | `rfdr_regs` | f6b5cb1 | 3,615 | 0.063 mm2 | 0 | 30% | +2.064 / +0.445 / +3.776 / +1.053 ns | +3.332 / +0.184 / +5.921 / +0.707 ns | 3,976 | 0 | 0.52 h |

@@ -644,5 +644,6 @@ later in reviews of the RTL follow them.
        one from the APB write data to the NEXT_LSN pulses from +0.300 to
        +3.356 ns.
      - ``regs_map*``, ``regs_ring_move*``, ``top_gen_next_lsn_*``,
-       ``top_gen_head_write_*``, ``top_stray_quiesced_*``; the whole-design
-       ``make synth`` was not run on this change
+       ``top_gen_head_write_*``, ``top_stray_quiesced_*``; ``make synth`` of
+       the whole design on efffb4b, where no register file endpoint fails
+       (worst +1.859 ns)

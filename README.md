@@ -122,9 +122,9 @@ listed known issues failed on their named checks alone.
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
 | line and branch coverage, total | >= 90% | 99.4% lines, 99.4% branches, every file at 90% or more | `make coverage` |
-| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.482 ns | `make synth` (1718e63) |
-| the same after a global placement and repair_design, earlier RTL | >= 0 | -0.925 ns, 78 endpoints, missed (scan control 54, register file 24); on ec2d513 recovery +0.948 ns and removal +3.418 ns | `make synth` (6c8e7aa, ec2d513) |
-| cells, flops, macros and area after synthesis | | 187,236 cells, 38,964 flops, 11 macros, 6.01 mm2 | `make synth` (1718e63) |
+| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (efffb4b) |
+| the same after a global placement and repair_design | >= 0 | -0.886 ns, 82 endpoints, missed (scanner 72, sequencer 10); recovery +0.023 ns, removal +4.309 ns | `make synth` (efffb4b) |
+| cells, flops, macros and area after synthesis | | 190,737 cells, 39,482 flops, 11 macros, 6.06 mm2 | `make synth` (efffb4b) |
 
 `make gate` passed on the netlist of `make synth` of revision ba2c9ac: the
 reset from X in Icarus with every control output known, and
@@ -177,10 +177,10 @@ present RTL.
 
 The top-level assembly of the units is not laid out. It needs a floorplan of
 unit blocks with their macros and a top-level route of the wide buses between
-them, and the whole block (185,045 cells) is over four times what one layout
+them, and the whole block (190,737 cells) is over four times what one layout
 run can take here. Before that assembly the block's area is the sum of its
-units after synthesis, 5.97 mm2 of cells and macros, of which the eleven
-macros are 2.40 mm2 (`make synth`, 6c8e7aa). The four scan lanes, which the
+units after synthesis, 6.06 mm2 of cells and macros, of which the eleven
+macros are 2.40 mm2 (`make synth`, efffb4b). The four scan lanes, which the
 scanner holds beside its four parts, are in no layout run.
 
 ## Known issues
@@ -189,8 +189,8 @@ Failing tests, unmet figures, surviving planted faults and cover bins never
 hit are listed with their reasons in `dv/known_issues.list`, which CI
 reports without failing. The main ones:
 
-- Timing after a global placement of the whole design misses in the scan
-  control and the register file's table writes (see the results table).
+- Timing after a global placement of the whole design misses by 0.886 ns in
+  the sequencer's input queue and the scan lanes (see the results table).
 - No unit is laid out with its reset release timed, and six units are not
   laid out on their present RTL.
 - The scan rate as firmware sees it is 715.4 MB/s against 720.

@@ -126,14 +126,12 @@ listed known issues failed on their named checks alone.
 | the same after a global placement and repair_design | >= 0 | -0.886 ns, 82 endpoints, missed (scanner 72, sequencer 10); recovery +0.023 ns, removal +4.309 ns | `make synth` (efffb4b) |
 | cells, flops, macros and area after synthesis | | 190,737 cells, 39,482 flops, 11 macros, 6.06 mm2 | `make synth` (efffb4b) |
 
-`make gate` passed on the netlist of `make synth` of revision ba2c9ac: the
-reset from X in Icarus with every control output known, and
+`make gate` passed on the netlist of `make synth` of revision efffb4b, the
+present RTL: the reset from X in Icarus with every control output known, and
 `top_smoke_one_append` (an append and a durable barrier), `top_power_cut_basic`
 (a power cut and its scan) and `top_program_fail_l1` (a program fail and its
 retry) in Verilator, each checked by the reference model and scoreboard as at
-RTL. The present RTL adds the scan lane's registered beat tag and the
-sequencer's empty-dispatch flop to that revision, and its gate-level run has
-not been completed.
+RTL.
 
 `make formal` proves the sequencer and barrier tracker, the stripe dealer,
 the rings and the space manager by k-induction, and bounds the fetch and

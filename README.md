@@ -92,13 +92,16 @@ Everything below is built and exercised by `make test`.
   table, media fault and a new generation after it. A mode command whose
   generation passes the checkpoint waits for a checkpoint write.
 - A HEAD write ends the generation. Records staged while no generation is
-  open (after reset or such a write) wait, and the next mode command opens a
-  generation for them before its own. A NEXT_LSN write above the value read
-  is refused once the open generation has programmed a stripe, and one below
-  it ends the generation.
+  open (after reset or such a write) wait, up to a staging window of two
+  stripes, and the next mode command opens a generation for them before its
+  own. Appends past that window, and a barrier that finds 16 in flight,
+  complete at once with NO_GENERATION, so the mode command is always
+  reached. A NEXT_LSN write above the value read is refused once the open
+  generation has programmed a stripe, and one below it ends the generation.
 - Redo scan with header and trailer correction, spare probes whose adopted
-  spare serves the later pages of its block, even those read ahead, lanes judged
-  again when a spare changes lane 0's lane count or epoch, gap list with
+  spare serves the later pages of its block, even those read ahead, and whose
+  later probes read the spares above the adopted one, lanes judged again
+  when a spare changes lane 0's lane count or epoch, gap list with
   causes, generation continuation across power cycles. The reads at a clean
   log end are queued ahead and held in the flash until the scan takes or
   drops them.

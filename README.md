@@ -153,15 +153,16 @@ output at its reset port, so its whole reset tree is timed for recovery and
 removal. The runs were made three at a time with three cores each, beside
 simulations.
 
-Rows with no recovery and removal figures (-) come from runs made before the
-SDC timed the reset release, and are being run again, as is the scan
-control, whose RTL changed after its row's revision. The other rows are of the
-present RTL.
+The space manager's row, with no recovery and removal figures (-), comes from
+a run made before the SDC timed the reset release, on earlier RTL, and its run
+on the present RTL is under way. Every other row is of the unit's present
+RTL. Where a row's revision is older than the present one, only the packages
+have changed since, by definitions that unit does not use.
 
 | unit | revision | cells | cell area | macros | core utilization | slow setup / hold / recovery / removal | fast setup / hold / recovery / removal | routed nets | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `rfdr_fetch_dma` | c507c11 | 13,432 | 0.244 mm2 | 2 | 30% | +2.683 / +0.437 / +4.293 / +1.419 ns | +5.700 / +0.174 / +6.115 / +0.861 ns | 13,604 | 0 | 0.40 h |
-| `rfdr_sequencer` | 6c8e7aa | 13,894 | 0.237 mm2 | 0 | 30% | +2.067 / +0.362 / - / - ns | +5.263 / +0.149 / - / - ns | 14,133 | 0 | 0.47 h |
+| `rfdr_sequencer` | efffb4b | 14,644 | 0.249 mm2 | 0 | 30% | +2.936 / +0.409 / +4.270 / +1.689 ns | +5.587 / +0.174 / +6.122 / +0.954 ns | 14,878 | 0 | 0.48 h |
 | `rfdr_barrier_tracker` | 98ff603 | 12,202 | 0.193 mm2 | 0 | 30% | +3.029 / +0.431 / +4.465 / +1.566 ns | +5.621 / +0.164 / +6.174 / +0.892 ns | 12,365 | 0 | 0.60 h |
 | `rfdr_regs` | f6b5cb1 | 3,615 | 0.063 mm2 | 0 | 30% | +2.064 / +0.445 / +3.776 / +1.053 ns | +3.332 / +0.184 / +5.921 / +0.707 ns | 3,976 | 0 | 0.52 h |
 | `rfdr_rings` | c507c11 | 14,496 | 0.278 mm2 | 0 | 30% | +2.338 / +0.410 / +4.618 / +1.213 ns | +3.751 / +0.181 / +6.248 / +0.771 ns | 15,039 | 0 | 0.38 h |
@@ -171,7 +172,7 @@ present RTL.
 | `rfdr_lane_engine` | c507c11 | 6,236 | 0.117 mm2 | 0 | 30% | +4.002 / +0.445 / +4.420 / +1.340 ns | +5.979 / +0.184 / +6.176 / +0.822 ns | 6,526 | 0 | 0.21 h |
 | `rfdr_space_mgr` | 4076b7f | 18,967 | 0.282 mm2 | 0 | 30% | +2.345 / +0.444 / - / - ns | +3.449 / +0.183 / - / - ns | 19,244 | 0 | 1.80 h |
 | `rfdr_replay_dma` | c507c11 | 9,390 | 0.167 mm2 | 0 | 30% | +4.091 / +0.409 / +4.547 / +1.403 ns | +6.065 / +0.175 / +6.238 / +0.825 ns | 9,533 | 0 | 0.32 h |
-| `rfdr_scan_ctrl` | c507c11 | 16,874 | 0.270 mm2 | 0 | 30% | +1.509 / +0.436 / +4.083 / +1.700 ns | +3.112 / +0.179 / +6.021 / +0.982 ns | 17,264 | 0 | 1.86 h |
+| `rfdr_scan_ctrl` | 88baabc | 19,431 | 0.322 mm2 | 0 | 30% | +1.742 / +0.413 / +4.284 / +1.229 ns | +3.218 / +0.176 / +6.056 / +0.775 ns | 19,925 | 0 | 0.89 h |
 | `rfdr_scan_destripe` | c507c11 | 22,291 | 0.336 mm2 | 0 | 30% | +3.842 / +0.456 / +5.139 / +1.319 ns | +5.967 / +0.188 / +6.453 / +0.804 ns | 22,539 | 0 | 1.57 h |
 | `rfdr_scan_parse` | c507c11 | 12,457 | 0.185 mm2 | 0 | 30% | +2.371 / +0.411 / +4.249 / +1.690 ns | +3.450 / +0.173 / +6.111 / +0.949 ns | 12,604 | 0 | 1.18 h |
 | `rfdr_scan_report` | c507c11 | 2,783 | 0.038 mm2 | 1 | 20% | +1.546 / +0.418 / +5.129 / +1.402 ns | +3.278 / +0.176 / +6.451 / +0.821 ns | 3,216 | 0 | 0.15 h |

@@ -153,11 +153,9 @@ output at its reset port, so its whole reset tree is timed for recovery and
 removal. The runs were made three at a time with three cores each, beside
 simulations.
 
-The space manager's row, with no recovery and removal figures (-), comes from
-a run made before the SDC timed the reset release, on earlier RTL, and its run
-on the present RTL is under way. Every other row is of the unit's present
-RTL. Where a row's revision is older than the present one, only the packages
-have changed since, by definitions that unit does not use.
+Every row is of the unit's present RTL. Where a row's revision is older than
+the present one, only the packages have changed since, by definitions that
+unit does not use. No ECO or metal patch is applied to any of these runs.
 
 | unit | revision | cells | cell area | macros | core utilization | slow setup / hold / recovery / removal | fast setup / hold / recovery / removal | routed nets | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -170,7 +168,7 @@ have changed since, by definitions that unit does not use.
 | `rfdr_staging` | c507c11 | 8,480 | 0.123 mm2 | 8 | 30% | +0.273 / +0.326 / +5.981 / +1.299 ns | +5.342 / +0.171 / +6.699 / +0.888 ns | 9,846 | 0 | 1.16 h |
 | `rfdr_stripe_writer` | c507c11 | 34,272 | 0.613 mm2 | 0 | 30% | +2.698 / +0.439 / +4.029 / +1.146 ns | +5.494 / +0.183 / +5.998 / +0.819 ns | 34,505 | 0 | 1.00 h |
 | `rfdr_lane_engine` | c507c11 | 6,236 | 0.117 mm2 | 0 | 30% | +4.002 / +0.445 / +4.420 / +1.340 ns | +5.979 / +0.184 / +6.176 / +0.822 ns | 6,526 | 0 | 0.21 h |
-| `rfdr_space_mgr` | 4076b7f | 18,967 | 0.282 mm2 | 0 | 30% | +2.345 / +0.444 / - / - ns | +3.449 / +0.183 / - / - ns | 19,244 | 0 | 1.80 h |
+| `rfdr_space_mgr` | 88baabc | 20,335 | 0.297 mm2 | 0 | 30% | +2.007 / +0.425 / +3.321 / +1.993 ns | +3.310 / +0.178 / +5.720 / +1.075 ns | 20,621 | 0 | 1.57 h |
 | `rfdr_replay_dma` | c507c11 | 9,390 | 0.167 mm2 | 0 | 30% | +4.091 / +0.409 / +4.547 / +1.403 ns | +6.065 / +0.175 / +6.238 / +0.825 ns | 9,533 | 0 | 0.32 h |
 | `rfdr_scan_ctrl` | 88baabc | 19,431 | 0.322 mm2 | 0 | 30% | +1.742 / +0.413 / +4.284 / +1.229 ns | +3.218 / +0.176 / +6.056 / +0.775 ns | 19,925 | 0 | 0.89 h |
 | `rfdr_scan_destripe` | c507c11 | 22,291 | 0.336 mm2 | 0 | 30% | +3.842 / +0.456 / +5.139 / +1.319 ns | +5.967 / +0.188 / +6.453 / +0.804 ns | 22,539 | 0 | 1.57 h |
@@ -193,8 +191,6 @@ reports without failing. The main ones:
 
 - Timing after a global placement of the whole design misses by 0.886 ns in
   the sequencer's input queue and the scan lanes (see the results table).
-- No unit is laid out with its reset release timed, and six units are not
-  laid out on their present RTL.
 - The scan rate as firmware sees it is 715.4 MB/s against 720.
 - Some barriers that need a second program time miss the latency targets:
   at one lane behind a record that fills its stripe (up to 5,400 cycles), a

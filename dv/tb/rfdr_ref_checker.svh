@@ -142,8 +142,10 @@ class rfdr_ref_checker extends rfdr_checker;
       end
       OpDurable: begin
         p = model.barrier(1'b1, forced);
-        durable_issued.push_back(p);
-        durable_issued_in.push_back(model.current);
+        if (p.status != TbStsNoGeneration) begin
+          durable_issued.push_back(p);
+          durable_issued_in.push_back(model.current);
+        end
       end
       OpLazy: p = model.barrier(1'b0, forced);
       OpMode: begin
@@ -180,6 +182,18 @@ class rfdr_ref_checker extends rfdr_checker;
     if (cmd.desc.opcode == OpScan && cmd.cpl.status inside {StsOk, StsWriteError})
       check_scan(cmd, report);
     flush(report);
+  endfunction
+
+  virtual function void refused(rfdr_cmd cmd);
+    rfdr_ref_prediction p;
+    if (!predictions.exists(cmd.seq)) return;
+    p = predictions[cmd.seq];
+    model.refuse(p);
+    foreach (durable_issued[i]) if (durable_issued[i] == p) begin
+      durable_issued.delete(i);
+      durable_issued_in.delete(i);
+      break;
+    end
   endfunction
 
   virtual function void reset();

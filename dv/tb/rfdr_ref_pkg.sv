@@ -1502,6 +1502,12 @@ package rfdr_ref_pkg;
     bit done;
     bit may_fault;
     bit faulted;
+    // the append's state before it, to take it back if it is refused
+    bit prev_have_last;
+    bit prev_lsn_written;
+    rfdr_ref_generation prev_last_generation;
+    int unsigned prev_last_index;
+    bit opened;
   endclass
 
   class rfdr_ref_append_model;
@@ -1656,7 +1662,12 @@ package rfdr_ref_pkg;
         else if (read_error) p.status = StsReadError;
       end
       p.takes_lsn = (p.status == StsOk || p.status == StsReadError);
+      p.prev_have_last = have_last;
+      p.prev_lsn_written = lsn_written;
+      p.prev_last_generation = last_generation;
+      p.prev_last_index = last_index;
       if (p.takes_lsn) begin
+        p.opened = (current == null);
         if (current == null) current = open_generation(1'b0);
         p.record = rfdr_ref_record::make(ident[3:0], ident[7:4], next_lsn, stored);
         p.result = next_lsn;
@@ -1676,6 +1687,7 @@ package rfdr_ref_pkg;
     function rfdr_ref_prediction barrier(bit durable, int forced);
       rfdr_ref_prediction p;
       p = start(durable ? OpDurable : OpLazy, forced);
+      if (p.status == TbStsNoGeneration) return p;
       p.has_cover = have_last;
       p.result = have_last ? last_generation.hosts[last_index].lsn : 32'h0;
       p.cover_generation = last_generation;
@@ -1684,6 +1696,35 @@ package rfdr_ref_pkg;
       p.position = next_lsn - 1;
       barriers.push_back(p);
       return p;
+    endfunction
+
+    // An append or barrier predicted to complete OK while no generation is open was refused with
+    // NO_GENERATION. An append is taken back only as the last command predicted.
+    function void refuse(rfdr_ref_prediction p);
+      p.status = TbStsNoGeneration;
+      p.result = 32'h0;
+      if (p.opcode != OpAppend) begin
+        p.has_cover = 1'b0;
+        foreach (barriers[i]) if (barriers[i] == p) begin
+          barriers.delete(i);
+          break;
+        end
+        return;
+      end
+      if (!p.takes_lsn) return;
+      p.takes_lsn = 1'b0;
+      void'(p.generation.hosts.pop_back());
+      void'(p.generation.read_error.pop_back());
+      if (p.opened) begin
+        void'(generations.pop_back());
+        current = null;
+      end
+      next_lsn = p.record.lsn;
+      have_last = p.prev_have_last;
+      lsn_written = p.prev_lsn_written;
+      last_generation = p.prev_last_generation;
+      last_index = p.prev_last_index;
+      open_appends.delete(p.issue);
     endfunction
 
     function rfdr_ref_prediction mode(bit [31:0] w1, bit [31:0] w2, bit [31:0] w3, int forced);
@@ -1819,6 +1860,13 @@ package rfdr_ref_pkg;
       if (status != p.status)
         report.fail($sformatf("model: %s completes with status 0x%02x, predicted 0x%02x", what,
                               status, p.status));
+      // a barrier refused at once is outside the issue order and covers nothing
+      if (p.opcode != OpAppend && p.status == TbStsNoGeneration) begin
+        if (result != 0 || w2 != 0 || w3 != 0)
+          report.fail($sformatf("model: %s completes NO_GENERATION with 0x%08x 0x%08x 0x%08x",
+                                what, result, w2, w3));
+        return;
+      end
       if (p.opcode == OpAppend) open_appends.delete(p.issue);
       if (p.opcode == OpDurable || p.opcode == OpLazy) begin
         if (barriers.size() == 0 || barriers[0] != p) begin

@@ -22,6 +22,11 @@ class rfdr_cmd;
   bit may_fault;
   bit faulted;
 
+  // may complete NO_GENERATION, and the state it changed to undo if it does
+  bit may_refuse;
+  bit prev_have_last;
+  rfdr_cmd prev_last_append;
+
   // abort marker of a failed append
   bit marker_due;
   bit marker_replayed;
@@ -61,6 +66,8 @@ class rfdr_checker;
   endfunction
   virtual function void resumed(lsn_t lsn);
   endfunction
+  virtual function void refused(rfdr_cmd cmd);
+  endfunction
 endclass
 
 typedef struct {
@@ -72,6 +79,9 @@ typedef struct {
 } rfdr_latency_t;
 
 class rfdr_scoreboard;
+  // a host record never ends in the last 11 bytes of a stripe
+  localparam int unsigned StripeEndRoom = 12;
+
   rfdr_host_mem mem;
   rfdr_checker checkers[$];
 
@@ -117,6 +127,13 @@ class rfdr_scoreboard;
   bit fault_settled;
   int unsigned settled_seq;
 
+  // From reset or the end of a generation until the next mode command, records wait in the
+  // staging window. staged_bytes counts their records with no alignment, and commits_behind says
+  // that a durable barrier has been posted since, whose commit can close a stripe.
+  bit no_generation;
+  int unsigned staged_bytes;
+  bit commits_behind;
+
   function new(rfdr_host_mem mem);
     this.mem = mem;
     reset();
@@ -148,7 +165,78 @@ class rfdr_scoreboard;
     have_last = 1'b0;
     last_append = null;
     mode = reset_mode();
+    no_generation = 1'b1;
+    staged_bytes = 0;
+    commits_behind = 1'b0;
     foreach (checkers[i]) checkers[i].reset();
+  endfunction
+
+  // a HEAD or NEXT_LSN write on a quiesced log ended the generation
+  function void end_generation();
+    no_generation = 1'b1;
+    staged_bytes = 0;
+    commits_behind = 1'b0;
+  endfunction
+
+  // The window ends at most two whole stripes (at the lane count MODE reads) past the last stripe
+  // programmed, so a record whose unaligned end lies beyond that is refused. A stripe closed early
+  // by an end-of-burst record may count as one of the two, and the sequencer may close a stripe
+  // ahead of a record that does not fit in it, so a record is sure to be staged only within the
+  // first stripe and before any commit. Between the two bounds either outcome is accepted.
+  function void judge_window(rfdr_cmd cmd);
+    int unsigned stripe;
+    int unsigned record_end;
+    int unsigned durables;
+    stripe = mode.lanes * UnitBodyBytes;
+    case (cmd.desc.opcode)
+      OpAppend: begin
+        if (cmd.desc.ident[3:0] >= RecCommit) return;
+        record_end = staged_bytes + RecOverhead + cmd.desc.w1[15:0];
+        if (record_end > 2 * stripe) cmd.expect_status = TbStsNoGeneration;
+        else if (commits_behind || record_end + StripeEndRoom > stripe) cmd.may_refuse = 1'b1;
+      end
+      OpDurable, OpLazy: begin
+        // durable barriers cannot complete before a generation opens, lazy ones can
+        durables = 0;
+        foreach (barriers[i]) if (barriers[i].desc.opcode == OpDurable) durables++;
+        if (durables >= TbCfg.BarrierSlots) cmd.expect_status = TbStsNoGeneration;
+        else if (barriers.size() >= TbCfg.BarrierSlots) cmd.may_refuse = 1'b1;
+        if (cmd.desc.opcode == OpDurable && cmd.expect_status < 0) commits_behind = 1'b1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // A command the window or the barrier slots may refuse was refused. Its LSN can be taken back
+  // only while nothing has been submitted behind it, so tests wait for such an append.
+  function void withdraw(rfdr_cmd cmd);
+    if (cmd.desc.opcode == OpAppend && cmd.takes_lsn && cmd.seq + 1 != seq) begin
+      rfdr_log::error($sformatf("sb: %s completes NO_GENERATION after %0d later commands were predicted",
+                                cmd.describe(), seq - cmd.seq - 1));
+      return;
+    end
+    cmd.expect_status = TbStsNoGeneration;
+    foreach (checkers[i]) checkers[i].refused(cmd);
+    if (cmd.desc.opcode != OpAppend) begin
+      foreach (barriers[i]) if (barriers[i] == cmd) begin
+        barriers.delete(i);
+        break;
+      end
+      cmd.has_cover = 1'b0;
+      cmd.cover_lsn = 32'h0;
+      cmd.cover_cmd = null;
+      return;
+    end
+    if (!cmd.takes_lsn) return;
+    records.delete(cmd.lsn);
+    next_lsn = cmd.lsn;
+    have_last = cmd.prev_have_last;
+    last_append = cmd.prev_last_append;
+    log_last = next_lsn - 1;
+    log_any = records.exists(log_last);
+    if (keep_appended && appended.size() != 0 && appended[$] == cmd) void'(appended.pop_back());
+    staged_bytes -= RecOverhead + cmd.desc.w1[15:0];
+    cmd.takes_lsn = 1'b0;
   endfunction
 
   // firmware has set NEXT_LSN after a scan: LSNs from there on are issued again
@@ -186,6 +274,7 @@ class rfdr_scoreboard;
       cmd.may_fault = 1'b1;
       window_cmds.push_back(cmd);
     end
+    if (no_generation && !fault_window && cmd.expect_status < 0) judge_window(cmd);
     // checkers see the command before this scoreboard fills in its own expectations
     foreach (checkers[i]) checkers[i].submitted(cmd);
     case (cmd.desc.opcode)
@@ -195,6 +284,7 @@ class rfdr_scoreboard;
       end
       OpDurable, OpLazy: begin
         if (cmd.expect_status < 0) cmd.expect_status = StsOk;
+        if (cmd.expect_status == TbStsNoGeneration) return;
         cmd.has_cover = have_last;
         cmd.cover_lsn = have_last ? last_append.lsn : 32'h0;
         cmd.cover_cmd = last_append;
@@ -206,6 +296,7 @@ class rfdr_scoreboard;
         if (cmd.expect_status < 0)
           cmd.expect_status = mode_ok(cmd.desc.w1[2:0], cmd.desc.w1[31:16]) ? StsOk : StsBadMode;
         if (cmd.expect_status == StsOk) begin
+          no_generation = 1'b0;
           mode.lanes = cmd.desc.w1[2:0];
           mode.segment_kib = cmd.desc.w1[31:16];
           mode.group_commit = cmd.desc.w2;
@@ -235,6 +326,9 @@ class rfdr_scoreboard;
       else cmd.expect_status = StsOk;
     end
     cmd.takes_lsn = (cmd.expect_status == StsOk || cmd.expect_status == StsReadError);
+    cmd.prev_have_last = have_last;
+    cmd.prev_last_append = last_append;
+    if (cmd.takes_lsn && no_generation) staged_bytes += RecOverhead + cmd.desc.w1[15:0];
     if (cmd.takes_lsn) begin
       cmd.lsn = next_lsn++;
       have_last = 1'b1;
@@ -285,6 +379,7 @@ class rfdr_scoreboard;
 
     if (cpl.opcode != cmd.opcode())
       rfdr_log::error($sformatf("sb: %s completes with opcode %0d", what, cpl.opcode));
+    if (cmd.may_refuse && cpl.status == TbStsNoGeneration) withdraw(cmd);
     if (cmd.may_fault && !window_outcome(cmd)) begin
       foreach (checkers[i]) checkers[i].completed(cmd);
       return;
@@ -343,6 +438,13 @@ class rfdr_scoreboard;
   function void check_barrier(rfdr_cmd cmd);
     string what;
     what = cmd.describe();
+    // refused at once, with no cover and outside the issue order
+    if (cmd.expect_status == TbStsNoGeneration) begin
+      if (cmd.cpl.result != 0 || cmd.cpl.w2 != 0 || cmd.cpl.w3 != 0)
+        rfdr_log::error($sformatf("sb: %s completes NO_GENERATION with 0x%08x 0x%08x 0x%08x",
+                                  what, cmd.cpl.result, cmd.cpl.w2, cmd.cpl.w3));
+      return;
+    end
     if (barriers.size() == 0 || barriers[0] != cmd) begin
       rfdr_log::error($sformatf(
                       "sb: %s completes out of issue order (oldest pending is %s)",

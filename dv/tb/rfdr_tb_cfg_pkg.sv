@@ -19,4 +19,8 @@ package rfdr_tb_cfg_pkg;
       BarrierSlots: RfdrDefaultCfg.BarrierSlots,
       AddrWidth: RfdrDefaultCfg.AddrWidth
   };
+
+  // Completion status 0x08 is named apart from the design package, which declares it only on RTL
+  // that returns it.
+  localparam logic [7:0] TbStsNoGeneration = 8'h08;
 endpackage

@@ -2,6 +2,7 @@
 // media fault while an erase is under way, then logging, a power cut and scans
 class rfdr_test_next_lsn extends rfdr_fault_test;
   localparam int unsigned WaitCycles = 30_000;
+  localparam int unsigned AppendCycles = 5_000;
   string value;
   bit fault;
   int unsigned reopen_lanes;
@@ -13,7 +14,7 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
   int waiting = -1;
   int unsigned programs_at_write;
   bit stalled;
-  // durable barriers behind the appends, 16 filling the barrier slots
+  // durable barriers behind the appends, 16 filling the barrier slots and a 17th refused
   int unsigned durable_count;
 
   // the log as the scoreboard held it before the write, for a scan that stops ahead of it
@@ -110,10 +111,26 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
     apb.check(RegNextLsn, written, 32'hFFFF_FFFF, "NEXT_LSN after the write");
     sb.resume(written);
     ends = !fault && rfdr_lsn_before(written, read_value);
-    if (ends) model.model.end_generation();
+    if (ends) begin
+      model.model.end_generation();
+      sb.end_generation();
+    end
   endtask
 
-  // appends and a durable barrier behind the write, then a mode command
+  // An append behind the end of a generation may be refused, which the scoreboard can take back
+  // only before the next command, so each is given time to complete.
+  task wait_short(rfdr_cmd cmd);
+    for (int unsigned waited = 0; !cmd.done && waited < AppendCycles; waited += 100) env.idle(100);
+  endtask
+
+  function int unsigned refused(rfdr_cmd cmds[$]);
+    int unsigned count;
+    count = 0;
+    foreach (cmds[i]) if (cmds[i].done && cmds[i].cpl.status == TbStsNoGeneration) count++;
+    return count;
+  endfunction
+
+  // appends and durable barriers behind the write, then a mode command
   task after_write();
     rfdr_cmd appends[$];
     rfdr_cmd cmd;
@@ -133,11 +150,26 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
       fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 3000), cmd);
       appends.push_back(cmd);
       bytes += RecOverhead + cmd.payload.size();
+      if (ends) wait_short(cmd);
     end
     if (ends) waiting = model.model.current.index;
+
+    // the lone barrier leaves its slot before the durable ones fill the tracker
+    if (ends) wait_short(lone);
     for (int i = 0; i < durable_count; i++) begin
-      fw.fdr_barrier(1'b1, barrier);
-      durables.push_back(barrier);
+      fw.fdr_barrier(1'b1, cmd);
+      durables.push_back(cmd);
+      if (cmd.expect_status != TbStsNoGeneration) barrier = cmd;
+    end
+
+    // the commands behind a refused barrier go on
+    if (ends && durable_count > TbCfg.BarrierSlots) begin
+      for (int i = 0; i < 2; i++) begin
+        fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 3000), cmd);
+        appends.push_back(cmd);
+        bytes += RecOverhead + cmd.payload.size();
+        wait_short(cmd);
+      end
     end
     waited = 0;
     while (!barrier.done && waited < WaitCycles) begin
@@ -153,17 +185,25 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
                                lone.cpl.result));
 
     if (ends) begin
-      // no generation is open: the appends complete, the barrier and the records wait
+      // no generation is open: the appends complete or are refused, the barriers and the records
+      // wait, and a barrier that finds every slot taken is refused
       foreach (appends[i])
         if (!appends[i].done)
           rfdr_log::error($sformatf("%s behind the write has no completion after %0d cycles",
                                     appends[i].describe(), WaitCycles), "next_lsn:waiting");
-      foreach (durables[i])
-        if (durables[i].done)
+      foreach (durables[i]) begin
+        if (durables[i].expect_status == TbStsNoGeneration) begin
+          if (!durables[i].done)
+            rfdr_log::error($sformatf("%s behind %0d waiting barriers has no completion",
+                                      durables[i].describe(), TbCfg.BarrierSlots),
+                            "next_lsn:waiting");
+        end else if (durables[i].done && durables[i].cpl.status != TbStsNoGeneration) begin
           rfdr_log::error($sformatf("%s completed %0d cycles after it was posted, with no generation open",
                                     durables[i].describe(),
                                     durables[i].done_cycle - durables[i].submit_cycle),
                           "next_lsn:waiting");
+        end
+      end
       if (programs() != programs_at_write)
         rfdr_log::error($sformatf("%0d units programmed after the write ended the generation",
                                   programs() - programs_at_write), "next_lsn:waiting");
@@ -171,9 +211,12 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
       if (status[StatusQuiesced])
         rfdr_log::error("STATUS.QUIESCED set while records wait for a generation",
                         "next_lsn:waiting");
-      rfdr_log::info($sformatf("%0d appends of %0d stream bytes and %0d durable barriers behind the write (%0d a stripe), last barrier done %0d after %0d cycles, STATUS 0x%08x",
+      rfdr_log::info($sformatf("%0d appends of %0d stream bytes and %0d durable barriers behind the write (%0d a stripe), %0d appends and %0d barriers refused, last waiting barrier done %0d after %0d cycles, STATUS 0x%08x",
                                appends.size(), bytes, durables.size(), lanes * UnitBodyBytes,
-                               barrier.done, waited, status));
+                               refused(appends), refused(durables), barrier.done, waited, status));
+      if (durable_count > TbCfg.BarrierSlots && refused(durables) == 0)
+        rfdr_log::error("scenario not reached: no barrier refused for want of a slot",
+                        "scenario:slots_full");
     end else if (!barrier.done) begin
       rfdr_log::error($sformatf("%s behind the write not complete after %0d cycles",
                                 barrier.describe(), WaitCycles), "next_lsn:waiting");

@@ -775,18 +775,30 @@ Features and cases
        programmed: 1 below the value read, 2 or more below it, 0, above it
        and equal to it. A barrier right after an accepted write must have
        no cover, and one after the refused write above keeps it. After a
-       write below, the appends behind it must complete while their durable
-       barriers (one, or 16 filling the barrier slots) wait with no unit
-       programmed, and the next mode command, with the same lane count or
-       another, must log them and complete after the barriers. A write
-       above must be refused and one equal to it accepted, with logging
-       going on. After more logging, a power cut and a scan from the first
-       generation, which stops at the write's generation because its start
-       names the written value minus one, that generation is scanned from
-       its own first block
+       write below, each append behind it must complete, as OK or as
+       NO_GENERATION, and their durable barriers (one, 16 filling the
+       barrier slots, or 17) wait with no unit programmed, except the 17th,
+       which must complete NO_GENERATION at once with no cover. Two appends
+       behind the 17th must complete too. The next mode command, with the
+       same lane count or another, must log the records that were staged
+       and complete after the barriers. A write above must be refused and
+       one equal to it accepted, with logging going on. After more logging,
+       a power cut and a scan from the first generation, which stops at the
+       write's generation because its start names the written value minus
+       one, that generation is scanned from its own first block and must
+       recover exactly the staged records. The Mode section does not fix
+       where the staging window ends when a stripe in it is closed early,
+       nor whether the block closes a stripe ahead of a record that does
+       not fit. An append must therefore be refused when its record, packed
+       behind the staged records with no alignment, would end more than two
+       whole stripes past the last stripe programmed, and staged when it
+       ends at least 12 bytes before the end of the first stripe with no
+       durable barrier posted since the write. Between the two either
+       outcome is accepted
      - ``top_next_lsn_one_l1``, ``_l4``, ``top_next_lsn_many_l1``, ``_l4``,
        ``top_next_lsn_zero_l1``, ``_l4``, ``top_next_lsn_many_l4_to_l1``,
        ``top_l2_next_lsn_many``, ``top_next_lsn_slots_l1``, ``_l4``,
+       ``top_next_lsn_slots_full_l1``, ``_l4``,
        ``top_next_lsn_above_l1``, ``_l4``, ``top_next_lsn_equal_l1``,
        ``_l4``
    * - a NEXT_LSN write in media fault while the erase-ahead of the next

@@ -20,7 +20,7 @@ package rfdr_tb_cfg_pkg;
       AddrWidth: RfdrDefaultCfg.AddrWidth
   };
 
-  // Completion status 0x08 is named apart from the design package, which declares it only on RTL
-  // that returns it.
+  // Completion status 0x08 is named apart from the design package's own constant, so that the
+  // testbench builds against RTL with or without it.
   localparam logic [7:0] TbStsNoGeneration = 8'h08;
 endpackage

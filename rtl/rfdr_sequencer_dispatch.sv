@@ -51,6 +51,7 @@ module rfdr_sequencer_dispatch
 
   action_e         decision;
   logic      [7:0] decision_status;
+  logic            refuse;
   dispatch_t       dispatch_q;
   logic            none_q;
   logic      [7:0] status_q;
@@ -91,6 +92,7 @@ module rfdr_sequencer_dispatch
   always_comb begin
     decision = ActNone;
     decision_status = StsOk;
+    refuse = 1'b0;
     if (lsn_wr_i || !fresh_q) begin
       decision = ActNone;
     end else if (eob_owed_i) begin
@@ -116,16 +118,14 @@ module rfdr_sequencer_dispatch
         KindAppend: begin
           if (head_i.reserved) begin
             decision_status = StsReservedType;
-            if (cpl_space_i) decision = ActComplete;
+            refuse = 1'b1;
           end else if (media_fault_i) begin
             decision_status = StsMediaError;
-            if (cpl_space_i) decision = ActComplete;
+            refuse = 1'b1;
           end else if (no_generation_i && !(window_fresh_i && window_ok_i)) begin
             // with no generation open the record must end inside the staging window
-            if (window_fresh_i) begin
-              decision_status = StsNoGeneration;
-              if (cpl_space_i) decision = ActComplete;
-            end
+            if (window_fresh_i) decision_status = StsNoGeneration;
+            refuse = window_fresh_i;
           end else if (durable_open_i && tight_i) begin
             decision = ActNone;
           end else if (closes_stripe) begin
@@ -141,7 +141,7 @@ module rfdr_sequencer_dispatch
           end else if (no_generation_i && barrier_full_i) begin
             // a full tracker with no generation open would keep the mode command out
             decision_status = StsNoGeneration;
-            if (cpl_space_i) decision = ActComplete;
+            refuse = 1'b1;
           end
         end
         // in media fault the log counts as quiesced while this unit may still be draining, so
@@ -164,17 +164,20 @@ module rfdr_sequencer_dispatch
         KindScan: begin
           if (settled_i && !quiesced_i) begin
             decision_status = StsNotQuiesced;
-            if (cpl_space_i) decision = ActComplete;
+            refuse = 1'b1;
           end else if (settled_i && idle_i && !scan_valid_i) begin
             decision = ActScan;
           end
         end
         default: begin
           decision_status = StsBadOpcode;
-          if (cpl_space_i) decision = ActComplete;
+          refuse = 1'b1;
         end
       endcase
     end
+
+    // a refused command completes with its status once the completion queue has room
+    if (refuse && cpl_space_i) decision = ActComplete;
   end
 
   // A dispatch is decided from the state as it stood for a whole cycle and carried out in the

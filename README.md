@@ -154,9 +154,10 @@ Every row but the sequencer's is of the unit's present RTL. Where such a
 row's revision is older than the present one, only the packages have changed
 since, by definitions that unit does not use. The sequencer's row is of
 efffb4b. Revision 70f1981 then gathered its dispatch's refusals into one
-completion decision, to meet the branch coverage. The change is meant to keep
-the logic, which its tests support, but no equivalence check was run, and its
-layout on that revision had not finished when this was written. No ECO or metal patch is applied to any of these runs.
+completion decision, to meet the branch coverage. A Yosys equivalence check
+(equiv_simple and equiv_induct) of the unit before and after proves every
+output and register equal, but the layout on that revision had not finished
+when this was written. No ECO or metal patch is applied to any of these runs.
 
 | unit | revision | cells | cell area | macros | core utilization | slow setup / hold / recovery / removal | fast setup / hold / recovery / removal | routed nets | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|

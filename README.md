@@ -59,7 +59,8 @@ memory in LSN order, with a list of the gaps it found.
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
 mutants and formal. The test command is `make test`. It was run on a clean
-clone of revision 70f1981 on eight cores with nothing else running.
+clone of revision 70f1981 on eight cores, beside one layout run, and passed
+in 45 minutes: 505 checks passed, none failed.
 
 ## Features
 

@@ -151,19 +151,14 @@ output at its reset port, so its whole reset tree is timed for recovery and
 removal. The runs were made three at a time with three cores each, beside
 simulations.
 
-Every row but the sequencer's is of the unit's present RTL. Where such a
-row's revision is older than the present one, only the packages have changed
-since, by definitions that unit does not use. The sequencer's row is of
-efffb4b. Revision 70f1981 then gathered its dispatch's refusals into one
-completion decision, to meet the branch coverage. A Yosys equivalence check
-(equiv_simple and equiv_induct) of the unit before and after proves every
-output and register equal, but the layout on that revision had not finished
-when this was written. No ECO or metal patch is applied to any of these runs.
+Every row is of the unit's present RTL. Where a row's revision is older than
+the present one, only the packages have changed since, by definitions that
+unit does not use.
 
 | unit | revision | cells | cell area | macros | core utilization | slow setup / hold / recovery / removal | fast setup / hold / recovery / removal | routed nets | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `rfdr_fetch_dma` | c507c11 | 13,432 | 0.244 mm2 | 2 | 30% | +2.683 / +0.437 / +4.293 / +1.419 ns | +5.700 / +0.174 / +6.115 / +0.861 ns | 13,604 | 0 | 0.40 h |
-| `rfdr_sequencer` | efffb4b | 14,644 | 0.249 mm2 | 0 | 30% | +2.936 / +0.409 / +4.270 / +1.689 ns | +5.587 / +0.174 / +6.122 / +0.954 ns | 14,878 | 0 | 0.48 h |
+| `rfdr_sequencer` | 70f1981 | 15,017 | 0.253 mm2 | 0 | 30% | +2.974 / +0.419 / +4.036 / +1.712 ns | +5.610 / +0.178 / +6.027 / +0.972 ns | 15,254 | 0 | 0.48 h |
 | `rfdr_barrier_tracker` | 98ff603 | 12,202 | 0.193 mm2 | 0 | 30% | +3.029 / +0.431 / +4.465 / +1.566 ns | +5.621 / +0.164 / +6.174 / +0.892 ns | 12,365 | 0 | 0.60 h |
 | `rfdr_regs` | f6b5cb1 | 3,615 | 0.063 mm2 | 0 | 30% | +2.064 / +0.445 / +3.776 / +1.053 ns | +3.332 / +0.184 / +5.921 / +0.707 ns | 3,976 | 0 | 0.52 h |
 | `rfdr_rings` | c507c11 | 14,496 | 0.278 mm2 | 0 | 30% | +2.338 / +0.410 / +4.618 / +1.213 ns | +3.751 / +0.181 / +6.248 / +0.771 ns | 15,039 | 0 | 0.38 h |

@@ -142,7 +142,7 @@ class rfdr_ref_checker extends rfdr_checker;
       end
       OpDurable: begin
         p = model.barrier(1'b1, forced);
-        if (p.status != TbStsNoGeneration) begin
+        if (p.status != StsNoGeneration) begin
           durable_issued.push_back(p);
           durable_issued_in.push_back(model.current);
         end

@@ -1703,7 +1703,7 @@ package rfdr_ref_pkg;
     function rfdr_ref_prediction barrier(bit durable, int forced);
       rfdr_ref_prediction p;
       p = start(durable ? OpDurable : OpLazy, forced);
-      if (p.status == TbStsNoGeneration) return p;
+      if (p.status == StsNoGeneration) return p;
       p.has_cover = have_last;
       p.result = have_last ? last_generation.hosts[last_index].lsn : 32'h0;
       p.cover_generation = last_generation;
@@ -1717,7 +1717,7 @@ package rfdr_ref_pkg;
     // An append or barrier predicted to complete OK while no generation is open was refused with
     // NO_GENERATION. An append is taken back only as the last command predicted.
     function void refuse(rfdr_ref_prediction p);
-      p.status = TbStsNoGeneration;
+      p.status = StsNoGeneration;
       p.result = 32'h0;
       if (p.opcode != OpAppend) begin
         p.has_cover = 1'b0;
@@ -1877,7 +1877,7 @@ package rfdr_ref_pkg;
         report.fail($sformatf("model: %s completes with status 0x%02x, predicted 0x%02x", what,
                               status, p.status));
       // a barrier refused at once is outside the issue order and covers nothing
-      if (p.opcode != OpAppend && p.status == TbStsNoGeneration) begin
+      if (p.opcode != OpAppend && p.status == StsNoGeneration) begin
         if (result != 0 || w2 != 0 || w3 != 0)
           report.fail($sformatf("model: %s completes NO_GENERATION with 0x%08x 0x%08x 0x%08x",
                                 what, result, w2, w3));

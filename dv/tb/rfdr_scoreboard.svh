@@ -192,14 +192,14 @@ class rfdr_scoreboard;
       OpAppend: begin
         if (cmd.desc.ident[3:0] >= RecCommit) return;
         record_end = staged_bytes + RecOverhead + cmd.desc.w1[15:0];
-        if (record_end > 2 * stripe) cmd.expect_status = TbStsNoGeneration;
+        if (record_end > 2 * stripe) cmd.expect_status = StsNoGeneration;
         else if (commits_behind || record_end + StripeEndRoom > stripe) cmd.may_refuse = 1'b1;
       end
       OpDurable, OpLazy: begin
         // durable barriers cannot complete before a generation opens, lazy ones can
         durables = 0;
         foreach (barriers[i]) if (barriers[i].desc.opcode == OpDurable) durables++;
-        if (durables >= TbCfg.BarrierSlots) cmd.expect_status = TbStsNoGeneration;
+        if (durables >= TbCfg.BarrierSlots) cmd.expect_status = StsNoGeneration;
         else if (barriers.size() >= TbCfg.BarrierSlots) cmd.may_refuse = 1'b1;
         if (cmd.desc.opcode == OpDurable && cmd.expect_status < 0) commits_behind = 1'b1;
       end
@@ -215,7 +215,7 @@ class rfdr_scoreboard;
                                 cmd.describe(), seq - cmd.seq - 1));
       return;
     end
-    cmd.expect_status = TbStsNoGeneration;
+    cmd.expect_status = StsNoGeneration;
     foreach (checkers[i]) checkers[i].refused(cmd);
     if (cmd.desc.opcode != OpAppend) begin
       foreach (barriers[i]) if (barriers[i] == cmd) begin
@@ -284,7 +284,7 @@ class rfdr_scoreboard;
       end
       OpDurable, OpLazy: begin
         if (cmd.expect_status < 0) cmd.expect_status = StsOk;
-        if (cmd.expect_status == TbStsNoGeneration) return;
+        if (cmd.expect_status == StsNoGeneration) return;
         cmd.has_cover = have_last;
         cmd.cover_lsn = have_last ? last_append.lsn : 32'h0;
         cmd.cover_cmd = last_append;
@@ -379,7 +379,7 @@ class rfdr_scoreboard;
 
     if (cpl.opcode != cmd.opcode())
       rfdr_log::error($sformatf("sb: %s completes with opcode %0d", what, cpl.opcode));
-    if (cmd.may_refuse && cpl.status == TbStsNoGeneration) withdraw(cmd);
+    if (cmd.may_refuse && cpl.status == StsNoGeneration) withdraw(cmd);
     if (cmd.may_fault && !window_outcome(cmd)) begin
       foreach (checkers[i]) checkers[i].completed(cmd);
       return;
@@ -439,7 +439,7 @@ class rfdr_scoreboard;
     string what;
     what = cmd.describe();
     // refused at once, with no cover and outside the issue order
-    if (cmd.expect_status == TbStsNoGeneration) begin
+    if (cmd.expect_status == StsNoGeneration) begin
       if (cmd.cpl.result != 0 || cmd.cpl.w2 != 0 || cmd.cpl.w3 != 0)
         rfdr_log::error($sformatf("sb: %s completes NO_GENERATION with 0x%08x 0x%08x 0x%08x",
                                   what, cmd.cpl.result, cmd.cpl.w2, cmd.cpl.w3));

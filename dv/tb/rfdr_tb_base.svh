@@ -88,7 +88,7 @@ function automatic string rfdr_status_name(logic [7:0] status);
     StsBadMode: return "BAD_MODE";
     StsWriteError: return "WRITE_ERROR";
     StsBadOpcode: return "BAD_OPCODE";
-    TbStsNoGeneration: return "NO_GENERATION";
+    StsNoGeneration: return "NO_GENERATION";
     default: return $sformatf("0x%02x", status);
   endcase
 endfunction

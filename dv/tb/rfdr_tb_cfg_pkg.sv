@@ -19,8 +19,4 @@ package rfdr_tb_cfg_pkg;
       BarrierSlots: RfdrDefaultCfg.BarrierSlots,
       AddrWidth: RfdrDefaultCfg.AddrWidth
   };
-
-  // Completion status 0x08 is named apart from the design package's own constant, so that the
-  // testbench builds against RTL with or without it.
-  localparam logic [7:0] TbStsNoGeneration = 8'h08;
 endpackage

@@ -126,7 +126,7 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
   function int unsigned refused(rfdr_cmd cmds[$]);
     int unsigned count;
     count = 0;
-    foreach (cmds[i]) if (cmds[i].done && cmds[i].cpl.status == TbStsNoGeneration) count++;
+    foreach (cmds[i]) if (cmds[i].done && cmds[i].cpl.status == StsNoGeneration) count++;
     return count;
   endfunction
 
@@ -159,7 +159,7 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
     for (int i = 0; i < durable_count; i++) begin
       fw.fdr_barrier(1'b1, cmd);
       durables.push_back(cmd);
-      if (cmd.expect_status != TbStsNoGeneration) barrier = cmd;
+      if (cmd.expect_status != StsNoGeneration) barrier = cmd;
     end
 
     // the commands behind a refused barrier go on
@@ -192,12 +192,12 @@ class rfdr_test_next_lsn extends rfdr_fault_test;
           rfdr_log::error($sformatf("%s behind the write has no completion after %0d cycles",
                                     appends[i].describe(), WaitCycles), "next_lsn:waiting");
       foreach (durables[i]) begin
-        if (durables[i].expect_status == TbStsNoGeneration) begin
+        if (durables[i].expect_status == StsNoGeneration) begin
           if (!durables[i].done)
             rfdr_log::error($sformatf("%s behind %0d waiting barriers has no completion",
                                       durables[i].describe(), TbCfg.BarrierSlots),
                             "next_lsn:waiting");
-        end else if (durables[i].done && durables[i].cpl.status != TbStsNoGeneration) begin
+        end else if (durables[i].done && durables[i].cpl.status != StsNoGeneration) begin
           rfdr_log::error($sformatf("%s completed %0d cycles after it was posted, with no generation open",
                                     durables[i].describe(),
                                     durables[i].done_cycle - durables[i].submit_cycle),

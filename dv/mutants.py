@@ -321,7 +321,20 @@ def build_from(baseline, root, testbench, build_dir):
 
 
 def check(mutant, tests, build, timeout, cache, slots, results=None):
-    """Apply one mutant to a copy and run its test; return (caught or waived, verdict)."""
+    """Apply one mutant to a copy and run its test; return (caught or waived, verdict).
+
+    The compiled model of each mutant is removed once its verdict is known, so that the run
+    holds at most one such model per job on disk; the mutated sources and every log stay.
+    """
+    try:
+        return check_copy(mutant, tests, build, timeout, cache, slots, results)
+    finally:
+        for obj in sorted((Path(build) / mutant.id).rglob("obj")):
+            if obj.is_dir():
+                shutil.rmtree(obj, ignore_errors=True)
+
+
+def check_copy(mutant, tests, build, timeout, cache, slots, results):
     work = Path(build) / mutant.id
     shutil.rmtree(work, ignore_errors=True)
     for folder in ("rtl", "dv"):

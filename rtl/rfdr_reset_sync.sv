@@ -1,29 +1,48 @@
 module rfdr_reset_sync #(
-    parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2,
+    parameter int unsigned Copies = 1
 ) (
-    input  logic clk_i,
-    input  logic rst_ni,
-    output logic rst_no
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    output logic [Copies-1:0] rst_no
 );
 
-  logic [Stages-1:0] sync_q;
+  logic [Stages-2:0] sync_q;
+  logic [Copies-1:0] release_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_q <= '0;
     end else begin
-      sync_q <= {sync_q[Stages-2:0], 1'b1};
+      sync_q <= (Stages - 1)'({sync_q, 1'b1});
     end
   end
 
-  assign rst_no = sync_q[Stages-1];
+  // The last stage is one flop per copy, each placed beside the unit it releases, so that no
+  // single reset tree spans the block. keep stops synthesis from merging the copies again.
+  for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        release_q[copy] <= 1'b0;
+      end else begin
+        release_q[copy] <= sync_q[Stages-2];
+      end
+    end
+  end
+
+  assign rst_no = release_q;
 
   // assertions
   if (Stages < 2 || Stages > 3) begin : gen_stages_check
     $error("rfdr_reset_sync takes two or three stages");
   end
+  if (Copies < 1) begin : gen_copies_check
+    $error("rfdr_reset_sync needs one copy or more");
+  end
 
-  assert property (@(posedge clk_i) rst_ni [* Stages + 1] |-> rst_no);
-  assert property (@(posedge clk_i) $rose(rst_no) |-> $past(rst_ni, Stages));
+  assert property (@(posedge clk_i) rst_ni [* Stages + 1] |-> &rst_no);
+  assert property (@(posedge clk_i) $rose(rst_no[0]) |-> $past(rst_ni, Stages));
+  assert property (@(posedge clk_i) rst_no == '0 || rst_no == '1);
 
 endmodule

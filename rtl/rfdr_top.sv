@@ -20,7 +20,25 @@ module rfdr_top
     output logic                      irq_o
 );
 
-  logic rst_n;
+  // reset release, one copy per unit
+  typedef enum int unsigned {
+    RstRegs,
+    RstRings,
+    RstFetch,
+    RstSequencer,
+    RstFramer,
+    RstStaging,
+    RstWriter,
+    RstSpace,
+    RstBarrier,
+    RstScanner,
+    RstReplay,
+    RstLane
+  } reset_copy_e;
+
+  localparam int unsigned ResetCopies = RstLane + MaxLanes;
+
+  logic [ResetCopies-1:0] rst_n;
 
   // register file and rings
   ring_cfg_t ring_cfg;
@@ -241,7 +259,9 @@ module rfdr_top
   logic desc_idle;
   logic cpl_idle;
 
-  rfdr_reset_sync u_reset_sync (
+  rfdr_reset_sync #(
+      .Copies(ResetCopies)
+  ) u_reset_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
@@ -309,7 +329,7 @@ module rfdr_top
       .apb_rsp_t(apb_rsp_t)
   ) u_regs (
       .clk_i(clk_i),
-      .rst_ni(rst_n),
+      .rst_ni(rst_n[RstRegs]),
       .apb_req_i(apb_req_i),
       .apb_rsp_o(apb_rsp_o),
       .ring_cfg_o(ring_cfg),
@@ -362,7 +382,7 @@ module rfdr_top
       .Cfg(Cfg)
   ) u_rings (
       .clk_i              (clk_i),
-      .rst_ni             (rst_n),
+      .rst_ni             (rst_n[RstRings]),
       .ring_cfg_i         (ring_cfg),
       .ring_sts_o         (ring_sts),
       .desc_rd_valid_o    (desc_rd_valid),
@@ -405,7 +425,7 @@ module rfdr_top
       .Cfg(Cfg)
   ) u_fetch_dma (
       .clk_i            (clk_i),
-      .rst_ni           (rst_n),
+      .rst_ni           (rst_n[RstFetch]),
       .desc_rd_valid_i  (desc_rd_valid),
       .desc_rd_ready_o  (desc_rd_ready),
       .desc_rd_i        (desc_rd),
@@ -434,7 +454,7 @@ module rfdr_top
       .Cfg(Cfg)
   ) u_sequencer (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (rst_n[RstSequencer]),
       .desc_valid_i    (desc_valid),
       .desc_ready_o    (desc_ready),
       .desc_i          (desc),
@@ -486,7 +506,7 @@ module rfdr_top
       .Cfg(Cfg)
   ) u_framer (
       .clk_i        (clk_i),
-      .rst_ni       (rst_n),
+      .rst_ni       (rst_n[RstFramer]),
       .rec_valid_i  (rec_valid),
       .rec_ready_o  (rec_ready),
       .rec_i        (rec),
@@ -515,7 +535,7 @@ module rfdr_top
       .Cfg(Cfg)
   ) u_staging (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (rst_n[RstStaging]),
       .framer_valid_i (framer_stg_valid),
       .framer_ready_o (framer_stg_ready),
       .framer_i       (framer_stg),
@@ -535,7 +555,7 @@ module rfdr_top
       .Cfg(Cfg)
   ) u_stripe_writer (
       .clk_i        (clk_i),
-      .rst_ni       (rst_n),
+      .rst_ni       (rst_n[RstWriter]),
       .mode_i       (mode),
       .mode_set_i   (mode_set),
       .next_lsn_i   (next_lsn),
@@ -579,7 +599,7 @@ module rfdr_top
         .flash_rsp_t(flash_rsp_t)
     ) u_lane_engine (
         .clk_i             (clk_i),
-        .rst_ni            (rst_n),
+        .rst_ni            (rst_n[RstLane+lane]),
         .flash_req_o       (flash_req_o[lane]),
         .flash_rsp_i       (flash_rsp_i[lane]),
         .prog_valid_i      (prog_valid[lane]),
@@ -629,7 +649,7 @@ module rfdr_top
       .Cfg(Cfg)
   ) u_space_mgr (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (rst_n[RstSpace]),
       .mode_i            (mode),
       .mode_set_i        (mode_set),
       .mode_new_i        (mode_new),
@@ -678,7 +698,7 @@ module rfdr_top
       .Cfg(Cfg)
   ) u_barrier_tracker (
       .clk_i           (clk_i),
-      .rst_ni          (rst_n),
+      .rst_ni          (rst_n[RstBarrier]),
       .mode_i          (mode),
       .barrier_valid_i (barrier_valid),
       .barrier_ready_o (barrier_ready),
@@ -702,7 +722,7 @@ module rfdr_top
       .Cfg(Cfg)
   ) u_scanner (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (rst_n[RstScanner]),
       .scan_valid_i      (scan_valid),
       .scan_ready_o      (scan_ready),
       .scan_i            (scan_cmd),
@@ -740,7 +760,7 @@ module rfdr_top
       .Cfg(Cfg)
   ) u_replay_dma (
       .clk_i             (clk_i),
-      .rst_ni            (rst_n),
+      .rst_ni            (rst_n[RstReplay]),
       .cq_cmd_valid_i    (cq_cmd_valid),
       .cq_cmd_ready_o    (cq_cmd_ready),
       .cq_cmd_i          (cq_cmd),
@@ -784,8 +804,8 @@ module rfdr_top
   assign payload_last = r_valid && r_ready && r.last && r.id < AxiIdDescRead;
   assign payload_open = payload_busy_q != '0 || (ar_valid && ar.id < AxiIdDescRead);
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_n[RstRegs]) begin
+    if (!rst_n[RstRegs]) begin
       payload_busy_q <= '0;
     end else begin
       if (payload_last) begin
@@ -799,7 +819,7 @@ module rfdr_top
 
   default clocking @(posedge clk_i);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n[RstRegs]);
 
   // quiescence outside a media fault leaves no payload read on the bus, descriptor reads aside
   assert property (quiesced && !$past(media_fault) |-> !payload_open);

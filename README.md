@@ -94,8 +94,9 @@ Everything below is built and exercised by `make test`.
   stripes, and the next mode command opens a generation for them before its
   own. Appends past that window, and a barrier that finds 16 in flight,
   complete at once with NO_GENERATION, so the mode command is always
-  reached. A NEXT_LSN write above the value read is refused once the open
-  generation has programmed a stripe, and one below it ends the generation.
+  reached. Outside media fault, a NEXT_LSN write above the value read is
+  refused once the open generation has programmed a stripe, and one below it
+  ends the generation.
 - Redo scan with header and trailer correction, spare probes whose adopted
   spare serves the later pages of its block, even those read ahead, and whose
   later probes read the spares above the adopted one, lanes judged again
@@ -118,25 +119,26 @@ listed known issues failed on their named checks alone.
 | payload throughput, one lane | >= 170 MB/s | 193.0 MB/s (9 seeds) | `make test` (`top_perf_throughput_1*`) |
 | loaded barrier latency, four lanes | <= 3,932 cycles | 3,748 (13 seeds) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
 | loaded barrier latency, one lane | <= 3,932 cycles | 5,334 on seed 113, 3,718 on the other 13 seeds | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
-| idle barrier latency | <= 2,062 cycles | 1,999 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
+| idle barrier latency, except the listed misses | <= 2,062 cycles | 1,999 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
 | scan rate, clean four-lane 2 MiB log, from the scan command to its completion | >= 720 MB/s | 715.4 MB/s (5 seeds), missed | `make test` (`top_perf_scan_user*`) |
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
-| scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan*`) |
+| scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan`, `top_perf_scan_s13*`) |
 | line and branch coverage, total | >= 90% | 99.5% lines, 99.6% branches, every file at 90% or more | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (efffb4b) |
 | the same after a global placement and repair_design | >= 0 | -0.886 ns, 82 endpoints, missed (scanner 72, sequencer 10); recovery +0.023 ns, removal +4.309 ns | `make synth` (efffb4b) |
 | cells, flops, macros and area after synthesis | | 190,737 cells, 39,482 flops, 11 macros, 6.06 mm2 | `make synth` (efffb4b) |
 
-`make gate` passed on the netlist of `make synth` of revision efffb4b, the
-present RTL: the reset from X in Icarus with every control output known, and
-`top_smoke_one_append` (an append and a durable barrier), `top_power_cut_basic`
-(a power cut and its scan) and `top_program_fail_l1` (a program fail and its
-retry) in Verilator, each checked by the reference model and scoreboard as at
-RTL.
+`make gate` passed on the netlist of `make synth` of revision efffb4b: the
+reset from X in Icarus with every control output known, and
+`top_smoke_one_append` (an append and a durable barrier),
+`top_power_cut_basic` (a power cut and its scan) and `top_program_fail_l1` (a
+program fail and its retry) in Verilator, each checked by the reference model
+and scoreboard as at RTL. The present RTL, 70f1981, differs from efffb4b only
+in the sequencer's dispatch, whose layout on 70f1981 is given below.
 
-`make formal` proves the sequencer and barrier tracker, the stripe dealer,
-the rings and the space manager by k-induction, and bounds the fetch and
-replay DMA proofs (see `doc/verification.rst`). The planted-fault table
+`make formal` proves the sequencer and barrier tracker, the stripe dealer, the
+rings and the space manager by k-induction, and bounds the fetch and replay
+DMA proofs (see Formal in the verification plan). The planted-fault table
 `dv/mutants.tsv` holds deliberate test bugs, applied to copies only, and
 `make mutants` requires every row to be caught or proved equivalent.
 
@@ -188,12 +190,13 @@ hit are listed with their reasons in `dv/known_issues.list`, which CI
 reports without failing. The main ones:
 
 - Timing after a global placement of the whole design misses by 0.886 ns in
-  the sequencer's input queue and the scan lanes (see the results table).
+  the sequencer's input queue and the scanner (see the results table).
 - The scan rate as firmware sees it is 715.4 MB/s against 720.
 - Some barriers that need a second program time miss the latency targets:
   at one lane behind a record that fills its stripe (up to 5,400 cycles), a
-  cover staged just as its stripe opens (up to 3,952), and idle barriers
-  behind a record with no room for its commit (up to 3,967).
+  cover staged just as its stripe opens or ending a few bytes into the next
+  stripe (up to 3,952), and idle barriers behind a record with no room for
+  its commit (up to 3,968).
 - Erases longer than one block's program time fall behind a sustained load
   (`top_perf_segments_4`, 506.0 MB/s).
 - The scanner knows only the first four unused spares of each lane, so a

@@ -671,7 +671,8 @@ barrier completes once its cover is staged and every earlier barrier has
 completed. A durable barrier completes once a commit record sequenced after it
 has been programmed on every active lane and every earlier barrier has
 completed. Up to 16 barriers are in flight. A 17th waits in the submission
-ring, and the commands behind it wait too.
+ring, and the commands behind it wait too, except while no generation is open
+(see Mode).
 
 A commit record is placed at the earliest of these points, counted from the
 oldest durable barrier that has no commit yet: when the group-commit window
@@ -1019,9 +1020,11 @@ Error cases
      - Programs stall, LOG_FULL. Logging resumes after a checkpoint write
        lets the next segment be erased.
    * - mode or scan while not quiesced
-     - Completion NOT_QUIESCED, nothing changes.
+     - Completion NOT_QUIESCED, nothing changes, except for a mode command
+       that meets records waiting for a generation (see Mode).
    * - a 17th barrier
-     - Dispatch waits until a barrier completes.
+     - Dispatch waits until a barrier completes, except while no generation
+       is open (see Mode).
    * - completion ring full
      - Completions wait. The commands behind them continue until internal
        queues fill.

@@ -122,18 +122,18 @@ A record therefore counts as staged only while at most one stripe waits
 before its own, so the media holds at most the stripe being programmed and
 the one being filled. With full stripes the two limits are equal. A flushed
 stripe is shorter than C, and a byte count alone would then let records be
-staged in a third stripe, which at one lane kept a loaded barrier 2.6 program
-times behind its cover. The sequencer keeps the ends of up to four flushed
-stripes ahead of ``prog_pos`` and forms ``admit_pos`` from the first two, in
-two register stages. An end-of-burst record that closes a stripe early waits
-while all four are taken.
+staged in a third stripe, which at one lane would keep a loaded barrier 2.6
+program times behind its cover. The sequencer keeps the ends of up to four
+flushed stripes ahead of ``prog_pos`` and forms ``admit_pos`` from the first
+two, in two register stages. An end-of-burst record that closes a stripe early
+waits while all four are taken.
 
 Stripes closed by a commit are queued like any other, and a commit is placed
-only while the queue has room. Counted as bytes, they let a record staged next
-to a commit stripe wait behind three stripes, so that a durable barrier issued
-within two stripes of the previous one took up to three program times. Staging
-now stops behind a commit until the stripe ahead of it is programmed, which
-costs about 2% of the four-lane throughput.
+only while the queue has room. Counted as bytes, they would let a record staged
+next to a commit stripe wait behind three stripes, so that a durable barrier
+issued within two stripes of the previous one could take up to three program
+times. Staging therefore stops behind a commit until the stripe ahead of it is
+programmed, which costs about 2% of the four-lane throughput.
 
 Placement and fetch still run on the byte count, so payload for the next
 stripe is already in flight, held in the reorder buffer, when staging opens.
@@ -502,8 +502,8 @@ then waits two cycles longer and lands behind the commit.
 With a group-commit window of 0 bytes the request is also raised from a
 durable barrier taken in the same cycle, so the sequencer sees it in the cycle
 after the arrival. A request that waited for the barrier to enter the table
-reached the sequencer after it had decided on the next append, which then
-landed between the cover and its commit.
+would reach the sequencer after it has decided on the next append, which would
+then land between the cover and its commit.
 
 Protocol models
 ---------------
@@ -776,9 +776,8 @@ estimated again if the first pass leaves any slew, load or fanout violation.
 The first pass sizes its new buffers against wires estimated before those
 buffers existed. With one pass, ``make synth`` left 188 slew violations in
 the whole block, on long fanout chains and on the staging and fetch DMA macro
-inputs. A trial of the second pass on the same placement repaired all of
-them without changing the setup slack, but ``make synth`` has not yet been
-run to its end with it. The summary gives the count after the first pass.
+inputs. The summary gives the count left after both passes and, apart, the
+count after the first.
 
 Before the placement, every load of a constant is given its own tie cell and
 the ports are buffered, as the layout flow does in its floorplan and
@@ -826,7 +825,8 @@ units are laid out instead. The scanner is laid out as its four parts
 ``rfdr_scan_report``), because it is over 40,000 cells on its own. Paths
 between units and the scanner's own glue logic are timed only by
 ``make synth``. Each run must end with every net routed, no router DRC
-violation, and no negative setup or hold slack at the slow and fast corners.
+violation, and no negative setup, hold, recovery or removal slack at the slow
+and fast corners.
 The macros' supply pins (``VDD!``, ``VDDARRAY!`` and ``VSS!`` on Metal4) are
 joined to the core grid by Metal5 stripes.
 

@@ -418,7 +418,8 @@ later in reviews of the RTL follow them.
        before placement in the scan control alone (``make synth
        TOP=rfdr_scan_ctrl``), against 6.693 ns before the change.
      - ``scanner*`` and the planted faults of the trailer check; the
-       whole-design ``make synth`` was not run on this change
+       whole-design ``make synth`` on efffb4b, whose placed timing misses in
+       the scanner (a listed known issue)
    * - The trailer check's state reached the write side of the lane read
        queues in one cycle, through the decode of the probe step into the
        probe valids and the issue unit's choice between probes and stripe
@@ -427,7 +428,8 @@ later in reviews of the RTL follow them.
      - The probe valids are the push flops themselves, and a flop that is
        set while any probe waits makes the issue unit's choice.
      - ``scanner*`` for the behaviour, with an assertion that the flag
-       matches the push flops; ``make synth`` was not run on this change
+       matches the push flops; the whole-design ``make synth`` on efffb4b,
+       whose placed timing misses in the scanner (a listed known issue)
    * - With CTRL.ENABLE at 0, a CQ_SIZE write set up one cycle before the
        write response of a completion entry was accepted and moved the ring
        while the entry was not yet in host memory, because the rings counted
@@ -507,8 +509,8 @@ later in reviews of the RTL follow them.
        to +7.666 ns, and the worst path into the queue went from +3.351 ns
        to +2.825 ns.
      - ``stripe_writer*``, with assertions that the queued products are
-       those of the stripe's valid count; the whole block was not
-       synthesized again
+       those of the stripe's valid count; the whole-design ``make synth`` on
+       efffb4b, where no stripe writer endpoint fails after placement
    * - After a global placement of the whole block, the head of the
        sequencer's input queue reached the head register through the size
        modulo the stripe (-0.050 ns).
@@ -522,8 +524,10 @@ later in reviews of the RTL follow them.
        the queue, timed with the port's input delay of 30% of the period,
        went from +4.413 ns to +1.778 ns.
      - ``sequencer*``, the sequencer proof, with an invariant that every
-       queued part belongs to its descriptor; the whole block was not
-       synthesized again
+       queued part belongs to its descriptor; the whole-design
+       ``make synth`` on efffb4b, where the path from the submission ring's
+       read pointer into the input queue misses by 0.886 ns after placement
+       (a listed known issue)
    * - The dealer's withdraw came from one register that drove the staging
        reads, the line queue, the pass counters, the window and the lane
        FIFOs across the placed block. Its paths failed by 1.84 ns after a
@@ -534,8 +538,9 @@ later in reviews of the RTL follow them.
        each of three load groups of the dealer, as the start is. With the
        stripe writer placed alone the worst path from a withdraw register
        went from +4.926 ns to +6.055 ns.
-     - ``stripe_writer*``, the dealer proof; the whole block was not
-       synthesized again
+     - ``stripe_writer*``, the dealer proof; the whole-design
+       ``make synth`` on efffb4b, where no stripe writer endpoint fails after
+       placement
    * - In media fault a HEAD write is accepted while the erase of another
        lane is still under way. The write moves the erase pointer, and when
        that erase fails the remap records the new pointer as its log block

@@ -546,6 +546,24 @@ Features and cases
        CRC
      - ``top_scan_spare_chain_*``, ``top_l2_scan_spare_chain*``,
        ``top_scan_spare_third_*``, ``top_scan_spare_twice_*``
+   * - an unsaved program-fail remap at page 1 to 4 of block 0 on lane 0,
+       scanned with no table: the failed page junk, it and every later
+       lane-0 page of the block in the lane's first spare and erased in the
+       block, and a correctable header flip in lane 0's unit of the next
+       page, whose body CRC then fails. Each scan recovers all 40 records
+       with no gap
+     - ``top_scan_spare_flip_l1`` to ``_l4``, ``top_l2_scan_spare_flip``
+   * - an erase-fail remap of block 1 on lane 0 with the log running into
+       the spare, scanned with no table, first whole from its start and then
+       cut 12, 8, 5, 4, 3, 2 and 1 pages into the spare and scanned from four
+       pages before the block: every cut gives a clean end at the cut with no
+       gap
+     - ``top_scan_spare_end_l1`` to ``_l4``, ``top_l2_scan_spare_end``
+   * - a scan whose first record is corrupted, by a bad payload bit or by two
+       flipped header bits, in the generation's first stripe and in a later
+       stripe that starts with a host record: one corrupted-record gap from
+       and to that record's LSN
+     - ``top_scan_first_corrupt_l1`` to ``_l4``, ``top_l2_scan_first_corrupt``
    * - log full at the checkpoint's segment with the staging ring full and
        a durable barrier waiting, released by a checkpoint write, a second
        checkpoint write during the erase, refused writes (backward and past
@@ -781,6 +799,14 @@ Features and cases
        after reset, which logs them in the first generation 20,000 cycles
        later, then a power cut and a scan
      - ``top_gen_staged_before_mode``, ``top_gen_staged_before_mode_s2``
+   * - the sequencer with no generation open, at one to four lanes: two
+       appends past the staging window complete with NO_GENERATION and a bare
+       record behind them is placed, the 17th of 17 durable barriers
+       completes with NO_GENERATION and the other 16 complete, and of eight
+       appends each followed by a durable barrier, whose commits close a
+       stripe each, every append after the second completes with
+       NO_GENERATION. The mode command behind each case is accepted
+     - ``sequencer_no_generation`` (unit level)
    * - a HEAD write of the value it reads, or a NEXT_LSN write 2 to 1,000
        above it, in a running generation at one to four lanes, then appends
        and a durable barrier. The barrier completes, or where the write ends
@@ -805,10 +831,11 @@ Features and cases
        a power cut and a scan from the first generation, which stops at the
        write's generation because its start names the written value minus
        one, that generation is scanned from its own first block and must
-       recover exactly the staged records. The Mode section does not fix
-       where the staging window ends when a stripe in it is closed early,
-       nor whether the block closes a stripe ahead of a record that does
-       not fit. An append must therefore be refused when its record, packed
+       recover exactly the staged records. The window counts a stripe that
+       an end-of-burst record closed early as whole, which the testbench
+       does not follow, and the Mode section does not fix whether the block
+       closes a stripe ahead of a record that does not fit. An append must
+       therefore be refused when its record, packed
        behind the staged records with no alignment, would end more than two
        whole stripes past the last stripe programmed, and staged when it
        ends at least 12 bytes before the end of the first stripe with no
@@ -866,11 +893,12 @@ They count the log as the pages of its stripes found by the stored walk
 (4,096 bytes on each of four lanes) and time the scan from the cycle its
 descriptor is posted to the cycle its completion lands in host memory.
 
-Each figure is measured on five seeds, and the worst seed is the one
-reported. The segment tests are the exception, with one seed each. They
-measure over 560,000 cycles with 512 KiB segments, require the erase time to
-lie within the first-segment bound of the architecture, and fail with the
-scenario not reached unless lane 0 erases a whole segment in the window.
+Each figure is measured on five seeds or more, and the worst seed is the one
+reported. The exceptions are ``scanner_scan_rate*``, with two seeds, and the
+segment tests, with one seed each. The segment tests measure over 560,000
+cycles with 512 KiB segments, require the erase time to lie within the
+first-segment bound of the architecture, and fail with the scenario not
+reached unless lane 0 erases a whole segment in the window.
 
 The idle-latency test also measures, without holding them to the target, a
 record that leaves no room for its commit in its stripe, a record larger than
@@ -1218,10 +1246,10 @@ reaches a take at the edge of the checkpoint's segment and a wrap with its
 epoch step, which the short ring brings within its depth. ``wrap`` looks for
 a checkpoint written for the block that the head enters, in the cycle it enters
 it, in a run with one reset, no table traffic, lanes that are always ready and
-a stripe writer that takes every location. The manager once compared such a
-checkpoint with the next head and took it as the head's own lap, so the whole
-ring counted as free and the erase-ahead erased log. The checkpoint now counts
-as a lap behind, and the task finds no erase of log. In a ``make formal`` run of
+a stripe writer that takes every location. Such a checkpoint counts as a lap
+behind the head, because taken as the head's own lap it would leave the whole
+ring free and let the erase-ahead erase log. The task finds no erase of log.
+In a ``make formal`` run of
 this proof alone at two jobs, on a machine with a load average of about 18,
 the six tasks took 256 s, and sby reported 40 s (``prove``), 85 s
 (``prove_two``), 19 s (``bmc``), 48 s (``cover``), 62 s (``cover_wrap``) and
@@ -1526,9 +1554,8 @@ for the space manager in media fault, and drops HEAD from it. M123 now names
 the refusal line that uses that list. ``python3 dv/mutants.py run`` caught
 M124 with ``top_head_fault_sweep``, which stops on the register file's
 assertion that a HEAD write follows the space manager's idle flag, and caught
-M111 to M113 with their listed tests. M123 was not run after the change,
-because a build of the mutated top-level testbench did not fit in the time
-left, and M124 was not run without the assertion.
+M111 to M113 with their listed tests. M124 was not run without the
+assertion.
 
 The second draw leaves no survivor. Rows M32 and M44 survived
 ``sequencer_tracker`` and name ``sequencer_placement``, which was written for
@@ -1589,5 +1616,6 @@ the PDK's cell models and no timing, starts every flop and macro output
 unknown, holds ``rst_ni`` low for three cycles with every input idle, and
 requires every handshake output, ``irq_o`` and ``pready`` to be known on
 every cycle from the first falling clock edge to 64 cycles after the release.
-The second runs ``smoke_one_append`` of the top-level testbench in Verilator
-on the same netlist, with the cells read from their Liberty functions.
+The second runs ``top_smoke_one_append``, ``top_power_cut_basic`` and
+``top_program_fail_l1`` of the top-level testbench in Verilator on the same
+netlist, with the cells read from their Liberty functions.

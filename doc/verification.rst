@@ -799,13 +799,14 @@ Features and cases
        after reset, which logs them in the first generation 20,000 cycles
        later, then a power cut and a scan
      - ``top_gen_staged_before_mode``, ``top_gen_staged_before_mode_s2``
-   * - the sequencer with no generation open, at one to four lanes: two
-       appends past the staging window complete with NO_GENERATION and a bare
-       record behind them is placed, the 17th of 17 durable barriers
-       completes with NO_GENERATION and the other 16 complete, and of eight
-       appends each followed by a durable barrier, whose commits close a
-       stripe each, every append after the second completes with
-       NO_GENERATION. The mode command behind each case is accepted
+   * - the sequencer with no generation open, at one to four lanes: of eleven
+       appends, the two that end past the staging window complete with
+       NO_GENERATION and an empty one between them is placed, the 17th of 17
+       durable barriers completes with NO_GENERATION and the other 16
+       complete, and of eight appends each followed by a durable barrier,
+       whose commits close a stripe each, every append after the second
+       completes with NO_GENERATION. The mode command behind each case is
+       accepted
      - ``sequencer_no_generation`` (unit level)
    * - a HEAD write of the value it reads, or a NEXT_LSN write 2 to 1,000
        above it, in a running generation at one to four lanes, then appends

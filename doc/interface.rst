@@ -729,16 +729,18 @@ segment).
 A HEAD write ends the generation, and so does a NEXT_LSN write below the value
 read once a stripe of the generation has been programmed. From then until the
 next mode command, as from reset until the first, no generation is open and no
-stripe is programmed. Appends are staged, complete as usual and wait. The
-records that wait are limited to the staging window, which ends with the
+stripe is programmed. Appends are staged, complete as usual and wait. Their
+records are limited to the staging window, which ends with the
 second stripe after the last stripe programmed. A stripe has the lane count
 that MODE reads, and counts whole also where an end-of-burst record closed it
 early. An append whose record does not fit in that window, where the stream
 stands when the append is taken, and a barrier that finds 16 barriers in
 flight, complete at once with NO_GENERATION. Such an append takes no LSN
 and nothing of it is logged. Such a barrier is not made durable and is not
-ordered with the barriers in flight. A commit that finds no room in the
-window waits for the generation. The commands behind them go on, so a mode
+ordered with the barriers in flight. Commit and end-of-burst records are not
+held to the window. They are placed while fewer than four stripes closed early
+by such records wait to be programmed, and otherwise wait for the generation.
+By then no append fits the window. The commands behind them go on, so a mode
 command posted after them is reached. A mode
 command with a valid mode that meets such waiting records does not complete
 with NOT_QUIESCED. It first opens a generation for them with its own segment

@@ -124,17 +124,18 @@ listed known issues failed on their named checks alone.
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan`, `top_perf_scan_s13*`) |
 | line and branch coverage, total | >= 90% | 99.5% lines, 99.6% branches, every file at 90% or more | `make coverage` |
-| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (efffb4b) |
-| the same after a global placement and repair_design | >= 0 | -0.886 ns, 82 endpoints, missed (scanner 72, sequencer 10); recovery +0.023 ns, removal +4.309 ns | `make synth` (efffb4b) |
-| cells, flops, macros and area after synthesis | | 190,737 cells, 39,482 flops, 11 macros, 6.06 mm2 | `make synth` (efffb4b) |
+| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (86658bd) |
+| the same after a global placement and repair_design | >= 0 | -0.172 ns, 6 endpoints in one scan lane, missed; recovery +2.244 ns, removal +1.677 ns | `make synth` (86658bd) |
+| cells, flops, macros and area after synthesis | | 190,917 cells, 39,496 flops, 11 macros, 6.07 mm2 | `make synth` (86658bd) |
 
-`make gate` passed on the netlist of `make synth` of revision efffb4b: the
-reset from X in Icarus with every control output known, and
+`make gate` passed on the netlist of `make synth` of revision 86658bd, the
+present RTL: the reset from X in Icarus with every control output known, and
 `top_smoke_one_append` (an append and a durable barrier),
 `top_power_cut_basic` (a power cut and its scan) and `top_program_fail_l1` (a
 program fail and its retry) in Verilator, each checked by the reference model
-and scoreboard as at RTL. The present RTL, 70f1981, differs from efffb4b only
-in the sequencer's dispatch, whose layout on 70f1981 is given below.
+and scoreboard as at RTL. Each unit's layout below gives the revision it ran
+on. 86658bd changed only the top's reset release after those runs, and each
+unit's layout times its own reset input.
 
 `make formal` proves the sequencer and barrier tracker, the stripe dealer, the
 rings and the space manager by k-induction, and bounds the fetch and replay
@@ -177,10 +178,10 @@ unit does not use.
 
 The top-level assembly of the units is not laid out. It needs a floorplan of
 unit blocks with their macros and a top-level route of the wide buses between
-them, and the whole block (190,737 cells) is over four times what one layout
+them, and the whole block (190,917 cells) is over four times what one layout
 run can take here. Before that assembly the block's area is the sum of its
-units after synthesis, 6.06 mm2 of cells and macros, of which the eleven
-macros are 2.40 mm2 (`make synth`, efffb4b). The four scan lanes, which the
+units after synthesis, 6.07 mm2 of cells and macros, of which the eleven
+macros are 2.40 mm2 (`make synth`, 86658bd). The four scan lanes, which the
 scanner holds beside its four parts, are in no layout run.
 
 ## Known issues
@@ -189,8 +190,8 @@ Failing tests, unmet figures, surviving planted faults and cover bins never
 hit are listed with their reasons in `dv/known_issues.list`, which CI
 reports without failing. The main ones:
 
-- Timing after a global placement of the whole design misses by 0.886 ns in
-  the sequencer's input queue and the scanner (see the results table).
+- Timing after a global placement of the whole design misses by 0.172 ns in
+  one scan lane (see the results table).
 - The scan rate as firmware sees it is 715.4 MB/s against 720.
 - Some barriers that need a second program time miss the latency targets:
   at one lane behind a record that fills its stripe (up to 5,400 cycles), a

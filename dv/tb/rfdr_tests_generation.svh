@@ -272,6 +272,69 @@ class rfdr_test_gen_next_lsn extends rfdr_generation_test;
   endtask
 endclass
 
+// A HEAD write that ends the running generation, and at once, in the next APB transfer, a
+// NEXT_LSN write above the value read. No generation is open for the second write, so it must be
+// accepted like one that comes later.
+class rfdr_test_gen_head_then_lsn extends rfdr_generation_test;
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 600_000;
+  endfunction
+
+  virtual task run();
+    rfdr_cmd cmd;
+    rfdr_cmd barrier;
+    logic [31:0] head;
+    logic [31:0] next;
+    logic [31:0] unused;
+    lsn_t written;
+    longint unsigned start;
+    longint unsigned accesses;
+    longint unsigned elapsed;
+    bit slverr;
+    bit dropped;
+    epoch_t epoch;
+    lanes = pick_lanes();
+    epoch = epoch_t'(rng.range(0, 200));
+    fw.init();
+    start_log(lanes, 256, 0, epoch);
+    fw.fdr_append(rng.range(0, 15), rng.range(0, 11), 100, cmd);
+    fw.fdr_barrier(1'b1, barrier);
+    fw.wait_cmd(barrier);
+    fw.wait_quiesced();
+    apb.read(RegHead, head);
+    apb.read(RegNextLsn, next);
+    written = next + rng.range(2, 1000);
+
+    // two transfers back to back, the second setup phase two cycles after the first
+    start = rfdr_log::now();
+    accesses = apb.accesses;
+    apb.write(RegHead, {8'd0, head[23:0]});
+    model.set_head(head[15:0], head[23:16]);
+    apb.access(1'b1, RegNextLsn, written, unused, slverr, dropped);
+    elapsed = rfdr_log::now() - start;
+    rfdr_log::info($sformatf("HEAD %0d/%0d written back, then NEXT_LSN 0x%08x over 0x%08x at %0d lanes, %0d cycles for both: pslverr %0d",
+                             head[15:0], head[23:16], written, next, lanes, elapsed, slverr));
+    if (apb.accesses != accesses + 2 || elapsed != 4)
+      rfdr_log::error($sformatf("scenario not reached: %0d accesses in %0d cycles, not two back to back",
+                                apb.accesses - accesses, elapsed));
+    if (slverr) begin
+      rfdr_log::error($sformatf("NEXT_LSN write of 0x%08x refused in the transfer after the HEAD write that ended the generation",
+                                written), "gen:head_then_lsn");
+      apb.check(RegNextLsn, next, 32'hFFFF_FFFF, "NEXT_LSN after the refused write");
+      // the same write one transfer later
+      apb.read(RegStatus, unused);
+      apb.access(1'b1, RegNextLsn, written, unused, slverr, dropped);
+      rfdr_log::info($sformatf("the same write one transfer later: pslverr %0d", slverr));
+      if (slverr) return;
+    end
+    apb.check(RegNextLsn, written, 32'hFFFF_FFFF, "NEXT_LSN after the write");
+    sb.resume(written);
+    model.model.end_generation();
+    sb.end_generation();
+  endtask
+endclass
+
 // A reset while host reads or replay writes are open. The host bus is not reset and answers them
 // in the quiet time, while STATUS is read and BBT_SPARE written about every 25 cycles.
 class rfdr_test_stray_quiesced extends rfdr_ref_test;
@@ -408,6 +471,10 @@ function automatic rfdr_test rfdr_make_generation_test(string name, rfdr_env env
     end
     "gen_next_lsn": begin
       rfdr_test_gen_next_lsn test = new(env);
+      return test;
+    end
+    "gen_head_then_lsn": begin
+      rfdr_test_gen_head_then_lsn test = new(env);
       return test;
     end
     "stray_quiesced": begin

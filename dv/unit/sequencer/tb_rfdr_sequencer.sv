@@ -1760,6 +1760,82 @@ module tb_rfdr_sequencer;
     end
   endtask
 
+  // A mode command held for records that wait for a generation, with the lane count that MODE
+  // reads, meets a media fault before the records are programmed. The fault makes the log count
+  // as quiesced, and the next mode command must clear it and start a new generation.
+  int held_fault_checks;
+  int held_fault_errors;
+
+  task automatic fault_mode_held();
+    int modes_before;
+    int sets_before;
+    int done_before;
+    int unsigned waited;
+    cpl_req_t mode_cpl;
+    bit mode_seen;
+    rec_ready_pct  = 100;
+    pay_ready_pct  = 100;
+    cpl_ready_pct  = 100;
+    desc_gap_pct   = 0;
+    program_cycles = 200;
+    post_mode(3'd1, 16'd256, 32'd0, 16'd1);
+    wait_drained(100000);
+    check_phase(0);
+
+    // the records wait, and the mode command behind them opens a generation for them
+    close_generation();
+    program_cycles = 5000;
+    for (int i = 0; i < 3; i++) post_append(1500, 4'(i));
+    modes_before = mode_waits;
+    sets_before = mode_sets;
+    done_before = seq_done.size();
+    post_mode(3'd1, 16'd512, 32'd0, 16'd2);
+    waited = 0;
+    while (!(u_seq.gen_hold_q && gen_open && programming) && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!(u_seq.gen_hold_q && gen_open && programming) || mode_waits != modes_before) begin
+      $display("ERROR: case not reached, the mode command must hold a generation being programmed");
+      errors++;
+      return;
+    end
+
+    // media fault while the first stripe of that generation is programmed
+    fault_start = 1'b1;
+    @(negedge clk);
+    fault_start = 1'b0;
+    waited = 0;
+    mode_seen = 0;
+    while (!mode_seen && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+      for (int i = done_before; i < seq_done.size(); i++) begin
+        if (seq_done[i].cpl.opcode == OpMode[3:0]) begin
+          mode_cpl = seq_done[i].cpl;
+          mode_seen = 1;
+        end
+      end
+    end
+    repeat (50) @(negedge clk);
+    $display("held mode in media fault: completion seen %0d status %0d, mode_set %0d, fault %0d",
+             mode_seen, mode_cpl.status, mode_sets - sets_before, media_fault);
+    if (!mode_seen) begin
+      $display("ERROR: the mode command held in media fault never completed");
+      errors++;
+      held_fault_errors++;
+    end else if (mode_cpl.status == StsOk && media_fault) begin
+      $display("ERROR: the mode command completed OK and left the media fault set");
+      errors++;
+      held_fault_errors++;
+    end else if (mode_cpl.status == StsOk && mode_sets == sets_before) begin
+      $display("ERROR: the mode command completed OK in media fault without starting a generation");
+      errors++;
+      held_fault_errors++;
+    end
+    held_fault_checks++;
+  endtask
+
   // watchdog
   always @(posedge clk) begin
     cycle++;
@@ -2022,6 +2098,8 @@ module tb_rfdr_sequencer;
     refused_barriers = 0;
     placed_after_refusal = 0;
     queued_modes = 0;
+    held_fault_checks = 0;
+    held_fault_errors = 0;
     abort_tag = -1;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -2045,6 +2123,20 @@ module tb_rfdr_sequencer;
       if (held_rounds != 3) begin
         $display("ERROR: %0d of 3 held barrier rounds checked", held_rounds);
         errors++;
+      end
+    end else if ($test$plusargs("fault_mode_held")) begin
+      phase = "held mode command in media fault";
+      fault_mode_held();
+      if (held_fault_checks != 1) begin
+        $display("ERROR: the held mode command in media fault was not checked");
+        errors++;
+      end
+      // the verdict in the top-level form, so that a known issue can name the check it waives
+      if (errors != 0) begin
+        if (held_fault_errors != 0)
+          $display("errors of check sequencer:held_mode_fault: %0d", held_fault_errors);
+        $display("TEST FAILED: held mode command in media fault (%0d errors)", errors);
+        $fatal(1);
       end
     end else if ($test$plusargs("fault_mode_queued")) begin
       phase = "mode in media fault behind records";

@@ -161,6 +161,7 @@ module rfdr_sequencer
   mode_t gen_mode_q;
   mode_t command_mode;
   logic mode_adopt;
+  logic adopt_decided_q;
   mode_t mode_prev;
   logic append_waiting_q;
   logic stripe_tight_q;
@@ -309,9 +310,20 @@ module rfdr_sequencer
   // An append decided in the cycle before a media fault is dropped when the fault arrives and is
   // decided again, as a MEDIA_ERROR completion, because no append takes an LSN in media fault.
   // The record queues write their free slot ahead, so the fault reaches only their pointers.
+  // A held mode command's completion meets the fault the same way and is decided again as a
+  // mode command, which clears the fault.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adopt_decided_q <= 1'b0;
+    end else begin
+      adopt_decided_q <= mode_adopt;
+    end
+  end
+
   always_comb begin
-    dispatch        = decided;
-    dispatch.append = decided.append && !media_fault_i;
+    dispatch          = decided;
+    dispatch.append   = decided.append && !media_fault_i;
+    dispatch.complete = decided.complete && !(adopt_decided_q && media_fault_i);
   end
 
   assign head_consume = dispatch.append || dispatch.barrier || dispatch.complete || dispatch.scan;
@@ -467,7 +479,7 @@ module rfdr_sequencer
     end
   end
 
-  assign mode_adopt   = gen_hold_q && gen_adopt_q;
+  assign mode_adopt   = gen_hold_q && gen_adopt_q && !media_fault_i;
   assign mode_new_o   = (gen_request_q || gen_hold_q) ? gen_mode_q : command_mode;
   assign mode_adopt_o = dispatch.complete && mode_adopt;
 
@@ -758,6 +770,7 @@ module rfdr_sequencer
   assert property (mode_set_o |-> mode_wait_q);
   assert property (dispatch.mode |-> $past(quiesced_i));
   assert property (dispatch.complete && mode_wait_q |-> $past(!mode_busy_i && !mode_set_o));
+  assert property (mode_adopt_o |-> !media_fault_i && $past(!media_fault_i));
   assert property (commit_done_o |=> !commit_done_o);
 
   // lsns are issued consecutively, each once, to host types only

@@ -899,7 +899,7 @@ module rfdr_space_mgr
   assign idle_o = idle_q && !(ckpt_wr_i && ckpt_release_open) && !head_release
       && (spare_req_valid_i[Lanes-1:0] == '0) && !(gen_request_i && !gen_active_q);
   assign gen_open_o = gen_active_q;
-  assign gen_used_o = gen_active_q && !gen_first_q;
+  assign gen_used_o = gen_active_q && !gen_first_q && !head_write_q;
 
   // assertions
   function automatic logic [Spares-1:0] spare_used_of(input bbt_entry_t entries[Entries]);

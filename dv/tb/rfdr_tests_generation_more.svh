@@ -648,6 +648,6 @@ function automatic rfdr_test rfdr_make_generation_more_test(string name, rfdr_en
       rfdr_test_gen_head_series test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_scan_more_test(name, env);
   endcase
 endfunction

@@ -350,6 +350,20 @@ Features and cases
        about every 25 cycles
      - ``top_stray_quiesced_read``, ``top_stray_quiesced_read_s2``,
        ``top_stray_quiesced_replay``, ``top_stray_quiesced_replay_s2``
+   * - stray responses late in the quiet time at one to four lanes: a
+       descriptor batch at 700 to 940 cycles of host latency, replay
+       responses of a cut scan, payload reads, and two resets in a row with
+       strays after each release, some beats and responses with SLVERR or
+       DECERR (the first stray among them where it decides ERR_CODE). STATUS,
+       IRQ_STATUS and ``irq_o`` stay at their reset values, BBT_SPARE, HEAD,
+       NEXT_LSN and ring base writes are accepted and read back, no flash
+       command is issued, ERR_CODE is 3 with the first stray's ID, and no
+       descriptor or write error is raised. Resume writes and the doorbell of
+       a mode command and appends, or of a scan, come inside the quiet time.
+       The cut scan writes nothing more, and the logs are scanned against the
+       reference model
+     - ``top_reset_stray_desc_*``, ``top_reset_replay_resume_*``,
+       ``top_reset_twice_stray_*``, ``top_reset_first_doorbell_*``
    * - register map, reset values, W1C, PSLVERR, PREADY in reset
      - ``regs_map*``, ``top_regs_reset``
    * - the offsets, bits and codes of the software register header against

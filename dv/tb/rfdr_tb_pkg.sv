@@ -30,4 +30,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_commit_place.svh"
   `include "rfdr_tests_scan_spares.svh"
   `include "rfdr_tests_next_lsn.svh"
+  `include "rfdr_tests_reset_more.svh"
 endpackage

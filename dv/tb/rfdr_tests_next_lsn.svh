@@ -435,6 +435,6 @@ function automatic rfdr_test rfdr_make_next_lsn_test(string name, rfdr_env env);
       rfdr_test_next_lsn test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_reset_more_test(name, env);
   endcase
 endfunction

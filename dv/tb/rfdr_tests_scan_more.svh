@@ -862,6 +862,6 @@ function automatic rfdr_test rfdr_make_scan_more_test(string name, rfdr_env env)
       rfdr_test_scan_gap_chain test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_reset_more_test(name, env);
   endcase
 endfunction

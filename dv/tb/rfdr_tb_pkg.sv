@@ -28,6 +28,7 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_recovery.svh"
   `include "rfdr_tests_generation.svh"
   `include "rfdr_tests_commit_place.svh"
+  `include "rfdr_tests_commit_more.svh"
   `include "rfdr_tests_scan_spares.svh"
   `include "rfdr_tests_next_lsn.svh"
 endpackage

@@ -719,6 +719,6 @@ function automatic rfdr_test rfdr_make_commit_place_test(string name, rfdr_env e
       rfdr_test_commit_window_held test = new(env);
       return test;
     end
-    default: return rfdr_make_scan_spare_test(name, env);
+    default: return rfdr_make_commit_more_test(name, env);
   endcase
 endfunction

@@ -440,6 +440,11 @@ Features and cases
        with no commit yet, and a lazy one)
      - ``sequencer_fault_mode_pending`` (all three), ``top_fault_mode_held``
        (the first, at the top level)
+   * - a mode command held for records that wait for a generation, with the
+       lane count that MODE reads, when a media fault arrives before those
+       records are programmed: it is carried out as a mode command, which
+       clears the fault
+     - ``sequencer_fault_mode_held`` (unit level)
    * - a mode command in media fault behind more barriers than the tracker
        holds, the last of them held at the head of the sequencer, at one,
        two and four lanes
@@ -578,6 +583,15 @@ Features and cases
        stripe that starts with a host record: one corrupted-record gap from
        and to that record's LSN
      - ``top_scan_first_corrupt_l1`` to ``_l4``, ``top_l2_scan_first_corrupt``
+   * - unsaved program-fail remaps on two lanes of one block with
+       correctable header flips beside them, slow uneven reads and held
+       replay writes; erase-fail spares on other lanes than 0 cut 1 to 10
+       pages in; a corrupted first record in five kinds of first stripe;
+       two generations whose gaps are closed by the second's start and
+       followed by an open gap. Each report equals the reference scanner's
+     - ``top_scan_two_lane_spares_*``, ``top_scan_spare_end_slow_l4``,
+       ``top_l2_scan_spare_end_slow``, ``top_scan_first_record_*``,
+       ``top_scan_gap_chain_*``
    * - log full at the checkpoint's segment with the staging ring full and
        a durable barrier waiting, released by a checkpoint write, a second
        checkpoint write during the erase, refused writes (backward and past
@@ -763,6 +777,15 @@ Features and cases
        the record that the reference model's group-commit rule names, and no append behind it
        completes before the first barrier
      - ``top_commit_window_held_*``
+   * - idle durable barriers behind abort markers and behind lazy barriers
+       with partly filled stripes at one to four lanes: within 2,062 cycles
+       where the commit fits the cover's stripe, else within the listed
+       figure of its kind. Group-commit windows swept at one and four lanes
+       with records sized to reach them exactly, one byte short or one over,
+       and mixed with further barriers in one descriptor burst, against the
+       reference model's group-commit rule
+     - ``top_commit_abort_more_*``, ``top_commit_lazy_more*``,
+       ``top_commit_window_sweep_*``, ``top_commit_window_mixed_*``
    * - ring writes with CTRL.ENABLE set, then with CTRL.ENABLE at 0 a CQ_BASE
        or CQ_SIZE write set up in each cycle from 12 before to 14 after the
        write response of a durable barrier's completion, refused up to 10
@@ -831,6 +854,21 @@ Features and cases
        acknowledged record
      - ``top_gen_head_write_l1`` to ``_l4``, ``top_gen_head_write_l2_to_l4``,
        ``top_gen_head_write_l4_to_l1``, ``top_gen_next_lsn_l1`` to ``_l4``
+   * - a NEXT_LSN write above the value read in the APB transfer right after
+       a HEAD write that ended the generation: accepted
+     - ``top_gen_head_then_lsn_l1``, ``top_gen_head_then_lsn_l4``
+   * - HEAD and NEXT_LSN writes in one quiesced window, in either order, with
+       NEXT_LSN above, equal or below: a write above is refused only while
+       the generation runs. Records staged at two to four lanes with a
+       group-commit window, from a HEAD write or from reset, then a mode
+       command with another lane count, window and segment size. Power cut
+       while records wait or after the mode command that logs them. Series
+       of HEAD writes with NEXT_LSN writes of the value read, an append past
+       the window (NO_GENERATION) and refused writes and scans while records
+       wait. Every acknowledged record is recovered by the scans
+     - ``top_gen_pair_*``, ``top_gen_staged_lanes``,
+       ``top_gen_staged_reset_lanes``, ``top_gen_cut_waiting``,
+       ``top_gen_cut_mode``, ``top_gen_head_series``
    * - a NEXT_LSN write in a running generation once a stripe of it is
        programmed: 1 below the value read, 2 or more below it, 0, above it
        and equal to it. A barrier right after an accepted write must have

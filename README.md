@@ -198,6 +198,9 @@ reports without failing. The main ones:
   cover staged just as its stripe opens or ending a few bytes into the next
   stripe (up to 3,952), and idle barriers behind a record with no room for
   its commit (up to 3,968).
+- A durable barrier waiting for its group-commit window gets its commit as
+  soon as a later barrier of the same descriptor burst is next, before the
+  window is reached (`top_commit_window_mixed_*`).
 - Erases longer than one block's program time fall behind a sustained load
   (`top_perf_segments_4`, 506.0 MB/s).
 - The scanner knows only the first four unused spares of each lane, so a

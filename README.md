@@ -124,18 +124,17 @@ listed known issues failed on their named checks alone.
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan`, `top_perf_scan_s13*`) |
 | line and branch coverage, total | >= 90% | 99.5% lines, 99.6% branches, every file at 90% or more | `make coverage` |
-| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (86658bd) |
-| the same after a global placement and repair_design | >= 0 | -0.172 ns, 6 endpoints in one scan lane, missed; recovery +2.244 ns, removal +1.677 ns | `make synth` (86658bd) |
-| cells, flops, macros and area after synthesis | | 190,917 cells, 39,496 flops, 11 macros, 6.07 mm2 | `make synth` (86658bd) |
+| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (bede3ed) |
+| the same after a global placement and repair_design | >= 0 | +0.040 ns; recovery +1.126 ns, removal +1.408 ns | `make synth` (bede3ed) |
+| cells, flops, macros and area after synthesis | | 190,900 cells, 39,497 flops, 11 macros, 6.07 mm2 | `make synth` (bede3ed) |
 
-`make gate` passed on the netlist of `make synth` of revision 86658bd, the
+`make gate` passed on the netlist of `make synth` of revision bede3ed, the
 present RTL: the reset from X in Icarus with every control output known, and
 `top_smoke_one_append` (an append and a durable barrier),
 `top_power_cut_basic` (a power cut and its scan) and `top_program_fail_l1` (a
 program fail and its retry) in Verilator, each checked by the reference model
 and scoreboard as at RTL. Each unit's layout below gives the revision it ran
-on. 86658bd changed only the top's reset release after those runs, and each
-unit's layout times its own reset input.
+on.
 
 `make formal` proves the sequencer and barrier tracker, the stripe dealer, the
 rings and the space manager by k-induction, and bounds the fetch and replay
@@ -161,7 +160,7 @@ unit does not use.
 | unit | revision | cells | cell area | macros | core utilization | slow setup / hold / recovery / removal | fast setup / hold / recovery / removal | routed nets | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `rfdr_fetch_dma` | c507c11 | 13,432 | 0.244 mm2 | 2 | 30% | +2.683 / +0.437 / +4.293 / +1.419 ns | +5.700 / +0.174 / +6.115 / +0.861 ns | 13,604 | 0 | 0.40 h |
-| `rfdr_sequencer` | 70f1981 | 15,017 | 0.253 mm2 | 0 | 30% | +2.974 / +0.419 / +4.036 / +1.712 ns | +5.610 / +0.178 / +6.027 / +0.972 ns | 15,254 | 0 | 0.48 h |
+| `rfdr_sequencer` | bede3ed | 14,663 | 0.249 mm2 | 0 | 30% | +2.591 / +0.397 / +3.930 / +1.868 ns | +3.656 / +0.164 / +5.972 / +1.027 ns | 14,899 | 0 | 0.43 h |
 | `rfdr_barrier_tracker` | 98ff603 | 12,202 | 0.193 mm2 | 0 | 30% | +3.029 / +0.431 / +4.465 / +1.566 ns | +5.621 / +0.164 / +6.174 / +0.892 ns | 12,365 | 0 | 0.60 h |
 | `rfdr_regs` | f6b5cb1 | 3,615 | 0.063 mm2 | 0 | 30% | +2.064 / +0.445 / +3.776 / +1.053 ns | +3.332 / +0.184 / +5.921 / +0.707 ns | 3,976 | 0 | 0.52 h |
 | `rfdr_rings` | c507c11 | 14,496 | 0.278 mm2 | 0 | 30% | +2.338 / +0.410 / +4.618 / +1.213 ns | +3.751 / +0.181 / +6.248 / +0.771 ns | 15,039 | 0 | 0.38 h |
@@ -178,10 +177,10 @@ unit does not use.
 
 The top-level assembly of the units is not laid out. It needs a floorplan of
 unit blocks with their macros and a top-level route of the wide buses between
-them, and the whole block (190,917 cells) is over four times what one layout
+them, and the whole block (190,900 cells) is over four times what one layout
 run can take here. Before that assembly the block's area is the sum of its
 units after synthesis, 6.07 mm2 of cells and macros, of which the eleven
-macros are 2.40 mm2 (`make synth`, 86658bd). The four scan lanes, which the
+macros are 2.40 mm2 (`make synth`, bede3ed). The four scan lanes, which the
 scanner holds beside its four parts, are in no layout run.
 
 ## Known issues
@@ -190,8 +189,6 @@ Failing tests, unmet figures, surviving planted faults and cover bins never
 hit are listed with their reasons in `dv/known_issues.list`, which CI
 reports without failing. The main ones:
 
-- Timing after a global placement of the whole design misses by 0.172 ns in
-  one scan lane (see the results table).
 - The scan rate as firmware sees it is 715.4 MB/s against 720.
 - Some barriers that need a second program time miss the latency targets:
   at one lane behind a record that fills its stripe (up to 5,400 cycles), a

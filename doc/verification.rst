@@ -445,6 +445,30 @@ Features and cases
        records are programmed: it is carried out as a mode command, which
        clears the fault
      - ``sequencer_fault_mode_held`` (unit level)
+   * - records and barriers that wait for a generation after reset or after
+       a HEAD write, at one and four lanes, and the mode command that opens
+       one for them held while its first or second stripe fails on one lane
+       until the lane's bad-block entries or the unit's two spares run out.
+       The mode command completes OK with the previous mode and clears the
+       fault, every barrier still waiting completes MEDIA_ERROR, one made
+       durable in the first stripe completes OK, and STATUS, the interrupts,
+       MODE, EPOCH, NEXT_LSN, HEAD and the table read as the specification
+       gives. The mode command's own generation starts at the next group of
+       16 blocks, names the last record programmed in full where there is
+       one and is followed by a scan after a power cut
+     - ``top_fault_wait_reset_l1``, ``top_fault_wait_head_l4``,
+       ``top_fault_wait_reset_to_l4``
+   * - the same mode command held with STATUS.LOG_FULL by a checkpoint
+       between the head and the group of 16 blocks where the generation
+       starts, with nothing programmed or erased over that span, NEXT_LSN
+       and HEAD writes refused, a checkpoint moved on within the span
+       holding it still and one moved onto the head block releasing it. The
+       records are then logged, or their generation meets the media fault
+       above on its first or second stripe. A fault on the first stripe
+       hides the mode command's generation from a scan that starts before
+       it, and that row is a listed known issue
+     - ``top_fault_wait_ckpt_l2``, ``top_fault_wait_ckpt_fault_l4``,
+       ``top_fault_wait_ckpt_later_l4``
    * - a mode command in media fault behind more barriers than the tracker
        holds, the last of them held at the head of the sequencer, at one,
        two and four lanes

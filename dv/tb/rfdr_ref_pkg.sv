@@ -2103,7 +2103,7 @@ package rfdr_ref_pkg;
             if (model.generations[skipped].in_scope && model.generations[skipped].durable_upto > 0)
               report.fail($sformatf(
                           "media: %s has acknowledged durable records but is not on the media",
-                          model.generations[skipped].describe()));
+                          model.generations[skipped].describe()), "ref:durable_lost");
           end
           next_model = m + 1;
           break;
@@ -2183,7 +2183,7 @@ package rfdr_ref_pkg;
             model.generations[m].durable_upto > 0 && model.generations[m].matched < 0)
           report.fail($sformatf(
                       "media: %s has acknowledged durable records but is not on the media",
-                      model.generations[m].describe()));
+                      model.generations[m].describe()), "ref:durable_lost");
       end
     endfunction
 

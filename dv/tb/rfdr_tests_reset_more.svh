@@ -671,6 +671,6 @@ function automatic rfdr_test rfdr_make_reset_more_test(string name, rfdr_env env
       rfdr_test_reset_first_doorbell test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_fault_more_test(name, env);
   endcase
 endfunction

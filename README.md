@@ -198,6 +198,9 @@ reports without failing. The main ones:
 - A durable barrier waiting for its group-commit window gets its commit as
   soon as a later barrier of the same descriptor burst is next, before the
   window is reached (`top_commit_window_mixed_*`).
+- A media fault on the first stripe of a generation hides the generations
+  after it from a scan that starts before it, so records acknowledged there
+  are not recovered from that start (`scan:fault_first_stripe`).
 - Erases longer than one block's program time fall behind a sustained load
   (`top_perf_segments_4`, 506.0 MB/s).
 - The scanner knows only the first four unused spares of each lane, so a

@@ -1836,6 +1836,157 @@ module tb_rfdr_sequencer;
     held_fault_checks++;
   endtask
 
+  // A media fault swept over the cycles around the decision that completes a held mode command by
+  // adopting its generation. A fault that arrives before the completion is written must turn the
+  // command into one carried out in media fault, which clears the fault. A later fault finds the
+  // command complete and waits for the next mode command.
+  int sweep_rounds;
+  int sweep_errors;
+  int sweep_drops;
+
+  // cycles after a reference, or -1 for an event that did not happen
+  function automatic int cycle_after(input int unsigned at, input int unsigned reference);
+    return (at == 0) ? -1 : int'(at - reference);
+  endfunction
+
+  task automatic adopt_sweep_round(input bit inject, input int offset, inout int unsigned lead);
+    int unsigned waited;
+    int unsigned programmed_at;
+    int unsigned decided_at;
+    int unsigned mode_at;
+    int unsigned fault_at;
+    int unsigned done_at;
+    int sets_before;
+    int completions;
+    int adopt_pulses;
+    int drops;
+    int mode_tag;
+    logic [15:0] epoch;
+    cpl_req_t mode_cpl;
+    mode_t expected;
+    rec_ready_pct  = 100;
+    pay_ready_pct  = 100;
+    cpl_ready_pct  = 100;
+    desc_gap_pct   = 0;
+    program_cycles = 200;
+    post_mode(3'd1, 16'd256, 32'd0, 16'(2 * sweep_rounds + 20));
+    wait_drained(100000);
+    check_phase(1);
+
+    // two records and their durable barrier staged with no generation open, and the mode command
+    // behind them
+    close_generation();
+    post_append(300, 4'd1);
+    post_append(200, 4'd2);
+    post(OpDurable);
+    epoch = 16'(2 * sweep_rounds + 21);
+    expected = '{lanes: 3'd1, segment_kib: 16'd512, group_commit: 32'd0, epoch: epoch};
+    mode_tag = next_tag;
+    post_mode(3'd1, 16'd512, 32'd0, epoch);
+    sets_before = mode_sets;
+
+    // the held records are programmed in the generation opened for them
+    waited = 0;
+    while (!(u_seq.gen_hold_q && gen_open && !programming && closed.size() == 0 &&
+             prog_pos == seq_pos && pending_desc.size() == 0) && waited < 50000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 50000) begin
+      $display("ERROR: case not reached, the mode command must hold a generation for its records");
+      errors++;
+      sweep_errors++;
+      return;
+    end
+    programmed_at = cycle;
+
+    decided_at = 0;
+    mode_at = 0;
+    fault_at = 0;
+    done_at = 0;
+    completions = 0;
+    adopt_pulses = 0;
+    drops = 0;
+    waited = 0;
+    while (waited < 3000) begin
+      fault_start = inject && cycle + 1 == programmed_at + lead + offset;
+      @(negedge clk);
+      waited++;
+      if (u_seq.head_valid_q && int'(u_seq.head_q.desc.tag) == mode_tag &&
+          u_seq.u_dispatch.decision == rfdr_sequencer_pkg::ActComplete && u_seq.mode_adopt &&
+          decided_at == 0)
+        decided_at = cycle;
+      if (u_seq.head_valid_q && int'(u_seq.head_q.desc.tag) == mode_tag &&
+          u_seq.u_dispatch.decision == rfdr_sequencer_pkg::ActMode && mode_at == 0)
+        mode_at = cycle;
+      if (media_fault && fault_at == 0) fault_at = cycle;
+      if (u_seq.decided.complete && !u_seq.dispatch.complete) drops++;
+      if (mode_adopt) adopt_pulses++;
+      if (u_seq.cpl_push && int'(u_seq.cpl_push_data.tag) == mode_tag) begin
+        completions++;
+        done_at = cycle;
+        mode_cpl = u_seq.cpl_push_data;
+      end
+    end
+    fault_start = 1'b0;
+    if (!inject) lead = decided_at - programmed_at;
+    $display("%s: adoption decided %0d, mode decided %0d, fault %0d, completion %0d (%0d in all), %s %0d, adopted %0d, mode_set %0d, fault left %0d",
+             inject ? $sformatf("fault %0d cycles after the adoption decision", offset) :
+             "no fault", cycle_after(decided_at, programmed_at), cycle_after(mode_at, programmed_at),
+             cycle_after(fault_at, programmed_at), cycle_after(done_at, programmed_at), completions,
+             "dropped", drops, adopt_pulses, mode_sets - sets_before, media_fault);
+
+    // the round is placed where it was meant to be
+    if (decided_at == 0 && !(inject && offset <= 0) ||
+        (decided_at != 0 && decided_at != programmed_at + lead) ||
+        (inject && fault_at != programmed_at + lead + offset)) begin
+      $display("ERROR: case not reached, the fault must come %0d cycles after the decision", offset);
+      errors++;
+      sweep_errors++;
+    end
+
+    // one completion, OK, and the fault cleared exactly when it came before the completion
+    if (completions != 1 || mode_cpl.status != StsOk) begin
+      $display("ERROR: the held mode command completed %0d times, status %0d", completions,
+               mode_cpl.status);
+      errors++;
+      sweep_errors++;
+    end else if (inject && fault_at <= done_at &&
+                 (media_fault || mode_sets != sets_before + 1 || adopt_pulses != 0)) begin
+      $display("ERROR: the fault came before the completion and was not cleared by the command");
+      errors++;
+      sweep_errors++;
+    end else if ((!inject || fault_at > done_at) &&
+                 (mode_sets != sets_before || adopt_pulses != 1 || media_fault != inject)) begin
+      $display("ERROR: the command completed before the fault but did not adopt its generation");
+      errors++;
+      sweep_errors++;
+    end
+    if (u_seq.gen_hold_q || u_seq.mode_wait_q || u_seq.head_valid_q || mode != expected) begin
+      $display("ERROR: state left after the completion: hold %0d wait %0d head %0d mode %p",
+               u_seq.gen_hold_q, u_seq.mode_wait_q, u_seq.head_valid_q, mode);
+      errors++;
+      sweep_errors++;
+    end
+    sweep_drops += drops;
+    wait_drained(100000);
+    check_phase(1);
+    sweep_rounds++;
+  endtask
+
+  task automatic fault_adopt_sweep();
+    int unsigned lead;
+    lead = 0;
+    adopt_sweep_round(0, 0, lead);
+    for (int offset = -2; offset <= 3; offset++) adopt_sweep_round(1, offset, lead);
+    adopt_sweep_round(0, 0, lead);
+    if (sweep_drops != 1) begin
+      $display("ERROR: %0d adoption completions dropped at a fault, expected 1", sweep_drops);
+      errors++;
+      sweep_errors++;
+    end
+  endtask
+
   // watchdog
   always @(posedge clk) begin
     cycle++;
@@ -2100,6 +2251,9 @@ module tb_rfdr_sequencer;
     queued_modes = 0;
     held_fault_checks = 0;
     held_fault_errors = 0;
+    sweep_rounds = 0;
+    sweep_errors = 0;
+    sweep_drops = 0;
     abort_tag = -1;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -2136,6 +2290,19 @@ module tb_rfdr_sequencer;
         if (held_fault_errors != 0)
           $display("errors of check sequencer:held_mode_fault: %0d", held_fault_errors);
         $display("TEST FAILED: held mode command in media fault (%0d errors)", errors);
+        $fatal(1);
+      end
+    end else if ($test$plusargs("fault_adopt_sweep")) begin
+      phase = "media fault around an adoption";
+      fault_adopt_sweep();
+      if (sweep_rounds != 8) begin
+        $display("ERROR: %0d of 8 adoption rounds checked", sweep_rounds);
+        errors++;
+      end
+      if (errors != 0) begin
+        if (sweep_errors != 0)
+          $display("errors of check sequencer:adopt_fault_sweep: %0d", sweep_errors);
+        $display("TEST FAILED: media fault around an adoption (%0d errors)", errors);
         $fatal(1);
       end
     end else if ($test$plusargs("fault_mode_queued")) begin

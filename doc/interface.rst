@@ -746,6 +746,9 @@ command with a valid mode that meets such waiting records does not complete
 with NOT_QUIESCED. It first opens a generation for them with its own segment
 size and epoch and the lane count that MODE reads, placed and started as
 above, and waits until the records are programmed and the log is quiesced.
+Where the open stripe holds records and no durable barrier waits for a
+commit, the command first closes that stripe with an end-of-burst record, so
+that records appended with no barrier behind them are programmed too.
 Where its lane count is the one MODE reads, that generation is its own, and
 the command then completes and sets MODE and GROUP_COMMIT. Otherwise it then
 sets its mode and starts its own generation as above, behind those records.

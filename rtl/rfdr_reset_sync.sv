@@ -19,7 +19,8 @@ module rfdr_reset_sync #(
   end
 
   // The last stage is one flop per copy, each placed beside the unit it releases, so that no
-  // single reset tree spans the block. keep stops synthesis from merging the copies again.
+  // single reset tree spans the block. keep stops synthesis from merging the copies again. The
+  // copies sample a settled stage, never the first, or they could resolve it apart.
   for (genvar copy = 0; copy < Copies; copy++) begin : g_copy
     (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -39,6 +40,9 @@ module rfdr_reset_sync #(
   end
   if (Copies < 1) begin : gen_copies_check
     $error("rfdr_reset_sync needs one copy or more");
+  end
+  if (Copies > 1 && Stages < 3) begin : gen_copies_stages_check
+    $error("rfdr_reset_sync needs three stages for more than one copy");
   end
 
   assert property (@(posedge clk_i) rst_ni [* Stages + 1] |-> &rst_no);

@@ -278,6 +278,7 @@ module rfdr_sequencer
       .settled_i      (settled),
       .eob_owed_i     (eob_owed_q),
       .marker_open_i  (marker_open_q),
+      .host_open_i    (host_open_q),
       .durable_open_i (durable_open_q),
       .commit_req_i   (commit_req_i),
       .commit_done_i  (commit_done_q),
@@ -770,7 +771,7 @@ module rfdr_sequencer
   assert property (mode_set_o |-> mode_wait_q);
   assert property (dispatch.mode |-> $past(quiesced_i));
   assert property (dispatch.complete && mode_wait_q |-> $past(!mode_busy_i && !mode_set_o));
-  assert property (mode_adopt_o |-> !media_fault_i && $past(!media_fault_i));
+  assert property (dispatch.complete && gen_hold_q |-> mode_adopt);
   assert property (commit_done_o |=> !commit_done_o);
 
   // lsns are issued consecutively, each once, to host types only

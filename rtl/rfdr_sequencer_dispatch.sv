@@ -22,6 +22,7 @@ module rfdr_sequencer_dispatch
     input  logic            settled_i,
     input  logic            eob_owed_i,
     input  logic            marker_open_i,
+    input  logic            host_open_i,
     input  logic            durable_open_i,
     input  logic            commit_req_i,
     input  logic            commit_done_i,
@@ -112,6 +113,11 @@ module rfdr_sequencer_dispatch
       if (rec_space_i) decision = ActAbort;
     end else if (marker_open_i && !durable_open_i &&
                  (!head_valid_i || head_i.kind inside {KindMode, KindScan})) begin
+      if (rec_space_i && flush_space_i) decision = ActEob;
+    end else if (host_open_i && !durable_open_i && mode_hold_i && head_valid_i &&
+                 head_i.kind == KindMode && head_i.mode_ok) begin
+      // A mode command held for records that wait for a generation closes their open stripe
+      // where no commit will, or it would wait for good.
       if (rec_space_i && flush_space_i) decision = ActEob;
     end else if (head_valid_i) begin
       case (head_i.kind)

@@ -260,6 +260,7 @@ module rfdr_top
   logic cpl_idle;
 
   rfdr_reset_sync #(
+      .Stages(3),
       .Copies(ResetCopies)
   ) u_reset_sync (
       .clk_i (clk_i),

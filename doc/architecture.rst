@@ -16,9 +16,9 @@ buffer and replays the records through the replay DMA.
 
 Everything runs on ``clk_i`` at 96 MHz. ``rst_ni`` passes through
 ``rfdr_reset_sync`` and every unit has an asynchronous active-low reset on its
-control state. The synchronizer's last stage is one flop for each unit, so
-that each reset tree starts beside its unit, and all of them release on the
-same edge.
+control state. The synchronizer has three stages. Its last is one flop for
+each unit, so that each reset tree starts beside its unit, and all of them
+sample the second stage and release on the same edge.
 
 Units
 -----

@@ -638,11 +638,36 @@ later in reviews of the RTL follow them.
        through a thirteen-stage buffer tree that spanned the block.
      - medium
      - The synchronizer's last stage is one flop for each unit, kept apart
-       in synthesis, and releases every unit on the same edge as before.
-       After a global placement the worst recovery slack is +1.126 ns and
-       the worst removal slack +1.408 ns.
-     - ``make synth`` on bede3ed, ``make gate``, ``top_reset_*``,
+       in synthesis, and all of them sample the second of two shared flops,
+       so that no copy samples a flop that can go metastable. Every unit is
+       released on the third rising edge after ``rst_ni`` rises, as
+       Registers states.
+     - ``make synth``, ``make gate``, ``top_reset_*``,
        ``top_regs_reset``, ``top_stray_quiesced_*``
+   * - A mode command that met records waiting for a generation, with no
+       durable barrier among them, waited for good, because nothing closed
+       the open stripe that held them, and the commands behind it waited
+       too.
+     - high
+     - The held mode command closes that stripe with an end-of-burst record
+       where no durable barrier waits for a commit, and Mode states it.
+     - ``top_hold_*``, ``sequencer_no_generation``
+   * - A held mode command adopted its generation in media fault and
+       completed OK with the fault still set, and one decided the cycle
+       before a fault did the same.
+     - medium
+     - Adoption needs no media fault, and an adoption's completion that
+       meets a fault is dropped and decided again as a mode command, which
+       clears the fault. An assertion checks that a held command completes
+       only by adoption.
+     - ``sequencer_fault_mode_held``, ``sequencer_fault_adopt_sweep``,
+       ``top_fault_wait_*``
+   * - A NEXT_LSN write above the value read was refused in the APB transfer
+       right after a HEAD write, because the generation read as used until
+       the HEAD write had landed.
+     - low
+     - The generation reads as unused from the cycle the HEAD write lands.
+     - ``top_gen_head_then_lsn_l1``, ``top_gen_head_then_lsn_l4``
    * - After a global placement of the whole design the register file failed
        setup on 68 endpoints. The completion ring's idle flag reached the
        table, checkpoint and doorbell registers through the quiescence terms

@@ -92,6 +92,7 @@ module rfdr_scan_lane
   logic                             beat_undecided;
   logic                             beat_drop;
   logic                             drop_last;
+  logic                             drop_marked;
 
   logic        [         1:0]       written_q;
   unit_sts_t                        sts_q          [       2];
@@ -151,12 +152,16 @@ module rfdr_scan_lane
   assign undecided = hold_in_q - decided_q;
   assign beat_index = beat_index_q;
   assign beat_undecided = beat_hold_q && ((beat_index - decided_q) < undecided);
-  assign beat_drop = beat_hold_q && !beat_undecided && drop_q[beat_index];
+  assign drop_marked = beat_hold_q && drop_q[beat_index];
+  assign beat_drop = drop_marked && !beat_undecided;
 
   // The entry at the beat pointer is kept in registers, because the choice out of the tag table
   // sat in front of the ready and the line write. It is taken from the issue when the pointer
   // names the entry being written, and from the table when the pointer moves on.
-  assign beat_advance = beat_fire && (beat_q == 10'd1023);
+  // The last beat of a page never waits for a decision, because its first beat did, so the
+  // advance leaves the decision out and the count of held reads out of the tag path.
+  assign beat_advance = beat_valid && (beat_q == 10'd1023) && !pend_valid_q &&
+      (tag_beat_q != tag_wr_q) && (drop_marked || !slot_wait_i[beat_slot_q]);
   assign beat_tag_after = tag_beat_q + 1'b1;
   assign beat_tag_next = beat_advance ? beat_tag_after : tag_beat_q;
 
@@ -265,7 +270,7 @@ module rfdr_scan_lane
       (beat_drop || !slot_wait_i[beat_slot_q]);
   assign beat_fire = beat_valid && beat_ready;
   assign pend_fire = pend_valid_q && stg_ready_i;
-  assign drop_last = beat_fire && beat_drop && (beat_q == 10'd1023);
+  assign drop_last = beat_advance && drop_marked;
 
   always_ff @(posedge clk_i) begin
     if (beat_fire) begin
@@ -379,6 +384,7 @@ module rfdr_scan_lane
   assert property (1'b1 ##1 (release_i) |-> (undecided != '0) && !drop_i);
   assert property (1'b1 ##1 (drop_i) |-> !(cmd_valid_i && cmd_i.hold));
   assert property (1'b1 ##1 (pend_fire) |-> !drop_last);
+  assert property (1'b1 ##1 (beat_q == 10'd1023) |-> beat_advance == beat_fire);
   assert property (stg_valid_o && !stg_ready_i |=> stg_valid_o && $stable(stg_line_o));
   assert property (stg_valid_o && !stg_ready_i |=> $stable(stg_data_o));
   assert property (rd_cmd_valid_o && !rd_cmd_ready_i |=> rd_cmd_valid_o && $stable(rd_cmd_o));

@@ -869,6 +869,15 @@ Features and cases
        completes with NO_GENERATION. The mode command behind each case is
        accepted
      - ``sequencer_no_generation`` (unit level)
+   * - two to six appends that wait for a generation with no durable barrier
+       among them, from reset at one lane, after a HEAD write at four lanes
+       with the mode command in their doorbell, and after a HEAD write at two
+       lanes with a lazy barrier right ahead of the mode command. The mode
+       command must complete OK within 60,000 cycles, an append and a durable
+       barrier behind it must complete, the log must then be quiesced, and a
+       power cut and a scan must recover every record
+     - ``top_hold_no_barrier_reset_l1``, ``top_hold_no_barrier_head_l4``,
+       ``top_hold_no_barrier_lazy_l2``
    * - a HEAD write of the value it reads, or a NEXT_LSN write 2 to 1,000
        above it, in a running generation at one to four lanes, then appends
        and a durable barrier. The barrier completes, or where the write ends

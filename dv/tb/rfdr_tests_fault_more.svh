@@ -644,6 +644,6 @@ function automatic rfdr_test rfdr_make_fault_more_test(string name, rfdr_env env
       rfdr_test_fault_wait_ckpt test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_hold_more_test(name, env);
   endcase
 endfunction

@@ -443,8 +443,10 @@ Features and cases
    * - a mode command held for records that wait for a generation, with the
        lane count that MODE reads, when a media fault arrives before those
        records are programmed: it is carried out as a mode command, which
-       clears the fault
-     - ``sequencer_fault_mode_held`` (unit level)
+       clears the fault, also where the fault arrives from two cycles before
+       the adoption is decided to three cycles after it
+     - ``sequencer_fault_mode_held``, ``sequencer_fault_adopt_sweep`` (unit
+       level)
    * - records and barriers that wait for a generation after reset or after
        a HEAD write, at one and four lanes, and the mode command that opens
        one for them held while its first or second stripe fails on one lane

@@ -59,8 +59,8 @@ memory in LSN order, with a list of the gaps it found.
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
 mutants and formal. The test command is `make test`. It was run on a clean
-clone of revision 70f1981 on eight cores, beside one layout run, and passed
-in 45 minutes: 505 checks passed, none failed.
+clone of revision dcf343d on eight cores with nothing else running, and passed
+in 45 minutes: 547 checks passed, none failed.
 
 ## Features
 
@@ -110,20 +110,20 @@ Everything below is built and exercised by `make test`.
 
 Each figure is the worst over the registered seeds of its test. The rows of
 `make test` and `make coverage` come from their run in `.ci/run` on revision
-70f1981, the present RTL, where 406 tests passed, none failed and the 19
+dcf343d, the present RTL, where 448 tests passed, none failed and the 22
 listed known issues failed on their named checks alone.
 
 | figure | target | measured, worst | make target |
 |---|---|---|---|
-| payload throughput, four lanes | >= 600 MB/s | 619.0 MB/s (8 seeds) | `make test` (`top_perf_throughput_4*`) |
+| payload throughput, four lanes | >= 600 MB/s | 623.9 MB/s (8 seeds) | `make test` (`top_perf_throughput_4*`) |
 | payload throughput, one lane | >= 170 MB/s | 193.0 MB/s (9 seeds) | `make test` (`top_perf_throughput_1*`) |
-| loaded barrier latency, four lanes | <= 3,932 cycles | 3,748 (13 seeds) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
+| loaded barrier latency, four lanes | <= 3,932 cycles | 3,707 (13 seeds) | `make test` (`top_perf_throughput_4*`, `top_loaded_clustered_4_*`) |
 | loaded barrier latency, one lane | <= 3,932 cycles | 5,334 on seed 113, 3,718 on the other 13 seeds | `make test` (`top_perf_throughput_1*`, `top_loaded_clustered_1_*`) |
 | idle barrier latency, except the listed misses | <= 2,062 cycles | 1,999 (5 seeds) | `make test` (`top_perf_barrier_idle*`) |
 | scan rate, clean four-lane 2 MiB log, from the scan command to its completion | >= 720 MB/s | 715.4 MB/s (5 seeds), missed | `make test` (`top_perf_scan_user*`) |
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan`, `top_perf_scan_s13*`) |
-| line and branch coverage, total | >= 90% | 99.5% lines, 99.6% branches, every file at 90% or more | `make coverage` |
+| line and branch coverage, total | >= 90% | 99.6% lines, 99.6% branches, every file at 90% or more | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (76181dd) |
 | the same after a global placement and repair_design | >= 0 | -0.462 ns, 4 endpoints in the sequencer's input queue, missed; recovery +2.098 ns, removal +1.500 ns | `make synth` (76181dd) |
 | cells, flops, macros and area after synthesis | | 190,657 cells, 39,498 flops, 11 macros, 6.07 mm2 | `make synth` (76181dd) |

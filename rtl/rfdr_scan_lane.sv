@@ -93,6 +93,7 @@ module rfdr_scan_lane
   logic                             beat_drop;
   logic                             drop_last;
   logic                             drop_marked;
+  logic                             beat_clear;
 
   logic        [         1:0]       written_q;
   unit_sts_t                        sts_q          [       2];
@@ -160,8 +161,7 @@ module rfdr_scan_lane
   // names the entry being written, and from the table when the pointer moves on.
   // The last beat of a page never waits for a decision, because its first beat did, so the
   // advance leaves the decision out and the count of held reads out of the tag path.
-  assign beat_advance = beat_valid && (beat_q == 10'd1023) && !pend_valid_q &&
-      (tag_beat_q != tag_wr_q) && (drop_marked || !slot_wait_i[beat_slot_q]);
+  assign beat_advance = beat_valid && (beat_q == 10'd1023) && beat_clear;
   assign beat_tag_after = tag_beat_q + 1'b1;
   assign beat_tag_next = beat_advance ? beat_tag_after : tag_beat_q;
 
@@ -266,8 +266,9 @@ module rfdr_scan_lane
 
   // beats into lines, the read pauses while a full line waits for staging
   assign line_full = (beat_q[2:0] == 3'd7);
-  assign beat_ready = !pend_valid_q && (tag_beat_q != tag_wr_q) && !beat_undecided &&
-      (beat_drop || !slot_wait_i[beat_slot_q]);
+  assign beat_clear = !pend_valid_q && (tag_beat_q != tag_wr_q) &&
+      (drop_marked || !slot_wait_i[beat_slot_q]);
+  assign beat_ready = beat_clear && !beat_undecided;
   assign beat_fire = beat_valid && beat_ready;
   assign pend_fire = pend_valid_q && stg_ready_i;
   assign drop_last = beat_advance && drop_marked;

@@ -2217,6 +2217,14 @@ module tb_rfdr_sequencer;
     end
   endtask
 
+  // the verdict in the top-level form, so that a known issue can name the check it waives
+  task automatic named_verdict(string check, int check_errors, string what);
+    if (errors == 0) return;
+    if (check_errors != 0) $display("errors of check %s: %0d", check, check_errors);
+    $display("TEST FAILED: %s (%0d errors)", what, errors);
+    $fatal(1);
+  endtask
+
   initial begin
     errors = 0;
     cycle = 0;
@@ -2285,13 +2293,8 @@ module tb_rfdr_sequencer;
         $display("ERROR: the held mode command in media fault was not checked");
         errors++;
       end
-      // the verdict in the top-level form, so that a known issue can name the check it waives
-      if (errors != 0) begin
-        if (held_fault_errors != 0)
-          $display("errors of check sequencer:held_mode_fault: %0d", held_fault_errors);
-        $display("TEST FAILED: held mode command in media fault (%0d errors)", errors);
-        $fatal(1);
-      end
+      named_verdict("sequencer:held_mode_fault", held_fault_errors,
+                    "held mode command in media fault");
     end else if ($test$plusargs("fault_adopt_sweep")) begin
       phase = "media fault around an adoption";
       fault_adopt_sweep();
@@ -2299,12 +2302,7 @@ module tb_rfdr_sequencer;
         $display("ERROR: %0d of 8 adoption rounds checked", sweep_rounds);
         errors++;
       end
-      if (errors != 0) begin
-        if (sweep_errors != 0)
-          $display("errors of check sequencer:adopt_fault_sweep: %0d", sweep_errors);
-        $display("TEST FAILED: media fault around an adoption (%0d errors)", errors);
-        $fatal(1);
-      end
+      named_verdict("sequencer:adopt_fault_sweep", sweep_errors, "media fault around an adoption");
     end else if ($test$plusargs("fault_mode_queued")) begin
       phase = "mode in media fault behind records";
       fault_mode_queued();

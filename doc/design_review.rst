@@ -418,8 +418,8 @@ later in reviews of the RTL follow them.
        before placement in the scan control alone (``make synth
        TOP=rfdr_scan_ctrl``), against 6.693 ns before the change.
      - ``scanner*`` and the planted faults of the trailer check; the
-       whole-design ``make synth`` on 76181dd, where no scanner endpoint fails
-       after placement (worst +0.457 ns)
+       whole-design ``make synth`` on 0d709a9, where no scanner endpoint fails
+       after placement (worst +1.285 ns)
    * - The trailer check's state reached the write side of the lane read
        queues in one cycle, through the decode of the probe step into the
        probe valids and the issue unit's choice between probes and stripe
@@ -428,7 +428,7 @@ later in reviews of the RTL follow them.
      - The probe valids are the push flops themselves, and a flop that is
        set while any probe waits makes the issue unit's choice.
      - ``scanner*`` for the behaviour, with an assertion that the flag
-       matches the push flops; the whole-design ``make synth`` on 76181dd,
+       matches the push flops; the whole-design ``make synth`` on 0d709a9,
        where no scanner endpoint fails after placement
    * - With CTRL.ENABLE at 0, a CQ_SIZE write set up one cycle before the
        write response of a completion entry was accepted and moved the ring
@@ -510,7 +510,7 @@ later in reviews of the RTL follow them.
        to +2.825 ns.
      - ``stripe_writer*``, with assertions that the queued products are
        those of the stripe's valid count; the whole-design ``make synth`` on
-       76181dd, where no stripe writer endpoint fails after placement
+       0d709a9, where no stripe writer endpoint fails after placement
    * - After a global placement of the whole block, the head of the
        sequencer's input queue reached the head register through the size
        modulo the stripe (-0.050 ns).
@@ -525,9 +525,10 @@ later in reviews of the RTL follow them.
        went from +4.413 ns to +1.778 ns.
      - ``sequencer*``, the sequencer proof, with an invariant that every
        queued part belongs to its descriptor; the whole-design
-       ``make synth`` on 76181dd, where the path from the submission ring's
-       read pointer into the input queue misses setup by 0.462 ns after
-       placement (a listed known issue)
+       ``make synth`` on 0d709a9, where the path from the submission ring's
+       read pointer into the input queue meets setup by 0.114 ns after
+       placement, a margin that moves between revisions (a listed known
+       issue)
    * - The dealer's withdraw came from one register that drove the staging
        reads, the line queue, the pass counters, the window and the lane
        FIFOs across the placed block. Its paths failed by 1.84 ns after a
@@ -539,7 +540,7 @@ later in reviews of the RTL follow them.
        stripe writer placed alone the worst path from a withdraw register
        went from +4.926 ns to +6.055 ns.
      - ``stripe_writer*``, the dealer proof; the whole-design
-       ``make synth`` on 76181dd, where no stripe writer endpoint fails after
+       ``make synth`` on 0d709a9, where no stripe writer endpoint fails after
        placement
    * - In media fault a HEAD write is accepted while the erase of another
        lane is still under way. The write moves the erase pointer, and when
@@ -652,7 +653,7 @@ later in reviews of the RTL follow them.
        because the first beat of the page already waited for it, and an
        assertion checks that the advance equals the last beat's handshake.
      - ``scanner*``, ``top_scan_*``, ``top_perf_scan*``; ``make synth`` on
-       76181dd, where no scanner endpoint fails after placement
+       0d709a9, where no scanner endpoint fails after placement
    * - A mode command that met records waiting for a generation, with no
        durable barrier among them, waited for good, because nothing closed
        the open stripe that held them, and the commands behind it waited
@@ -694,5 +695,5 @@ later in reviews of the RTL follow them.
        +3.356 ns.
      - ``regs_map*``, ``regs_ring_move*``, ``top_gen_next_lsn_*``,
        ``top_gen_head_write_*``, ``top_stray_quiesced_*``; ``make synth`` of
-       the whole design on 76181dd, where no register file endpoint fails
-       (worst +0.908 ns)
+       the whole design on 0d709a9, where no register file endpoint fails
+       (worst +0.485 ns)

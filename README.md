@@ -60,7 +60,10 @@ memory in LSN order, with a list of the gaps it found.
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
 mutants and formal. The test command is `make test`. It was run on a clean
 clone of revision dcf343d on eight cores with nothing else running, and passed
-in 45 minutes: 547 checks passed, none failed.
+in 45 minutes: 547 checks passed, none failed. After it, the scan lane's
+ready terms were shared with its page advance, which a Yosys equivalence check
+proves equal, and the 26 scanner and scan tests and 4 sequencer tests run on
+the result passed.
 
 ## Features
 
@@ -110,7 +113,7 @@ Everything below is built and exercised by `make test`.
 
 Each figure is the worst over the registered seeds of its test. The rows of
 `make test` and `make coverage` come from their run in `.ci/run` on revision
-dcf343d, the present RTL, where 448 tests passed, none failed and the 22
+dcf343d, where 448 tests passed, none failed and the 22
 listed known issues failed on their named checks alone.
 
 | figure | target | measured, worst | make target |
@@ -124,11 +127,11 @@ listed known issues failed on their named checks alone.
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan`, `top_perf_scan_s13*`) |
 | line and branch coverage, total | >= 90% | 99.6% lines, 99.6% branches, every file at 90% or more | `make coverage` |
-| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (76181dd) |
-| the same after a global placement and repair_design | >= 0 | -0.462 ns, 4 endpoints in the sequencer's input queue, missed; recovery +2.098 ns, removal +1.500 ns | `make synth` (76181dd) |
-| cells, flops, macros and area after synthesis | | 190,657 cells, 39,498 flops, 11 macros, 6.07 mm2 | `make synth` (76181dd) |
+| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (0d709a9) |
+| the same after a global placement and repair_design | >= 0 | +0.100 ns; recovery +2.220 ns, removal +1.484 ns | `make synth` (0d709a9) |
+| cells, flops, macros and area after synthesis | | 190,786 cells, 39,498 flops, 11 macros, 6.07 mm2 | `make synth` (0d709a9) |
 
-`make gate` passed on the netlist of `make synth` of revision 76181dd, the
+`make gate` passed on the netlist of `make synth` of revision 0d709a9, the
 present RTL: the reset from X in Icarus with every control output known, and
 `top_smoke_one_append` (an append and a durable barrier),
 `top_power_cut_basic` (a power cut and its scan) and `top_program_fail_l1` (a
@@ -177,10 +180,10 @@ unit does not use.
 
 The top-level assembly of the units is not laid out. It needs a floorplan of
 unit blocks with their macros and a top-level route of the wide buses between
-them, and the whole block (190,657 cells) is over four times what one layout
+them, and the whole block (190,786 cells) is over four times what one layout
 run can take here. Before that assembly the block's area is the sum of its
 units after synthesis, 6.07 mm2 of cells and macros, of which the eleven
-macros are 2.40 mm2 (`make synth`, 76181dd). The four scan lanes, which the
+macros are 2.40 mm2 (`make synth`, 0d709a9). The four scan lanes, which the
 scanner holds beside its four parts, are in no layout run.
 
 ## Known issues
@@ -195,9 +198,10 @@ reports without failing. The main ones:
   cover staged just as its stripe opens or ending a few bytes into the next
   stripe (up to 3,952), and idle barriers behind a record with no room for
   its commit (up to 3,968).
-- Timing after a global placement of the whole design misses by 0.462 ns
-  from the submission ring's read pointer into the sequencer's input queue
-  (see the results table).
+- Timing after a global placement of the whole design meets setup with
+  +0.100 ns, but the path from the submission ring's read pointer into the
+  sequencer's input queue moves between -0.462 and +0.166 ns from one
+  revision to the next with unrelated placement (`synth:placed_timing`).
 - A durable barrier waiting for its group-commit window gets its commit as
   soon as a later barrier of the same descriptor burst is next, before the
   window is reached (`top_commit_window_mixed_*`).

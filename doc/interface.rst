@@ -172,7 +172,9 @@ Registers are 32 bits wide at word offsets of a 4 KiB APB window. An access
 completes without wait states. ``pready`` is low while the block is in reset,
 which lasts until the third rising edge of ``clk_i`` after ``rst_ni`` rises
 (the reset synchronizer), so an access started at once after the release
-sees at most three wait states.
+sees at most three wait states. A low pulse of ``rst_ni`` must last at least
+1 ns, the minimum reset pulse of the library's flops. Such a pulse resets the
+block wherever it falls in the clock period, also between two rising edges.
 The block acts on a transfer in the cycle before the one that completes it,
 which is the setup phase, or the last wait state of an access started in
 reset. A write takes effect at the end of that cycle, and a read returns the
@@ -677,7 +679,11 @@ ring, and the commands behind it wait too, except while no generation is open
 A commit record is placed at the earliest of these points, counted from the
 oldest durable barrier that has no commit yet: when the group-commit window
 of bytes has been sequenced after it, when no append is waiting, or when the
-next append would leave fewer than 24 bytes of the open stripe. The commit is
+next append would leave fewer than 24 bytes of the open stripe. An append is
+waiting from the cycle the last read beat of its descriptor is accepted until
+it is sequenced, whatever appends and barriers stand before it, unless a mode
+or scan command, or a barrier held back by 16 barriers in flight, stands
+before it. The commit is
 always followed by an end-of-burst record, which closes the stripe, and the
 stripe is programmed as soon as the lanes are free. Every durable barrier
 sequenced before the commit shares it.
@@ -721,7 +727,12 @@ A mode command accepted in media fault drops every record sequenced before
 it, also those whose payload is still being fetched or framed, and the new
 generation starts with the first record sequenced after the mode command.
 The block knows only the head register, so a segment holds no programmed page
-when the head is at page 0 of its first block. After reset the head and the
+when the head is at page 0 of its first block. The head moves on when a stripe
+is started, so a media fault that comes before any stripe of the open
+generation has been programmed on every active lane moves the head back to
+page 0 of the generation's first block. HEAD then reads that position, and the
+next mode command starts its generation there again and erases what the
+failed stripes left. After reset the head and the
 checkpoint are both block 0, page 0, so the first mode command erases segment
 0 and starts the log there (a checkpoint equal to the head does not protect its
 segment).
@@ -1203,7 +1214,9 @@ previous last LSN equals the last recovered LSN, and continues there with
 that stripe's epoch. Every gap listed since the last recovered record is then
 marked closed, because no LSN is missing, and recovery resumes. Otherwise the
 log ends there. It also ends at a stale stripe, without a probe, or after one
-lap of the ring.
+lap of the ring. A generation whose first stripe met a media fault is started
+again at its own first block (see Mode), so that page holds the generation
+after the fault.
 
 At the end, once every replay write has its response, the scanner writes the
 result block and the gap list to the result address and then posts its

@@ -173,8 +173,9 @@ completes without wait states. ``pready`` is low while the block is in reset,
 which lasts until the third rising edge of ``clk_i`` after ``rst_ni`` rises
 (the reset synchronizer), so an access started at once after the release
 sees at most three wait states. A low pulse of ``rst_ni`` must last at least
-1 ns, the minimum reset pulse of the library's flops. Such a pulse resets the
-block wherever it falls in the clock period, also between two rising edges.
+1 ns, the minimum reset pulse of the library's flops at a transition of up to
+0.6 ns on their reset pins. Such a pulse resets the block wherever it falls in
+the clock period, also between two rising edges.
 The block acts on a transfer in the cycle before the one that completes it,
 which is the setup phase, or the last wait state of an access started in
 reset. A write takes effect at the end of that cycle, and a read returns the

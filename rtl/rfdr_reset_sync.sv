@@ -45,8 +45,23 @@ module rfdr_reset_sync #(
     $error("rfdr_reset_sync needs three stages for more than one copy");
   end
 
-  assert property (@(posedge clk_i) rst_ni [* Stages + 1] |-> &rst_no);
-  assert property (@(posedge clk_i) $rose(rst_no[0]) |-> $past(rst_ni, Stages));
+`ifndef SYNTHESIS
+  // Rising edges since rst_ni last rose, reset with the chain. A pulse of rst_ni between two edges
+  // resets the chain without an edge ever sampling it low, so the release is checked against this
+  // count rather than against sampled values of rst_ni.
+  logic [1:0] edges_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edges_q <= '0;
+    end else if (edges_q < 2'(Stages)) begin
+      edges_q <= edges_q + 2'd1;
+    end
+  end
+
+  assert property (@(posedge clk_i) edges_q < 2'(Stages) |-> rst_no == '0);
+  assert property (@(posedge clk_i) edges_q == 2'(Stages) |-> rst_no == '1);
   assert property (@(posedge clk_i) rst_no == '0 || rst_no == '1);
+`endif
 
 endmodule

@@ -34,6 +34,7 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_generation_more.svh"
   `include "rfdr_tests_scan_more.svh"
   `include "rfdr_tests_reset_more.svh"
+  `include "rfdr_tests_reset_pulse.svh"
   `include "rfdr_tests_fault_more.svh"
   `include "rfdr_tests_hold_more.svh"
 endpackage

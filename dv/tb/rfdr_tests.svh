@@ -870,6 +870,7 @@ function automatic rfdr_test rfdr_make_test(string name, rfdr_env env);
       rfdr_test_reset_mid_traffic test = new(env);
       return test;
     end
+    "reset_pulse": return rfdr_make_reset_pulse_test(name, env);
     "power_cut_basic": begin
       rfdr_test_power_cut_basic test = new(env);
       return test;

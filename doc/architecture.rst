@@ -342,9 +342,11 @@ space manager keeps its offer unchanged until it is taken. Only a mode command,
 a HEAD write, a NEXT_LSN write that ends the generation or an erase fault
 changes it otherwise. The first three are accepted
 only while the log is quiesced or in media fault, when no stripe is held, and
-an erase fault withdraws the offer and drops the stripe ahead. The stripe
-writer sees an erase fault a cycle after the space manager decides it, so a
-stripe can start with the offer of the fault's cycle. The space manager
+an erase fault withdraws the offer and drops the stripe ahead. The return of
+the head at a media fault (see Space and erase) also changes the offer, but in
+media fault the stripe writer starts no stripe and drops the one ahead. The
+stripe writer sees an erase fault a cycle after the space manager decides it,
+so a stripe can start with the offer of the fault's cycle. The space manager
 therefore accepts a take in the cycle after an erase fault if its offer was
 standing in the fault's cycle and was not taken there, and moves the head.
 
@@ -538,7 +540,17 @@ Space and erase
 ---------------
 
 The space manager holds the head as a block and page, so a change of segment
-size never moves it. Erase-ahead uses one erase slot per lane beside the
+size never moves it. The head moves on when the stripe writer takes a location
+at the start of a stripe. The stripe writer pulses ``stripe_done`` in the cycle
+after a stripe is released without a fail, and the space manager keeps a flag
+from the placement of a generation until the first such pulse. A media fault
+while the flag is set puts the head back to page 0, so HEAD reads the
+generation's first block and the next mode command places its generation
+there. The head is still in that block, because the stripe writer starts the
+second stripe only as the first is released. The media fault that an erase
+fault raises comes a cycle after that pulse at the earliest, so the head never
+goes back over a stripe programmed in full. A HEAD write clears the flag.
+Erase-ahead uses one erase slot per lane beside the
 programs. The bad-block table is a register array per lane, compared in
 parallel on every address lookup, and the highest matching entry is picked as
 a one-hot select. A map request is registered and answered two cycles after

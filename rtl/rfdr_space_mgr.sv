@@ -16,6 +16,8 @@ module rfdr_space_mgr
     output logic                            loc_valid_o,
     output stripe_loc_t                     loc_o,
     input  logic                            loc_take_i,
+    input  logic                            stripe_done_i,
+    input  logic                            media_fault_i,
     output logic        [MaxLanes-1:0]      erase_valid_o,
     input  logic        [MaxLanes-1:0]      erase_ready_i,
     output block_t      [MaxLanes-1:0]      erase_block_o,
@@ -97,6 +99,8 @@ module rfdr_space_mgr
   logic                                      gen_active_d;
   logic                                      gen_first_q;
   logic                                      gen_first_d;
+  logic                                      gen_unprogrammed_q;
+  logic                                      head_return;
   logic                                      loc_valid_q;
   logic                                      take;
   logic                                      leave_block;
@@ -327,6 +331,24 @@ module rfdr_space_mgr
   assign leave_block = take && (head_q.page == LastPage);
   assign take_block = next_block(head_q.block);
   assign enter_segment = leave_block && ((take_block & seg_mask) == '0);
+
+  // The head moves on when a stripe starts, so a media fault before any stripe of the generation
+  // is programmed on every lane takes it back to page 0. The stripe writer starts the second
+  // stripe only as the first is released, so the head is still in the generation's first block.
+  assign head_return = media_fault_i && gen_unprogrammed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_unprogrammed_q <= 1'b0;
+    end else if (head_write_q) begin
+      gen_unprogrammed_q <= 1'b0;
+    end else if (mode_state_q == ModeArm) begin
+      gen_unprogrammed_q <= 1'b1;
+    end else if (stripe_done_i || head_return) begin
+      gen_unprogrammed_q <= 1'b0;
+    end
+  end
+
   // a head write is checked and registered here, and lands a cycle after its pulse
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -402,6 +424,7 @@ module rfdr_space_mgr
         head_d.page = head_q.page + 8'd1;
       end
     end
+    if (head_return) head_d.page = '0;
 
     // mode command
     case (mode_state_q)
@@ -937,7 +960,7 @@ module rfdr_space_mgr
   assert property (loc_take_i |-> loc_valid_o || late_take_q);
   assert property (late_take_q |-> !loc_valid_o);
   assert property (loc_valid_o && !loc_take_i && !mode_set_i && !head_write_q && !lsn_jump_i
-                   && !erase_fault |=>
+                   && !erase_fault && !head_return |=>
                    loc_valid_o && $stable(
       loc_o
   ));
@@ -952,6 +975,16 @@ module rfdr_space_mgr
   assert property (idle_o |-> !step_start && (alloc == '0) && (spare_pending_q == '0));
   assert property (idle_o |=> !step_start ##1 !step_start);
   assert property (mode_set_i |=> mode_busy_o);
+
+  // the head return stays in the block where the generation was placed
+  block_t placed_block_q;
+
+  always_ff @(posedge clk_i) begin
+    if (mode_state_q == ModeArm) placed_block_q <= cand_q;
+  end
+
+  assert property (head_return |-> head_q.block == placed_block_q);
+  assert property (head_return |-> !loc_take_i && !stripe_done_i);
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane_assert
     assert property (erase_valid_o[lane] && !erase_ready_i[lane] |=> erase_valid_o[lane] && $stable(

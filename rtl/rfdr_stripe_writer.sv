@@ -38,6 +38,7 @@ module rfdr_stripe_writer
     input  logic        [MaxLanes-1:0]       replay_req_i,
     input  logic                             erase_fault_i,
     output pos_t                             prog_pos_o,
+    output logic                             stripe_done_o,
     output logic                             media_fault_o,
     output logic                             seq_fault_o,
     output logic                             idle_o
@@ -67,6 +68,7 @@ module rfdr_stripe_writer
   lsn_t                      lsn_loaded;
   lsn_t                      prev_last_lsn_q;
   logic                      gen_pending_q;
+  logic                      stripe_done_q;
   logic                      fault_q;
   logic                      seq_fault_q;
   logic                      stale_q;
@@ -607,6 +609,15 @@ module rfdr_stripe_writer
     end
   end
 
+  // a stripe programmed on every active lane, for the space manager's head
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stripe_done_q <= 1'b0;
+    end else begin
+      stripe_done_q <= release_now && !fail_q;
+    end
+  end
+
   // The sequencer takes its own copy of the fault, because the one flop reached every LSN and
   // record queue enable of the sequencer across the placed block. keep stops synthesis from
   // merging the two.
@@ -634,6 +645,7 @@ module rfdr_stripe_writer
   assign prog_drop_o   = prog_drop_q;
   assign loc_take_o    = loc_take_q;
   assign prog_pos_o    = prog_pos_q;
+  assign stripe_done_o = stripe_done_q;
   assign media_fault_o = fault_q;
   assign seq_fault_o   = seq_fault_q;
   assign idle_o        = idle_q;
@@ -683,6 +695,8 @@ module rfdr_stripe_writer
   assert property (launch |-> LineBytes * 32'(lines_q) >= 4 * 32'(lanes_q) * 32'(groups_q) &&
                    LineBytes * 32'(lines_q) < 4 * 32'(lanes_q) * 32'(groups_q) + LineBytes);
   assert property (seq_fault_q == fault_q);
+  // the space manager's head return needs a full program reported ahead of any fault after it
+  assert property (stripe_done_o |-> !media_fault_o);
   assert property (mode_set_i |-> (state_q == StIdle && !run_q && !seal_valid) || fault_q);
   assert property (mode_set_i |-> !held && !run_q);
   assert property (mode_set_i |-> seq_pos_i[4:0] == '0);

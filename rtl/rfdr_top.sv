@@ -175,6 +175,7 @@ module rfdr_top
   logic loc_valid;
   stripe_loc_t loc;
   logic loc_take;
+  logic stripe_done;
   pos_t prog_pos;
   logic [MaxLanes-1:0] prog_valid;
   logic [MaxLanes-1:0] prog_ready;
@@ -587,6 +588,7 @@ module rfdr_top
       .replay_req_i (replay_req),
       .erase_fault_i(erase_fault),
       .prog_pos_o   (prog_pos),
+      .stripe_done_o(stripe_done),
       .media_fault_o(media_fault),
       .seq_fault_o  (seq_fault),
       .idle_o       (writer_idle)
@@ -657,6 +659,8 @@ module rfdr_top
       .loc_valid_o       (loc_valid),
       .loc_o             (loc),
       .loc_take_i        (loc_take),
+      .stripe_done_i     (stripe_done),
+      .media_fault_i     (media_fault),
       .erase_valid_o     (erase_valid),
       .erase_ready_i     (erase_ready),
       .erase_block_o     (erase_block),

@@ -10,6 +10,9 @@ module rfdr_space_mgr_check
     input logic                       loc_valid_i,
     input stripe_loc_t                loc_i,
     input logic                       loc_take_i,
+    input logic                       stripe_done_i,
+    input logic                       media_fault_i,
+    input logic                       erase_fault_i,
     input logic        [MaxLanes-1:0] erase_valid_i,
     input block_t      [MaxLanes-1:0] erase_block_i,
     input logic        [MaxLanes-1:0] erase_done_valid_i,
@@ -45,6 +48,11 @@ module rfdr_space_mgr_check
   endfunction
 
   logic                                                 take;
+  logic                                                 late_take;
+  logic                                                 offer_q;
+  logic                                                 offer_start_q;
+  logic                                                 take_start;
+  logic                                                 erase_fault_q;
   logic       [    Lanes-1:0]                           active;
   logic       [          2:0]                           lanes_q;
   epoch_t                                               mode_epoch_q;
@@ -72,6 +80,17 @@ module rfdr_space_mgr_check
   epoch_t                                               take_epoch_q;
   logic                                                 take_wrap_q;
 
+  // from the take of a generation's first stripe until a stripe is programmed on every lane, a
+  // media fault returns the head to page 0 of the stripe's block
+  logic                                                 first_open_q;
+  head_t                                                return_head_q;
+  logic                                                 fault_q;
+  logic                                                 fault_rise;
+  logic                                                 head_return;
+  logic                                                 returned_q;
+  logic                                                 fault_rise_q;
+  logic                                                 return_q;
+
   // bad-block table as each lookup saw it
   logic       [    Lanes-1:0]                           erase_valid_q;
   page_t      [    Lanes-1:0]                           map_page_q;
@@ -80,7 +99,13 @@ module rfdr_space_mgr_check
   logic       [    Lanes-1:0]                           erase_retired;
   logic       [    Lanes-1:0]                           map_retired;
 
-  assign take = loc_take_i && loc_valid_i;
+  // a take in the cycle after an erase fault is of the offer that stood in the fault's cycle
+  assign late_take = loc_take_i && erase_fault_i && !erase_fault_q && offer_q;
+  assign take = loc_take_i && (loc_valid_i || late_take);
+  // the erase fault has cleared the generation start of a late take's offer
+  assign take_start = take && (late_take ? offer_start_q : loc_i.gen_start);
+  assign fault_rise = media_fault_i && !fault_q;
+  assign head_return = fault_rise && first_open_q;
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) active[lane] = 3'(lane) < lanes_q;
@@ -109,6 +134,8 @@ module rfdr_space_mgr_check
         end
       end
     end
+    // the failed first stripe leaves nothing live in its block
+    if (head_return) live_now[BlockBits'(return_head_q.block)] = 1'b0;
   end
 
   assign ahead_now = head_landing_q ? distance(
@@ -140,6 +167,15 @@ module rfdr_space_mgr_check
       erase_valid_q  <= '0;
       map_page_q     <= '0;
       lookup_page_q  <= '0;
+      first_open_q   <= 1'b0;
+      return_head_q  <= '0;
+      fault_q        <= 1'b0;
+      returned_q     <= 1'b0;
+      fault_rise_q   <= 1'b0;
+      return_q       <= 1'b0;
+      offer_q        <= 1'b0;
+      offer_start_q  <= 1'b0;
+      erase_fault_q  <= 1'b0;
     end else begin
       if (mode_set_i) begin
         lanes_q      <= mode_new_i.lanes;
@@ -170,6 +206,24 @@ module rfdr_space_mgr_check
       take_q <= take;
       take_epoch_q <= loc_i.epoch;
       take_wrap_q <= (loc_i.block == LastLogBlock) && (loc_i.page == LastPage);
+
+      offer_q <= loc_valid_i && !loc_take_i;
+      offer_start_q <= loc_i.gen_start;
+      erase_fault_q <= erase_fault_i;
+      fault_q <= media_fault_i;
+      fault_rise_q <= fault_rise;
+      return_q <= head_return;
+      if (take_start) begin
+        first_open_q  <= 1'b1;
+        return_head_q <= '{block: loc_i.block, page: '0, epoch: loc_i.epoch};
+      end else if (stripe_done_i || head_return || head_landing_q || mode_set_i) begin
+        first_open_q <= 1'b0;
+      end
+      if (head_return) begin
+        returned_q <= 1'b1;
+      end else if (mode_set_i || open_start_i || head_landing_q) begin
+        returned_q <= 1'b0;
+      end
     end
   end
 
@@ -227,6 +281,8 @@ module rfdr_space_mgr_check
       if (!take_q && !head_landing_q && !loc_i.gen_start)
         assert (head_i.epoch == head_prev_q.epoch);
       if (loc_i.gen_start && !head_landing_q) assert (head_i.epoch == mode_epoch_q);
+      if (return_q && !head_landing_q) assert (head_i == return_head_q);
+      if (fault_rise_q && !return_q && !take_q && !head_landing_q) assert (head_i == head_prev_q);
     end
   end
 `else
@@ -257,6 +313,11 @@ module rfdr_space_mgr_check
   )));
   assert property (!take && !head_wr_i |=> loc_i.gen_start || head_i.epoch == $past(head_i.epoch));
   assert property (loc_i.gen_start && !$past(head_wr_i) |-> head_i.epoch == mode_epoch_q);
+
+  // a media fault before the first full program returns the head to the generation's first page,
+  // and one after it leaves the head alone
+  assert property (head_return && !head_wr_i |=> head_i == $past(return_head_q));
+  assert property (fault_rise && !head_return && !take && !head_wr_i |=> head_i == $past(head_i));
 `endif
 
 endmodule

@@ -10,6 +10,8 @@ module rfdr_space_mgr_formal
     input logic                       mode_set_i,
     input mode_t                      mode_new_i,
     input logic                       loc_take_i,
+    input logic                       stripe_done_i,
+    input logic                       media_fault_i,
     input logic        [MaxLanes-1:0] erase_ready_i,
     input logic        [MaxLanes-1:0] erase_done_valid_i,
     input erase_done_t [MaxLanes-1:0] erase_done_i,
@@ -81,6 +83,8 @@ module rfdr_space_mgr_formal
       .loc_valid_o       (loc_valid),
       .loc_o             (loc),
       .loc_take_i        (loc_take_i),
+      .stripe_done_i     (stripe_done_i),
+      .media_fault_i     (media_fault_i),
       .erase_valid_o     (erase_valid),
       .erase_ready_i     (erase_ready_i),
       .erase_block_o     (erase_block),
@@ -129,6 +133,9 @@ module rfdr_space_mgr_formal
       .loc_valid_i       (loc_valid),
       .loc_i             (loc),
       .loc_take_i        (loc_take_i),
+      .stripe_done_i     (stripe_done_i),
+      .media_fault_i     (media_fault_i),
+      .erase_fault_i     (erase_fault),
       .erase_valid_i     (erase_valid),
       .erase_block_i     (erase_block),
       .erase_done_valid_i(erase_done_valid_i),
@@ -169,15 +176,23 @@ module rfdr_space_mgr_formal
   block_t [MaxLanes-1:0] spare_block_q;
   logic                  register_write_q;
   logic                  head_wr_q;
+  logic                  running_q;
+  logic                  media_fault_q;
+  logic                  media_fault_before_q;
+  logic                  mode_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      erase_busy_q     <= '0;
-      map_req_q        <= '0;
-      spare_req_q      <= '0;
-      spare_block_q    <= '0;
-      register_write_q <= 1'b0;
-      head_wr_q        <= 1'b0;
+      erase_busy_q         <= '0;
+      map_req_q            <= '0;
+      spare_req_q          <= '0;
+      spare_block_q        <= '0;
+      register_write_q     <= 1'b0;
+      head_wr_q            <= 1'b0;
+      running_q            <= 1'b0;
+      media_fault_q        <= 1'b0;
+      media_fault_before_q <= 1'b0;
+      mode_set_q           <= 1'b0;
     end else begin
       for (int unsigned lane = 0; lane < MaxLanes; lane++) begin
         if (erase_valid[lane] && erase_ready_i[lane]) begin
@@ -190,8 +205,16 @@ module rfdr_space_mgr_formal
       spare_req_q <= spare_req_valid_i;
       for (int unsigned lane = 0; lane < MaxLanes; lane++)
       spare_block_q[lane] <= spare_req_i[lane].block;
-      register_write_q <= head_wr_i || ckpt_wr_i || bbt_wr_i || lsn_jump_i;
-      head_wr_q        <= head_wr_i;
+      register_write_q     <= head_wr_i || ckpt_wr_i || bbt_wr_i || lsn_jump_i;
+      head_wr_q            <= head_wr_i;
+      media_fault_q        <= media_fault_i;
+      media_fault_before_q <= media_fault_q;
+      mode_set_q           <= mode_set_i;
+      if (loc_take_i) begin
+        running_q <= 1'b1;
+      end else if (stripe_done_i || (media_fault_i && !media_fault_q)) begin
+        running_q <= 1'b0;
+      end
     end
   end
 
@@ -217,6 +240,19 @@ module rfdr_space_mgr_formal
     // stripe writer
     if (loc_take_i) assume (loc_valid && !head_wr_i && !head_wr_q && !mode_set_i);
     if (mode_set_i || head_wr_i || bbt_wr_i) assume (!check.take_q);
+
+    // One stripe runs at a time, and the next one starts as it is released, in the cycle of its
+    // pulse. A media fault follows a stripe that fails or, with no stripe running, an erase fault,
+    // and holds until a mode command. The register writes and the mode command wait for the
+    // running stripe, also in media fault, where none runs.
+    if (loc_take_i) assume (!media_fault_i && !lsn_jump_i && (!running_q || stripe_done_i));
+    if (stripe_done_i) assume (running_q && !media_fault_i);
+    if (media_fault_i && !media_fault_q) assume (running_q || erase_fault);
+    if (media_fault_q && !mode_set_q) assume (media_fault_i);
+    if (mode_set_q) assume (!media_fault_i);
+    if (mode_set_i || head_wr_i || lsn_jump_i) assume (!running_q);
+    // the sequencer's request for a generation sees the fault two cycles late
+    if (gen_request_i) assume (!media_fault_before_q);
 
     // Register writes come from separate APB transfers. A new NEXT_LSN has no other condition,
     // because in media fault the register file accepts it whatever the manager is doing.
@@ -293,6 +329,8 @@ module rfdr_space_mgr_formal
       cover (lsn_jump_i && gen_used && dut.step_active_q);
       cover (lsn_jump_i && mode_busy && !idle_q);
       cover (mode_set_i && dut.step_active_q);
+      cover (check.head_return);
+      cover (media_fault_i && !media_fault_q && running_q && !check.first_open_q);
     end
   end
 
@@ -472,6 +510,27 @@ module rfdr_space_mgr_formal
       if (dut.gen_first_q) assert (dut.gen_active_q && dut.head_q.epoch == dut.epoch_new_q);
       if (dut.step_active_q) assert (check.step_block_q == dut.erase_ptr_q);
 
+      // the first stripe of a generation until a stripe is programmed, and the head's return
+      if (dut.erase_fault_q) assert (!dut.gen_active_q && dut.mode_state_q == ModeIdle);
+      if (dut.late_take_q) assert (!dut.loc_valid_q);
+      assert (check.fault_q == media_fault_q && check.return_head_q.page == '0);
+      if (dut.mode_state_q != ModeIdle) assert (!media_fault_q || mode_set_q);
+      if (running_q)
+        assert ((dut.gen_active_q || dut.erase_fault_q) && dut.mode_state_q == ModeIdle);
+      if (dut.gen_first_q) assert (dut.gen_unprogrammed_q && !running_q && head_page == '0);
+      if (check.first_open_q) begin
+        assert (running_q && dut.gen_unprogrammed_q && !check.returned_q);
+        assert (dut.head_q.block == check.return_head_q.block && head_page == 8'd1
+                && dut.head_q.epoch == check.return_head_q.epoch);
+      end
+      if (dut.gen_unprogrammed_q && !check.first_open_q) begin
+        assert (head_page == '0 && !running_q && (dut.gen_first_q || !dut.gen_active_q));
+      end
+      if (check.returned_q) begin
+        assert (media_fault_q && !running_q && !dut.gen_unprogrammed_q);
+        assert (dut.head_q == check.return_head_q && dut.mode_state_q == ModeIdle);
+      end
+
       // lanes
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         assert (dut.lane_active_q[lane] == (3'(lane) < check.lanes_q));
@@ -538,8 +597,9 @@ module rfdr_space_mgr_formal
           end
         end
 
-        // pages from the head to the erase pointer are erased on every active lane
-        if (dut.gen_active_q) begin
+        // pages from the head to the erase pointer are erased on every active lane, but for the
+        // pages of a failed first stripe that the head has returned over
+        if (dut.gen_active_q && !check.returned_q) begin
           for (int unsigned lane = 0; lane < Lanes; lane++) begin
             for (int unsigned b = 0; b < LogBlocks; b++) begin
               for (int unsigned p = 0; p < FormalCfg.PagesPerBlock; p++) begin

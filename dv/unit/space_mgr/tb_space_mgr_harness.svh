@@ -23,6 +23,8 @@
   logic                            loc_valid_o;
   stripe_loc_t                     loc_o;
   logic                            loc_take_i;
+  logic                            stripe_done_i = 1'b0;
+  logic                            media_fault_i = 1'b0;
   logic        [MaxLanes-1:0]      erase_valid_o;
   logic        [MaxLanes-1:0]      erase_ready_i;
   block_t      [MaxLanes-1:0]      erase_block_o;

@@ -43,6 +43,7 @@ module tb_rfdr_stripe_writer;
   prog_done_t  [Lanes-1:0]               done;
   logic        [Lanes-1:0]               replay_req;
   pos_t                                  prog_pos;
+  logic                                  stripe_done;
   logic                                  media_fault;
   logic                                  seq_fault;
   logic                                  erase_fault;
@@ -197,6 +198,14 @@ module tb_rfdr_stripe_writer;
   int unsigned                           release_latency_max;
   pos_t                                  prog_pos_seen;
 
+  // stripes programmed on every active lane, each reported by one stripe_done pulse
+  int unsigned                           takes_seen;
+  int unsigned                           take_lanes    [int unsigned];
+  bit          [Lanes-1:0]               programmed    [int unsigned];
+  int unsigned                           lane_stripe   [Lanes];
+  longint                                done_due      [$];
+  int unsigned                           done_pulses;
+
   // coverage
   int unsigned                           cov_eob_mod   [5][16];
   int unsigned                           cov_full      [5];
@@ -248,6 +257,7 @@ module tb_rfdr_stripe_writer;
       .replay_req_i (replay_req),
       .erase_fault_i(erase_fault),
       .prog_pos_o   (prog_pos),
+      .stripe_done_o(stripe_done),
       .media_fault_o(media_fault),
       .seq_fault_o  (seq_fault),
       .idle_o       (writer_idle)
@@ -763,6 +773,50 @@ module tb_rfdr_stripe_writer;
         release_latency_max = int'(cycle - last_status);
       end
       prog_pos_seen = prog_pos;
+    end
+  end
+
+  // A lane programs its stripes in take order, and a stripe is programmed once every lane it was
+  // taken for has a program status without fail for it. A lane that fails for good ends the
+  // generation, so every lane starts again with the next take after a mode command or reset.
+  localparam longint DoneCycles = 64;
+
+  always @(posedge clk) begin
+    if (!rst_n || mode_set) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) lane_stripe[lane] = takes_seen;
+      if (!rst_n) done_due.delete();
+    end else begin
+      if (loc_take) begin
+        take_lanes[takes_seen] = lanes_now;
+        programmed[takes_seen] = '0;
+        takes_seen++;
+      end
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (flash_rsp[lane].sts_valid && flash_req[lane].sts_ready &&
+            flash_rsp[lane].sts.op == FlProgram && !flash_rsp[lane].sts.fail) begin
+          int unsigned index;
+          index = lane_stripe[lane];
+          lane_stripe[lane]++;
+          if (!programmed.exists(index) || lane >= take_lanes[index]) begin
+            fail($sformatf("lane %0d programmed with no stripe taken for it", lane));
+          end else begin
+            programmed[index][lane] = 1'b1;
+            if (programmed[index] == Lanes'((1 << take_lanes[index]) - 1)) begin
+              done_due.push_back(cycle + DoneCycles);
+            end
+          end
+        end
+      end
+      if (stripe_done) begin
+        if (done_due.size() == 0) fail("stripe_done with no stripe programmed on every lane");
+        else void'(done_due.pop_front());
+        done_pulses++;
+      end
+      if (done_due.size() != 0 && cycle > done_due[0]) begin
+        fail($sformatf("no stripe_done within %0d cycles of a stripe's last program status",
+                       DoneCycles));
+        void'(done_due.pop_front());
+      end
     end
   end
 
@@ -1520,6 +1574,8 @@ module tb_rfdr_stripe_writer;
     release_latency_max = 0;
     last_status         = 0;
     prog_pos_seen       = '0;
+    takes_seen          = 0;
+    done_pulses         = 0;
     stripes_checked = 0;
     units_checked   = 0;
     foreach (ring[i]) ring[i] = 8'($urandom);
@@ -1574,6 +1630,9 @@ module tb_rfdr_stripe_writer;
     end
     if (do_reads) read_back();
     wait_cycles(100);
+    $display("%0d stripe_done pulses", done_pulses);
+    if (done_pulses == 0) fail("no stripe_done pulse");
+    if (done_due.size() != 0) fail($sformatf("%0d programmed stripes never reported", done_due.size()));
 
     // summary
     $display("checked %0d stripes, %0d units; %0d replays", stripes_checked, units_checked,

@@ -733,7 +733,10 @@ is started, so a media fault that comes before any stripe of the open
 generation has been programmed on every active lane moves the head back to
 page 0 of the generation's first block. HEAD then reads that position, and the
 next mode command starts its generation there again and erases what the
-failed stripes left. After reset the head and the
+failed stripes left. Where a page fails again and its lane has no spare or
+table entry left, that generation faults on its first stripe in the same way,
+and every generation started there does so until a HEAD write moves the head
+past the block. After reset the head and the
 checkpoint are both block 0, page 0, so the first mode command erases segment
 0 and starts the log there (a checkpoint equal to the head does not protect its
 segment).

@@ -4,45 +4,45 @@ module rfdr_scan_check
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              check_i,
-    input  logic                              clear_i,
-    output logic                              verdict_valid_o,
-    output scan_verdict_t                     verdict_o,
-    output logic                              need_parser_o,
-    input  logic                              parser_ok_i,
-    input  lsn_t                              last_lsn_i,
-    input  logic                              last_valid_i,
-    input  epoch_t                            epoch_i,
-    input  logic          [         1:0]      default_lanes_m1_i,
-    input  slot_t                             slot_i,
-    input  block_t                            slot_block_i,
-    input  page_t                             slot_page_i,
-    input  logic          [MaxLanes-1:0]      slot_done_i,
-    input  logic          [MaxLanes-1:0]      slot_fail_i,
-    input  logic          [MaxLanes-1:0]      slot_crc_ok_i,
-    input  scan_phys_t    [MaxLanes-1:0]      slot_phys_i,
-    input  logic          [MaxLanes-1:0]      slot_reread_i,
-    input  block_t        [MaxLanes-1:0][3:0] spare_next_i,
-    input  scan_spares_t  [MaxLanes-1:0]      probe_spares_i,
-    output logic                              trl_valid_o,
-    input  logic                              trl_ready_i,
-    output scan_line_t                        trl_line_o,
-    input  logic                              trl_rvalid_i,
-    input  logic          [       255:0]      trl_rdata_i,
-    output logic                              probe_wait_o,
-    output logic                              probe_busy_o,
-    output logic          [MaxLanes-1:0]      probe_valid_o,
-    input  logic          [MaxLanes-1:0]      probe_ready_i,
-    output scan_rd_t      [MaxLanes-1:0]      probe_o,
-    output logic          [MaxLanes-1:0]      probe_end_o,
-    output logic          [MaxLanes-1:0]      adopt_valid_o,
-    output logic          [MaxLanes-1:0][1:0] adopt_index_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         check_i,
+    input  logic                         clear_i,
+    output logic                         verdict_valid_o,
+    output scan_verdict_t                verdict_o,
+    output logic                         need_parser_o,
+    input  logic                         parser_ok_i,
+    input  lsn_t                         last_lsn_i,
+    input  logic                         last_valid_i,
+    input  epoch_t                       epoch_i,
+    input  logic          [         1:0] default_lanes_m1_i,
+    input  slot_t                        slot_i,
+    input  block_t                       slot_block_i,
+    input  page_t                        slot_page_i,
+    input  logic          [MaxLanes-1:0] slot_done_i,
+    input  logic          [MaxLanes-1:0] slot_fail_i,
+    input  logic          [MaxLanes-1:0] slot_crc_ok_i,
+    input  scan_phys_t    [MaxLanes-1:0] slot_phys_i,
+    input  logic          [MaxLanes-1:0] slot_reread_i,
+    input  scan_spares_t  [MaxLanes-1:0] probe_spares_i,
+    output logic                         trl_valid_o,
+    input  logic                         trl_ready_i,
+    output scan_line_t                   trl_line_o,
+    input  logic                         trl_rvalid_i,
+    input  logic          [       255:0] trl_rdata_i,
+    output logic                         probe_wait_o,
+    output logic                         probe_busy_o,
+    output logic          [MaxLanes-1:0] probe_valid_o,
+    input  logic          [MaxLanes-1:0] probe_ready_i,
+    output scan_rd_t      [MaxLanes-1:0] probe_o,
+    output logic          [MaxLanes-1:0] probe_end_o,
+    output logic          [MaxLanes-1:0] adopt_valid_o,
+    output spare_index_t  [MaxLanes-1:0] adopt_index_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
   localparam logic [MaxLanes-1:0] BuiltLanes = MaxLanes'((1 << Lanes) - 1);
+  localparam int unsigned LogBlocks = Cfg.BlocksPerLane - Cfg.SpareBlocks;
 
   typedef enum logic [2:0] {
     ChIdle,
@@ -236,10 +236,14 @@ module rfdr_scan_check
     ref_moved_q <= ref_moved;
   end
 
+  function automatic block_t spare_block(input spare_index_t index);
+    return block_t'(LogBlocks) + block_t'(index);
+  endfunction
+
   // own unit of each lane, in the spare that an adoption names
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
-      own_block[l] = slot_phys_i[l].spare ? spare_next_i[l][slot_phys_i[l].index] : slot_block_i;
+      own_block[l] = slot_phys_i[l].spare ? spare_block(slot_phys_i[l].index) : slot_block_i;
     end
   end
 
@@ -449,7 +453,7 @@ module rfdr_scan_check
                   push_end_q[l]           <= t_erased_q[l] && !slot_phys_i[l].spare;
                   pushing_q               <= 1'b1;
                   own_q[l]                <= 1'b0;
-                  push_cmd_q[l].cmd.block <= probe_spares_i[l].block[0];
+                  push_cmd_q[l].cmd.block <= spare_block(probe_spares_i[l].index[0]);
                 end
               end else if (active[l] && (probe_q[l] inside {PrSpare0, PrSpare1})) begin
                 fin_ok_q[l]     <= orig_ok_q[l];
@@ -467,7 +471,7 @@ module rfdr_scan_check
                   probe_q[l]              <= PrSpare1;
                   push_q[l]               <= 1'b1;
                   pushing_q               <= 1'b1;
-                  push_cmd_q[l].cmd.block <= probe_spares_i[l].block[1];
+                  push_cmd_q[l].cmd.block <= spare_block(probe_spares_i[l].index[1]);
                 end else if (orig_ok_q[l]) begin
                   probe_q[l]                 <= PrRestore;
                   push_q[l]                  <= 1'b1;
@@ -479,7 +483,7 @@ module rfdr_scan_check
                   probe_q[l]              <= PrTake0;
                   push_q[l]               <= 1'b1;
                   pushing_q               <= 1'b1;
-                  push_cmd_q[l].cmd.block <= probe_spares_i[l].block[0];
+                  push_cmd_q[l].cmd.block <= spare_block(probe_spares_i[l].index[0]);
                 end else if (takes_current[l]) begin
                   fin_ok_q[l]      <= 1'b1;
                   fin_stale_q[l]   <= 1'b0;

@@ -4,48 +4,47 @@ module rfdr_scan_ctrl
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              start_i,
-    input  block_t                            start_block_i,
-    input  page_t                             start_page_i,
-    input  epoch_t                            start_epoch_i,
-    output logic                              done_o,
-    input  block_t       [ MaxLanes-1:0][3:0] spare_next_i,
-    input  logic         [ MaxLanes-1:0][3:0] spare_next_valid_i,
-    output logic         [ScanSlots-1:0]      slot_wait_o,
-    output logic         [ MaxLanes-1:0]      lane_cmd_valid_o,
-    input  logic         [ MaxLanes-1:0]      lane_cmd_ready_i,
-    output scan_rd_t     [ MaxLanes-1:0]      lane_cmd_o,
-    output logic         [ MaxLanes-1:0]      lane_release_o,
-    output logic         [ MaxLanes-1:0]      lane_drop_o,
-    input  logic         [ MaxLanes-1:0]      lane_done_valid_i,
-    input  scan_unit_t   [ MaxLanes-1:0]      lane_done_i,
-    input  logic         [ MaxLanes-1:0]      lane_idle_i,
-    output logic                              trl_valid_o,
-    input  logic                              trl_ready_i,
-    output scan_line_t                        trl_line_o,
-    input  logic                              trl_rvalid_i,
-    input  logic         [        255:0]      trl_rdata_i,
-    output logic                              stripe_valid_o,
-    input  logic                              stripe_ready_i,
-    output scan_stripe_t                      stripe_o,
-    input  logic                              free_i,
-    input  logic                              destripe_idle_i,
-    input  logic                              parse_blocked_i,
-    input  logic                              parse_faulted_i,
-    input  logic                              parse_idle_i,
-    input  logic                              listed_since_i,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              start_i,
+    input  block_t                                            start_block_i,
+    input  page_t                                             start_page_i,
+    input  epoch_t                                            start_epoch_i,
+    output logic                                              done_o,
+    input  logic         [ MaxLanes-1:0][Cfg.SpareBlocks-1:0] spare_used_i,
+    output logic         [ScanSlots-1:0]                      slot_wait_o,
+    output logic         [ MaxLanes-1:0]                      lane_cmd_valid_o,
+    input  logic         [ MaxLanes-1:0]                      lane_cmd_ready_i,
+    output scan_rd_t     [ MaxLanes-1:0]                      lane_cmd_o,
+    output logic         [ MaxLanes-1:0]                      lane_release_o,
+    output logic         [ MaxLanes-1:0]                      lane_drop_o,
+    input  logic         [ MaxLanes-1:0]                      lane_done_valid_i,
+    input  scan_unit_t   [ MaxLanes-1:0]                      lane_done_i,
+    input  logic         [ MaxLanes-1:0]                      lane_idle_i,
+    output logic                                              trl_valid_o,
+    input  logic                                              trl_ready_i,
+    output scan_line_t                                        trl_line_o,
+    input  logic                                              trl_rvalid_i,
+    input  logic         [        255:0]                      trl_rdata_i,
+    output logic                                              stripe_valid_o,
+    input  logic                                              stripe_ready_i,
+    output scan_stripe_t                                      stripe_o,
+    input  logic                                              free_i,
+    input  logic                                              destripe_idle_i,
+    input  logic                                              parse_blocked_i,
+    input  logic                                              parse_faulted_i,
+    input  logic                                              parse_idle_i,
+    input  logic                                              listed_since_i,
     // only the last recovered lsn is needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  scan_stats_t                       stats_i,
+    input  scan_stats_t                                       stats_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                              abandon_o,
-    output logic                              close_o,
-    output logic                              gap_valid_o,
-    input  logic                              gap_ready_i,
-    output scan_gap_t                         gap_o,
-    output lsn_t                              first_lsn_o,
+    output logic                                              abandon_o,
+    output logic                                              close_o,
+    output logic                                              gap_valid_o,
+    input  logic                                              gap_ready_i,
+    output scan_gap_t                                         gap_o,
+    output lsn_t                                              first_lsn_o,
 
     output block_t end_block_o,
     output page_t  end_page_o,
@@ -84,125 +83,125 @@ module rfdr_scan_ctrl
     NextFinish
   } next_e;
 
-  ev_state_e                         ev_q;
-  ev_state_e                         drain_return_q;
+  ev_state_e                    ev_q;
+  ev_state_e                    drain_return_q;
 
   // reads ahead
-  seq_t                              alloc_seq;
-  seq_t                              free_seq;
-  seq_t                              eval_q;
-  seq_t                              rel_q;
-  seq_t                              inflight;
-  lap_t                              lap_left_q;
-  logic                              alloc;
-  logic                              lap_room_q;
-  logic                              issue_start;
-  logic                              issue_stop;
-  logic                              issue_limit;
-  logic                              issue_unlimit;
-  logic                              issue_jump;
-  logic                              probe_wait;
-  logic                              probe_busy;
-  logic          [MaxLanes-1:0]      probe_valid;
-  logic          [MaxLanes-1:0]      probe_ready;
-  scan_rd_t      [MaxLanes-1:0]      probe;
-  logic          [MaxLanes-1:0]      probe_end;
-  logic                              held;
-  logic                              finishing;
-  logic          [MaxLanes-1:0]      adopt_valid;
-  logic          [MaxLanes-1:0][1:0] adopt_index;
-  scan_spares_t  [MaxLanes-1:0]      probe_spares;
-  slot_t                             ev_slot;
-  block_t                            ev_block;
-  page_t                             ev_page;
-  block_t                            ev_block_q;
-  page_t                             ev_page_q;
-  logic                              ev_last_pos;
-  logic          [MaxLanes-1:0]      slot_done;
-  logic          [MaxLanes-1:0]      slot_fail;
-  logic          [MaxLanes-1:0]      slot_crc_ok;
-  scan_phys_t    [MaxLanes-1:0]      slot_phys;
-  logic          [MaxLanes-1:0]      slot_reread;
+  seq_t                         alloc_seq;
+  seq_t                         free_seq;
+  seq_t                         eval_q;
+  seq_t                         rel_q;
+  seq_t                         inflight;
+  lap_t                         lap_left_q;
+  logic                         alloc;
+  logic                         lap_room_q;
+  logic                         issue_start;
+  logic                         issue_stop;
+  logic                         issue_limit;
+  logic                         issue_unlimit;
+  logic                         issue_jump;
+  logic                         probe_wait;
+  logic                         probe_busy;
+  logic          [MaxLanes-1:0] probe_valid;
+  logic          [MaxLanes-1:0] probe_ready;
+  scan_rd_t      [MaxLanes-1:0] probe;
+  logic          [MaxLanes-1:0] probe_end;
+  logic                         held;
+  logic                         finishing;
+  logic          [MaxLanes-1:0] adopt_valid;
+  spare_index_t  [MaxLanes-1:0] adopt_index;
+  scan_spares_t  [MaxLanes-1:0] probe_spares;
+  slot_t                        ev_slot;
+  block_t                       ev_block;
+  page_t                        ev_page;
+  block_t                       ev_block_q;
+  page_t                        ev_page_q;
+  logic                         ev_last_pos;
+  logic          [MaxLanes-1:0] slot_done;
+  logic          [MaxLanes-1:0] slot_fail;
+  logic          [MaxLanes-1:0] slot_crc_ok;
+  scan_phys_t    [MaxLanes-1:0] slot_phys;
+  logic          [MaxLanes-1:0] slot_reread;
 
   // stripe check
-  logic                              check_start;
-  logic                              check_clear;
-  logic                              verdict_valid;
-  scan_verdict_t                     verdict;
-  scan_verdict_t                     verdict_q;
-  logic                              need_parser;
+  logic                         check_start;
+  logic                         check_clear;
+  logic                         verdict_valid;
+  scan_verdict_t                verdict;
+  scan_verdict_t                verdict_q;
+  logic                         need_parser;
 
 
   // history
-  epoch_t                            ev_epoch_q;
-  logic                              started_q;
-  logic                              ctrl_gap_q;
-  logic          [         1:0]      end_phase_q;
-  block_t                            end_ref_block_q;
-  logic          [         1:0]      lg_n_m1_q;
+  epoch_t                       ev_epoch_q;
+  logic                         started_q;
+  logic                         ctrl_gap_q;
+  logic          [         1:0] end_phase_q;
+  block_t                       end_ref_block_q;
+  logic          [         1:0] lg_n_m1_q;
 
-  logic                              pend_q;
-  block_t                            pend_block_q;
-  page_t                             pend_page_q;
-  block_t                            end_block_q;
-  page_t                             end_page_q;
-  epoch_t                            end_epoch_q;
+  logic                         pend_q;
+  block_t                       pend_block_q;
+  page_t                        pend_page_q;
+  block_t                       end_block_q;
+  page_t                        end_page_q;
+  epoch_t                       end_epoch_q;
 
   // parser state seen after a drain
-  logic                              drain_ok_q;
-  logic          [         1:0]      drained_q;
-  lsn_t                              cap_last_q;
-  logic                              cap_last_valid_q;
-  logic                              cap_faulted_q;
-  logic                              drained;
-  logic                              quiet_q;
-  logic                              jump_quiet_q;
+  logic                         drain_ok_q;
+  logic          [         1:0] drained_q;
+  lsn_t                         cap_last_q;
+  logic                         cap_last_valid_q;
+  logic                         cap_faulted_q;
+  logic                         drained;
+  logic                         quiet_q;
+  logic                         jump_quiet_q;
 
   // plan of one decision
-  logic                              plan_gap;
-  scan_gap_t                         plan_gap_data;
-  logic                              plan_found;
-  logic                              plan_close;
-  logic                              release_close_q;
-  logic                              plan_open;
-  logic                              plan_end_lost;
-  logic                              good;
-  logic                              found;
+  logic                         plan_gap;
+  scan_gap_t                    plan_gap_data;
+  logic                         plan_found;
+  logic                         plan_close;
+  logic                         release_close_q;
+  logic                         plan_open;
+  logic                         plan_end_lost;
+  logic                         good;
+  logic                         found;
 
-  logic                              at_seg;
+  logic                         at_seg;
 
-  logic                              plan_parse;
-  logic                              plan_good;
-  logic                              plan_pend;
-  logic                              plan_end;
-  next_e                             plan_next;
-  epoch_t                            jump_epoch;
-  lsn_t                              first_missing;
-  logic                              gap_mode;
-  block_t                            seg_from;
-  block_t                            seg_next;
-  lap_t                              idx_x;
-  lap_t                              jump_idx_q;
-  lap_t                              jump_diff_q;
-  lap_t                              jump_left_q;
-  lap_t                              jump_rest_q;
-  logic          [         2:0]      jump_step_q;
-  lap_t                              idx_seg;
-  lap_t                              jump_seg_idx;
-  next_e                             next_q;
-  block_t                            jump_block_q;
-  epoch_t                            jump_epoch_q;
-  lap_t                              jump_skip_q;
-  logic                              release_good_q;
-  logic                              end_lost_q;
-  block_t                            end_lost_block_q;
-  page_t                             end_lost_page_q;
-  lsn_t                              cap_first_q;
-  logic                              cap_listed_q;
-  logic                              good_valid_q;
-  lsn_t                              good_next_q;
-  logic                              first_good_q;
-  lsn_t                              first_good_lsn_q;
+  logic                         plan_parse;
+  logic                         plan_good;
+  logic                         plan_pend;
+  logic                         plan_end;
+  next_e                        plan_next;
+  epoch_t                       jump_epoch;
+  lsn_t                         first_missing;
+  logic                         gap_mode;
+  block_t                       seg_from;
+  block_t                       seg_next;
+  lap_t                         idx_x;
+  lap_t                         jump_idx_q;
+  lap_t                         jump_diff_q;
+  lap_t                         jump_left_q;
+  lap_t                         jump_rest_q;
+  logic          [         2:0] jump_step_q;
+  lap_t                         idx_seg;
+  lap_t                         jump_seg_idx;
+  next_e                        next_q;
+  block_t                       jump_block_q;
+  epoch_t                       jump_epoch_q;
+  lap_t                         jump_skip_q;
+  logic                         release_good_q;
+  logic                         end_lost_q;
+  block_t                       end_lost_block_q;
+  page_t                        end_lost_page_q;
+  lsn_t                         cap_first_q;
+  logic                         cap_listed_q;
+  logic                         good_valid_q;
+  lsn_t                         good_next_q;
+  logic                         first_good_q;
+  lsn_t                         first_good_lsn_q;
 
   assign ev_slot      = eval_q[SlotBits-1:0];
   assign ev_last_pos  = (ev_block_q == LastBlock) && (ev_page_q == LastPage);
@@ -219,56 +218,59 @@ module rfdr_scan_ctrl
     $error("the scanner needs a power-of-two number of pages per block");
   end
 
+  if (Cfg.SpareBlocks > (1 << SpareBits)) begin : gen_spares_check
+    $error("the scanner names at most %0d spares per lane", 1 << SpareBits);
+  end
+
   rfdr_scan_issue #(
       .Cfg(Cfg)
   ) u_issue (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .start_i           (issue_start),
-      .start_block_i     (start_block_i),
-      .start_page_i      (start_page_i),
-      .stop_i            (issue_stop),
-      .limit_i           (issue_limit),
-      .limit_seq_i       (eval_q + 3'd2),
-      .unlimit_i         (issue_unlimit),
-      .jump_i            (issue_jump),
-      .jump_block_i      (jump_block_q),
-      .lap_room_i        (lap_room_q),
-      .finish_i          (finishing),
-      .held_o            (held),
-      .alloc_o           (alloc),
-      .alloc_seq_o       (alloc_seq),
-      .free_seq_o        (free_seq),
-      .free_i            (free_i),
-      .eval_seq_i        (eval_q),
-      .slot_wait_o       (slot_wait_o),
-      .spare_next_i      (spare_next_i),
-      .spare_next_valid_i(spare_next_valid_i),
-      .lane_cmd_valid_o  (lane_cmd_valid_o),
-      .lane_cmd_ready_i  (lane_cmd_ready_i),
-      .lane_cmd_o        (lane_cmd_o),
-      .lane_release_o    (lane_release_o),
-      .lane_drop_o       (lane_drop_o),
-      .lane_done_valid_i (lane_done_valid_i),
-      .lane_done_i       (lane_done_i),
-      .probe_wait_i      (probe_wait),
-      .probe_busy_i      (probe_busy),
-      .probe_valid_i     (probe_valid),
-      .probe_ready_o     (probe_ready),
-      .probe_i           (probe),
-      .probe_end_i       (probe_end),
-      .adopt_valid_i     (adopt_valid),
-      .adopt_index_i     (adopt_index),
-      .adopt_block_i     (ev_block),
-      .probe_spares_o    (probe_spares),
-      .slot_i            (ev_slot),
-      .slot_block_o      (ev_block),
-      .slot_page_o       (ev_page),
-      .slot_done_o       (slot_done),
-      .slot_fail_o       (slot_fail),
-      .slot_crc_ok_o     (slot_crc_ok),
-      .slot_phys_o       (slot_phys),
-      .slot_reread_o     (slot_reread)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (issue_start),
+      .start_block_i    (start_block_i),
+      .start_page_i     (start_page_i),
+      .stop_i           (issue_stop),
+      .limit_i          (issue_limit),
+      .limit_seq_i      (eval_q + 3'd2),
+      .unlimit_i        (issue_unlimit),
+      .jump_i           (issue_jump),
+      .jump_block_i     (jump_block_q),
+      .lap_room_i       (lap_room_q),
+      .finish_i         (finishing),
+      .held_o           (held),
+      .alloc_o          (alloc),
+      .alloc_seq_o      (alloc_seq),
+      .free_seq_o       (free_seq),
+      .free_i           (free_i),
+      .eval_seq_i       (eval_q),
+      .slot_wait_o      (slot_wait_o),
+      .spare_used_i     (spare_used_i),
+      .lane_cmd_valid_o (lane_cmd_valid_o),
+      .lane_cmd_ready_i (lane_cmd_ready_i),
+      .lane_cmd_o       (lane_cmd_o),
+      .lane_release_o   (lane_release_o),
+      .lane_drop_o      (lane_drop_o),
+      .lane_done_valid_i(lane_done_valid_i),
+      .lane_done_i      (lane_done_i),
+      .probe_wait_i     (probe_wait),
+      .probe_busy_i     (probe_busy),
+      .probe_valid_i    (probe_valid),
+      .probe_ready_o    (probe_ready),
+      .probe_i          (probe),
+      .probe_end_i      (probe_end),
+      .adopt_valid_i    (adopt_valid),
+      .adopt_index_i    (adopt_index),
+      .adopt_block_i    (ev_block),
+      .probe_spares_o   (probe_spares),
+      .slot_i           (ev_slot),
+      .slot_block_o     (ev_block),
+      .slot_page_o      (ev_page),
+      .slot_done_o      (slot_done),
+      .slot_fail_o      (slot_fail),
+      .slot_crc_ok_o    (slot_crc_ok),
+      .slot_phys_o      (slot_phys),
+      .slot_reread_o    (slot_reread)
   );
 
   rfdr_scan_check #(
@@ -294,7 +296,6 @@ module rfdr_scan_ctrl
       .slot_crc_ok_i     (slot_crc_ok),
       .slot_phys_i       (slot_phys),
       .slot_reread_i     (slot_reread),
-      .spare_next_i      (spare_next_i),
       .probe_spares_i    (probe_spares),
       .trl_valid_o       (trl_valid_o),
       .trl_ready_i       (trl_ready_i),

@@ -4,140 +4,152 @@ module rfdr_scan_issue
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              start_i,
-    input  block_t                            start_block_i,
-    input  page_t                             start_page_i,
-    input  logic                              stop_i,
-    input  logic                              limit_i,
-    input  logic         [          2:0]      limit_seq_i,
-    input  logic                              unlimit_i,
-    input  logic                              jump_i,
-    input  block_t                            jump_block_i,
-    input  logic                              lap_room_i,
-    output logic                              alloc_o,
-    output logic         [          2:0]      alloc_seq_o,
-    output logic         [          2:0]      free_seq_o,
-    input  logic                              free_i,
-    input  logic         [          2:0]      eval_seq_i,
-    output logic         [ScanSlots-1:0]      slot_wait_o,
-    input  logic                              finish_i,
-    output logic                              held_o,
-    input  block_t       [ MaxLanes-1:0][3:0] spare_next_i,
-    input  logic         [ MaxLanes-1:0][3:0] spare_next_valid_i,
-    output logic         [ MaxLanes-1:0]      lane_cmd_valid_o,
-    input  logic         [ MaxLanes-1:0]      lane_cmd_ready_i,
-    output scan_rd_t     [ MaxLanes-1:0]      lane_cmd_o,
-    output logic         [ MaxLanes-1:0]      lane_release_o,
-    output logic         [ MaxLanes-1:0]      lane_drop_o,
-    input  logic         [ MaxLanes-1:0]      lane_done_valid_i,
-    input  scan_unit_t   [ MaxLanes-1:0]      lane_done_i,
-    input  logic                              probe_wait_i,
-    input  logic                              probe_busy_i,
-    input  logic         [ MaxLanes-1:0]      probe_valid_i,
-    output logic         [ MaxLanes-1:0]      probe_ready_o,
-    input  scan_rd_t     [ MaxLanes-1:0]      probe_i,
-    input  logic         [ MaxLanes-1:0]      probe_end_i,
-    input  logic         [ MaxLanes-1:0]      adopt_valid_i,
-    input  logic         [ MaxLanes-1:0][1:0] adopt_index_i,
-    input  block_t                            adopt_block_i,
-    output scan_spares_t [ MaxLanes-1:0]      probe_spares_o,
-    input  slot_t                             slot_i,
-    output block_t                            slot_block_o,
-    output page_t                             slot_page_o,
-    output logic         [ MaxLanes-1:0]      slot_done_o,
-    output logic         [ MaxLanes-1:0]      slot_fail_o,
-    output logic         [ MaxLanes-1:0]      slot_crc_ok_o,
-    output scan_phys_t   [ MaxLanes-1:0]      slot_phys_o,
-    output logic         [ MaxLanes-1:0]      slot_reread_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              start_i,
+    input  block_t                                            start_block_i,
+    input  page_t                                             start_page_i,
+    input  logic                                              stop_i,
+    input  logic                                              limit_i,
+    input  logic         [          2:0]                      limit_seq_i,
+    input  logic                                              unlimit_i,
+    input  logic                                              jump_i,
+    input  block_t                                            jump_block_i,
+    input  logic                                              lap_room_i,
+    output logic                                              alloc_o,
+    output logic         [          2:0]                      alloc_seq_o,
+    output logic         [          2:0]                      free_seq_o,
+    input  logic                                              free_i,
+    input  logic         [          2:0]                      eval_seq_i,
+    output logic         [ScanSlots-1:0]                      slot_wait_o,
+    input  logic                                              finish_i,
+    output logic                                              held_o,
+    input  logic         [ MaxLanes-1:0][Cfg.SpareBlocks-1:0] spare_used_i,
+    output logic         [ MaxLanes-1:0]                      lane_cmd_valid_o,
+    input  logic         [ MaxLanes-1:0]                      lane_cmd_ready_i,
+    output scan_rd_t     [ MaxLanes-1:0]                      lane_cmd_o,
+    output logic         [ MaxLanes-1:0]                      lane_release_o,
+    output logic         [ MaxLanes-1:0]                      lane_drop_o,
+    input  logic         [ MaxLanes-1:0]                      lane_done_valid_i,
+    input  scan_unit_t   [ MaxLanes-1:0]                      lane_done_i,
+    input  logic                                              probe_wait_i,
+    input  logic                                              probe_busy_i,
+    input  logic         [ MaxLanes-1:0]                      probe_valid_i,
+    output logic         [ MaxLanes-1:0]                      probe_ready_o,
+    input  scan_rd_t     [ MaxLanes-1:0]                      probe_i,
+    input  logic         [ MaxLanes-1:0]                      probe_end_i,
+    input  logic         [ MaxLanes-1:0]                      adopt_valid_i,
+    input  spare_index_t [ MaxLanes-1:0]                      adopt_index_i,
+    input  block_t                                            adopt_block_i,
+    output scan_spares_t [ MaxLanes-1:0]                      probe_spares_o,
+    input  slot_t                                             slot_i,
+    output block_t                                            slot_block_o,
+    output page_t                                             slot_page_o,
+    output logic         [ MaxLanes-1:0]                      slot_done_o,
+    output logic         [ MaxLanes-1:0]                      slot_fail_o,
+    output logic         [ MaxLanes-1:0]                      slot_crc_ok_o,
+    output scan_phys_t   [ MaxLanes-1:0]                      slot_phys_o,
+    output logic         [ MaxLanes-1:0]                      slot_reread_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
   localparam int unsigned Pages = Cfg.PagesPerBlock;
   localparam int unsigned LogBlocks = Cfg.BlocksPerLane - Cfg.SpareBlocks;
+  localparam int unsigned Spares = Cfg.SpareBlocks;
+  localparam int unsigned BlockBits = $clog2(Cfg.BlocksPerLane);
   localparam block_t LastBlock = block_t'(LogBlocks - 1);
   localparam page_t LastPage = page_t'(Pages - 1);
 
   typedef logic [2:0] seq_t;
   typedef logic [AheadBits-1:0] ahead_t;
+  typedef logic [BlockBits-1:0] lane_block_t;
 
-  logic                              issuing_q;
-  logic                              limited_q;
-  seq_t                              stop_seq_q;
-  block_t                            block_q;
-  page_t                             page_q;
-  seq_t                              alloc_q;
-  seq_t                              free_q;
-  logic                              probing;
-  logic                              can_alloc;
-  logic                              alloc_wanted;
-  logic                              past_stop_q;
-  logic                              free_room_q;
-  logic                              limited_next;
-  seq_t                              stop_next;
-  seq_t                              alloc_after;
-  logic                              eval_room_q;
-  logic                              remap_moved_q;
-  logic                              eval_two_q;
-  seq_t                              alloc_next;
-  logic         [ MaxLanes-1:0]      lanes_ready_q;
-  logic         [ MaxLanes-1:0]      alloc_ready;
-  scan_rd_t     [ MaxLanes-1:0]      alloc_cmd;
-  scan_phys_t   [ MaxLanes-1:0]      alloc_phys;
-  block_t       [ MaxLanes-1:0]      alloc_block;
-  logic         [ScanSlots-1:0]      wait_q;
+  function automatic block_t spare_block(input spare_index_t index);
+    return block_t'(LogBlocks) + block_t'(index);
+  endfunction
 
-  // spares adopted by probes, and the next two that neither the table nor an adoption holds
-  logic         [ MaxLanes-1:0][3:0] held_q;
-  logic         [ MaxLanes-1:0][3:0] serve_q;
-  block_t       [ MaxLanes-1:0][3:0] remap_block_q;
-  scan_spares_t [ MaxLanes-1:0]      picks;
-  scan_spares_t [ MaxLanes-1:0]      picks_q;
+  logic                                     issuing_q;
+  logic                                     limited_q;
+  seq_t                                     stop_seq_q;
+  block_t                                   block_q;
+  page_t                                    page_q;
+  seq_t                                     alloc_q;
+  seq_t                                     free_q;
+  logic                                     probing;
+  logic                                     can_alloc;
+  logic                                     alloc_wanted;
+  logic                                     past_stop_q;
+  logic                                     free_room_q;
+  logic                                     limited_next;
+  seq_t                                     stop_next;
+  seq_t                                     alloc_after;
+  logic                                     eval_room_q;
+  logic                                     remap_moved_q;
+  logic                                     eval_two_q;
+  seq_t                                     alloc_next;
+  logic         [ MaxLanes-1:0]             lanes_ready_q;
+  logic         [ MaxLanes-1:0]             alloc_ready;
+  scan_rd_t     [ MaxLanes-1:0]             alloc_cmd;
+  scan_phys_t   [ MaxLanes-1:0]             alloc_phys;
+  block_t       [ MaxLanes-1:0]             alloc_block;
+  logic         [ScanSlots-1:0]             wait_q;
+
+  // Spares adopted by probes, each for one block, and the latest adoption of each block.
+  // Every spare of the pool has its own place, so a lane can adopt all of them.
+  logic         [ MaxLanes-1:0][Spares-1:0] held_q;
+  logic         [ MaxLanes-1:0][Spares-1:0] serve_q;
+  lane_block_t  [ MaxLanes-1:0][Spares-1:0] remap_block_q;
+  logic         [ MaxLanes-1:0][Spares-1:0] serve_hit;
+  logic         [ MaxLanes-1:0][Spares-1:0] block_held;
+  logic         [ MaxLanes-1:0][Spares-1:0] pick_free;
+  logic         [ MaxLanes-1:0][Spares-1:0] pick_first;
+  logic         [ MaxLanes-1:0][Spares-1:0] pick_second;
+  scan_spares_t [ MaxLanes-1:0]             picks;
+  scan_spares_t [ MaxLanes-1:0]             picks_q;
 
   // reads queued ahead at the end of a log
-  logic         [ MaxLanes-1:0]      ahead_q;
-  ahead_t       [ MaxLanes-1:0]      ahead_next_q;
-  ahead_t       [ MaxLanes-1:0]      ahead_used_q;
-  slot_t        [ MaxLanes-1:0]      ahead_slot_q;
-  page_t        [ MaxLanes-1:0]      ahead_page_q;
-  page_t        [ MaxLanes-1:0]      ahead_page_next_q;
-  block_t       [ MaxLanes-1:0]      ahead_seg_q;
-  block_t       [ MaxLanes-1:0][1:0] ahead_spare_q;
-  scan_rd_t     [ MaxLanes-1:0]      ahead_head;
-  scan_rd_t     [ MaxLanes-1:0]      ahead_offer;
-  logic         [ MaxLanes-1:0]      want;
-  logic         [ MaxLanes-1:0]      held;
-  logic         [ MaxLanes-1:0]      match;
-  logic         [ MaxLanes-1:0]      hit;
-  logic         [ MaxLanes-1:0]      alloc_match;
-  logic         [ MaxLanes-1:0]      alloc_take_q;
-  logic         [ MaxLanes-1:0]      alloc_miss_q;
-  logic         [ MaxLanes-1:0]      alloc_free_q;
-  logic         [ MaxLanes-1:0]      ahead_moved;
-  logic         [ MaxLanes-1:0]      taken;
-  logic         [ MaxLanes-1:0]      ahead_start;
-  logic         [ MaxLanes-1:0]      ahead_stop;
-  logic         [ MaxLanes-1:0]      offer;
-  block_t                            seg_block;
+  logic         [ MaxLanes-1:0]             ahead_q;
+  ahead_t       [ MaxLanes-1:0]             ahead_next_q;
+  ahead_t       [ MaxLanes-1:0]             ahead_used_q;
+  slot_t        [ MaxLanes-1:0]             ahead_slot_q;
+  page_t        [ MaxLanes-1:0]             ahead_page_q;
+  page_t        [ MaxLanes-1:0]             ahead_page_next_q;
+  block_t       [ MaxLanes-1:0]             ahead_seg_q;
+  block_t       [ MaxLanes-1:0][       1:0] ahead_spare_q;
+  scan_rd_t     [ MaxLanes-1:0]             ahead_head;
+  scan_rd_t     [ MaxLanes-1:0]             ahead_offer;
+  logic         [ MaxLanes-1:0]             want;
+  logic         [ MaxLanes-1:0]             held;
+  logic         [ MaxLanes-1:0]             match;
+  logic         [ MaxLanes-1:0]             hit;
+  logic         [ MaxLanes-1:0]             alloc_match;
+  logic         [ MaxLanes-1:0]             alloc_take_q;
+  logic         [ MaxLanes-1:0]             alloc_miss_q;
+  logic         [ MaxLanes-1:0]             alloc_free_q;
+  logic         [ MaxLanes-1:0]             ahead_moved;
+  logic         [ MaxLanes-1:0]             taken;
+  logic         [ MaxLanes-1:0]             ahead_start;
+  logic         [ MaxLanes-1:0]             ahead_stop;
+  logic         [ MaxLanes-1:0]             offer;
+  block_t                                   seg_block;
 
-  block_t                            slot_block_q      [ScanSlots];
-  page_t                             slot_page_q       [ScanSlots];
-  scan_phys_t   [ MaxLanes-1:0]      slot_phys_q       [ScanSlots];
-  logic         [ MaxLanes-1:0]      unit_done_q       [ScanSlots];
-  logic         [ MaxLanes-1:0]      unit_fail_q       [ScanSlots];
-  logic         [ MaxLanes-1:0]      unit_crc_ok_q     [ScanSlots];
+  block_t                                   slot_block_q      [ScanSlots];
+  page_t                                    slot_page_q       [ScanSlots];
+  scan_phys_t   [ MaxLanes-1:0]             slot_phys_q       [ScanSlots];
+  logic         [ MaxLanes-1:0]             unit_done_q       [ScanSlots];
+  logic         [ MaxLanes-1:0]             unit_fail_q       [ScanSlots];
+  logic         [ MaxLanes-1:0]             unit_crc_ok_q     [ScanSlots];
 
   // reads issued ahead of an adoption in the same block
-  logic         [ MaxLanes-1:0]      adopted_q;
-  logic         [ MaxLanes-1:0][1:0] adopted_index_q;
-  block_t       [ MaxLanes-1:0]      adopted_block;
-  seq_t                              seq_seen_q;
-  slot_t                             slot_ahead;
-  scan_phys_t   [ MaxLanes-1:0]      adopted_phys;
-  logic         [ MaxLanes-1:0]      reread_set        [ScanSlots];
-  logic         [ MaxLanes-1:0]      reread_q          [ScanSlots];
-  logic         [ MaxLanes-1:0]      slot_reread_q;
+  logic         [ MaxLanes-1:0]             adopted_q;
+  spare_index_t [ MaxLanes-1:0]             adopted_index_q;
+  block_t                                   adopted_block_q;
+  seq_t                                     seq_seen_q;
+  slot_t                                    slot_ahead;
+  scan_phys_t   [ MaxLanes-1:0]             adopted_phys;
+  logic         [ MaxLanes-1:0]             reread_set        [ScanSlots];
+  logic         [ MaxLanes-1:0]             reread_q          [ScanSlots];
+  logic         [ MaxLanes-1:0]             slot_reread_q;
 
   // Lanes remapped by a probe read that block from the spare. A block serves from its latest
   // adoption only, so at most one spare matches. The lookup is registered, to keep the remap
@@ -152,39 +164,55 @@ module rfdr_scan_issue
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  // lowest set bit as a one-hot mask, and the index of a one-hot mask
+  function automatic logic [Spares-1:0] lowest(input logic [Spares-1:0] bits);
+    logic [Spares-1:0] below;
+    for (int j = 0; j < Spares; j++) below[j] = (bits & ~({Spares{1'b1}} << j)) != '0;
+    return bits & ~below;
+  endfunction
+
+  function automatic spare_index_t encode(input logic [Spares-1:0] onehot);
+    spare_index_t index;
+    index = '0;
+    for (int j = 0; j < Spares; j++) begin
+      if (onehot[j]) index |= spare_index_t'(j);
+    end
+    return index;
+  endfunction
+
+  always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
-      alloc_phys[l]  <= '0;
-      alloc_block[l] <= block_q;
-      for (int k = 0; k < 4; k++) begin
-        if (serve_q[l][k] && (remap_block_q[l][k] == block_q)) begin
-          alloc_phys[l]  <= '{spare: 1'b1, index: 2'(k)};
-          alloc_block[l] <= spare_next_i[l][k];
-        end
+      for (int j = 0; j < Spares; j++) begin
+        serve_hit[l][j] = serve_q[l][j] && (remap_block_q[l][j] == lane_block_t'(block_q));
       end
     end
   end
 
-  // The evaluated block's probes read the next two spares that neither the table nor an adoption
-  // holds, above every spare that the block has adopted, because the block took its spares in
-  // that order. The choice is registered. It follows the evaluated slot two cycles late and an
-  // adoption three cycles late, and the check probes a slot, or a lane after its adoption, only
-  // several cycles after that.
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < MaxLanes; l++) begin
+      alloc_phys[l]  <= '{spare: (serve_hit[l] != '0), index: encode(serve_hit[l])};
+      alloc_block[l] <= (serve_hit[l] != '0) ? spare_block(encode(serve_hit[l])) : block_q;
+    end
+  end
+
+  // The evaluated block's probes read the two lowest spares that neither the table nor an
+  // adoption holds, above every spare that the block has adopted, because the block took its
+  // spares in that order. The choice is registered. It follows the evaluated slot two cycles late
+  // and an adoption three cycles late, and the check probes a slot, or a lane after its adoption,
+  // only several cycles after that.
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
-      logic [3:0] above;
-      above = '1;
-      for (int k = 0; k < 4; k++) begin
-        if (held_q[l][k] && (remap_block_q[l][k] == slot_block_o)) above = 4'hE << k;
+      for (int j = 0; j < Spares; j++) begin
+        block_held[l][j] = held_q[l][j] && (remap_block_q[l][j] == lane_block_t'(slot_block_o));
       end
-      picks[l] = '0;
-      for (int k = 3; k >= 0; k--) begin
-        if (spare_next_valid_i[l][k] && !held_q[l][k] && above[k]) begin
-          picks[l].valid = {picks[l].valid[0], 1'b1};
-          picks[l].index = {picks[l].index[0], 2'(k)};
-          picks[l].block = {picks[l].block[0], spare_next_i[l][k]};
-        end
+      for (int j = 0; j < Spares; j++) begin
+        pick_free[l][j] = (l < Lanes) && !held_q[l][j] && !spare_used_i[l][j] &&
+            ((block_held[l] >> (j + 1)) == '0);
       end
+      pick_first[l]  = lowest(pick_free[l]);
+      pick_second[l] = lowest(pick_free[l] & ~pick_first[l]);
+      picks[l].valid = {pick_second[l] != '0, pick_first[l] != '0};
+      picks[l].index = {encode(pick_second[l]), encode(pick_first[l])};
     end
   end
 
@@ -200,15 +228,14 @@ module rfdr_scan_issue
   // needs to clear a mark.
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
-      adopted_phys[l]  = '{spare: 1'b1, index: adopted_index_q[l]};
-      adopted_block[l] = remap_block_q[l][adopted_index_q[l]];
+      adopted_phys[l] = '{spare: 1'b1, index: adopted_index_q[l]};
     end
     for (int s = 0; s < ScanSlots; s++) begin
       slot_ahead = slot_t'(s) - seq_seen_q[SlotBits-1:0];
       for (int l = 0; l < MaxLanes; l++) begin
         reread_set[s][l] = adopted_q[l] && (slot_ahead != '0) &&
             (seq_t'(slot_ahead) < (alloc_q - seq_seen_q)) &&
-            (slot_block_q[s] == adopted_block[l]) && (slot_phys_q[s][l] != adopted_phys[l]);
+            (slot_block_q[s] == adopted_block_q) && (slot_phys_q[s][l] != adopted_phys[l]);
       end
     end
   end
@@ -218,6 +245,7 @@ module rfdr_scan_issue
   // several cycles after the slot moves.
   always_ff @(posedge clk_i) begin
     adopted_index_q <= adopt_index_i;
+    adopted_block_q <= adopt_block_i;
     seq_seen_q      <= eval_seq_i;
     slot_reread_q   <= reread_q[seq_seen_q[SlotBits-1:0]];
   end
@@ -474,7 +502,8 @@ module rfdr_scan_issue
         ahead_page_q[l]      <= probe_i[l].cmd.page;
         ahead_page_next_q[l] <= slot_page_q[probe_i[l].slot+1'b1];
         ahead_seg_q[l]       <= seg_block;
-        ahead_spare_q[l]     <= picks_q[l].block;
+        ahead_spare_q[l][0]  <= spare_block(picks_q[l].index[0]);
+        ahead_spare_q[l][1]  <= spare_block(picks_q[l].index[1]);
       end
     end
   end
@@ -483,18 +512,17 @@ module rfdr_scan_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      issuing_q     <= 1'b0;
-      limited_q     <= 1'b0;
-      stop_seq_q    <= '0;
-      block_q       <= '0;
-      page_q        <= '0;
-      alloc_q       <= '0;
-      free_q        <= '0;
-      held_q        <= '0;
-      serve_q       <= '0;
-      remap_block_q <= '0;
-      wait_q        <= '0;
-      adopted_q     <= '0;
+      issuing_q  <= 1'b0;
+      limited_q  <= 1'b0;
+      stop_seq_q <= '0;
+      block_q    <= '0;
+      page_q     <= '0;
+      alloc_q    <= '0;
+      free_q     <= '0;
+      held_q     <= '0;
+      serve_q    <= '0;
+      wait_q     <= '0;
+      adopted_q  <= '0;
       for (int s = 0; s < ScanSlots; s++) begin
         unit_done_q[s] <= '0;
         unit_fail_q[s] <= '0;
@@ -515,12 +543,13 @@ module rfdr_scan_issue
           reread_q[probe_i[l].slot][l]    <= 1'b0;
         end
         if (adopt_valid_i[l]) begin
-          for (int k = 0; k < 4; k++) begin
-            if (remap_block_q[l][k] == adopt_block_i) serve_q[l][k] <= 1'b0;
+          for (int j = 0; j < Spares; j++) begin
+            if (held_q[l][j] && (remap_block_q[l][j] == lane_block_t'(adopt_block_i))) begin
+              serve_q[l][j] <= 1'b0;
+            end
           end
-          held_q[l][adopt_index_i[l]]        <= 1'b1;
-          serve_q[l][adopt_index_i[l]]       <= 1'b1;
-          remap_block_q[l][adopt_index_i[l]] <= adopt_block_i;
+          held_q[l][adopt_index_i[l]]  <= 1'b1;
+          serve_q[l][adopt_index_i[l]] <= 1'b1;
         end
       end
       if (free_i) begin
@@ -577,6 +606,9 @@ module rfdr_scan_issue
     for (int l = 0; l < MaxLanes; l++) begin
       if (lane_done_valid_i[l]) begin
         unit_crc_ok_q[lane_done_i[l].slot][l] <= lane_done_i[l].crc_ok;
+      end
+      if (adopt_valid_i[l]) begin
+        remap_block_q[l][adopt_index_i[l]] <= lane_block_t'(adopt_block_i);
       end
     end
     for (int s = 0; s < ScanSlots; s++) begin
@@ -644,6 +676,10 @@ module rfdr_scan_issue
   assert property (1'b1 ##1 ((lane_release_o & lane_drop_o) == '0));
   assert property (1'b1 ##1 (adopted_q != '0) |-> !can_alloc && !start_i && !jump_i);
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
+    // each adoption of a lane takes a spare of the pool that no earlier one holds
+    assert property (1'b1 ##1 (adopt_valid_i[l]) |-> (32'(adopt_index_i[l]) < Spares) &&
+                     !held_q[l][adopt_index_i[l]]);
+    assert property (1'b1 ##1 $onehot0(serve_hit[l]));
     assert property (lane_cmd_valid_o[l] && !lane_cmd_ready_i[l] |=> lane_cmd_valid_o[l] && $stable(
         lane_cmd_o[l]
     ));

@@ -28,18 +28,21 @@ package rfdr_scan_pkg;
     logic      hold;
   } scan_rd_t;
 
-  // where a lane's unit of a slot is read from, its own block or one of the lane's next unused
-  // spares of the loaded table
+  // spares are named by their place in the lane's spare pool, the first spare being index 0
+  localparam int unsigned SpareBits = $clog2(RfdrDefaultCfg.SpareBlocks);
+
+  typedef logic [SpareBits-1:0] spare_index_t;
+
+  // where a lane's unit of a slot is read from, its own block or a spare of the pool
   typedef struct packed {
-    logic       spare;
-    logic [1:0] index;
+    logic         spare;
+    spare_index_t index;
   } scan_phys_t;
 
-  // the two spares that a lane probes next, and their places among its unused spares
+  // the two spares that a lane probes next
   typedef struct packed {
-    logic [1:0]      valid;
-    logic [1:0][1:0] index;
-    block_t [1:0]    block;
+    logic [1:0]         valid;
+    spare_index_t [1:0] index;
   } scan_spares_t;
 
   // a unit fully written to staging, with its read status and whether its body crc matches the

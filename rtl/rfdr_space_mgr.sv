@@ -3,55 +3,54 @@ module rfdr_space_mgr
 #(
     parameter rfdr_cfg_t Cfg = RfdrDefaultCfg
 ) (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
     // the mode is latched from mode_new_i when it is set, so the register copy is not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mode_t                           mode_i,
+    input  mode_t                                           mode_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            mode_set_i,
+    input  logic                                            mode_set_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mode_t                           mode_new_i,
+    input  mode_t                                           mode_new_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            loc_valid_o,
-    output stripe_loc_t                     loc_o,
-    input  logic                            loc_take_i,
-    output logic        [MaxLanes-1:0]      erase_valid_o,
-    input  logic        [MaxLanes-1:0]      erase_ready_i,
-    output block_t      [MaxLanes-1:0]      erase_block_o,
-    input  logic        [MaxLanes-1:0]      erase_done_valid_i,
-    input  erase_done_t [MaxLanes-1:0]      erase_done_i,
-    input  logic        [MaxLanes-1:0]      map_req_valid_i,
-    input  map_req_t    [MaxLanes-1:0]      map_req_i,
-    output logic        [MaxLanes-1:0]      map_rsp_valid_o,
-    output block_t      [MaxLanes-1:0]      map_rsp_block_o,
-    input  logic        [MaxLanes-1:0]      spare_req_valid_i,
-    input  map_req_t    [MaxLanes-1:0]      spare_req_i,
-    output logic        [MaxLanes-1:0]      spare_rsp_valid_o,
-    output spare_rsp_t  [MaxLanes-1:0]      spare_rsp_o,
-    output block_t      [MaxLanes-1:0][3:0] spare_next_o,
-    output logic        [MaxLanes-1:0][3:0] spare_next_valid_o,
-    output head_t                           head_o,
-    input  logic                            head_wr_i,
-    input  head_t                           head_wdata_i,
-    output ckpt_t                           ckpt_o,
-    input  logic                            ckpt_wr_i,
-    input  ckpt_t                           ckpt_wdata_i,
-    output logic                            ckpt_refused_o,
-    input  logic                            bbt_wr_i,
-    input  logic        [         1:0]      bbt_lane_i,
-    input  logic        [         3:0]      bbt_index_i,
-    input  bbt_entry_t                      bbt_wdata_i,
-    output bbt_entry_t                      bbt_rdata_o,
-    output logic                            bad_block_o,
-    output logic                            log_full_o,
-    output logic                            erase_fault_o,
-    output logic                            mode_busy_o,
-    input  logic                            gen_request_i,
-    output logic                            gen_open_o,
-    input  logic                            lsn_jump_i,
-    output logic                            gen_used_o,
-    output logic                            idle_o
+    output logic                                            loc_valid_o,
+    output stripe_loc_t                                     loc_o,
+    input  logic                                            loc_take_i,
+    output logic        [MaxLanes-1:0]                      erase_valid_o,
+    input  logic        [MaxLanes-1:0]                      erase_ready_i,
+    output block_t      [MaxLanes-1:0]                      erase_block_o,
+    input  logic        [MaxLanes-1:0]                      erase_done_valid_i,
+    input  erase_done_t [MaxLanes-1:0]                      erase_done_i,
+    input  logic        [MaxLanes-1:0]                      map_req_valid_i,
+    input  map_req_t    [MaxLanes-1:0]                      map_req_i,
+    output logic        [MaxLanes-1:0]                      map_rsp_valid_o,
+    output block_t      [MaxLanes-1:0]                      map_rsp_block_o,
+    input  logic        [MaxLanes-1:0]                      spare_req_valid_i,
+    input  map_req_t    [MaxLanes-1:0]                      spare_req_i,
+    output logic        [MaxLanes-1:0]                      spare_rsp_valid_o,
+    output spare_rsp_t  [MaxLanes-1:0]                      spare_rsp_o,
+    output logic        [MaxLanes-1:0][Cfg.SpareBlocks-1:0] spare_used_o,
+    output head_t                                           head_o,
+    input  logic                                            head_wr_i,
+    input  head_t                                           head_wdata_i,
+    output ckpt_t                                           ckpt_o,
+    input  logic                                            ckpt_wr_i,
+    input  ckpt_t                                           ckpt_wdata_i,
+    output logic                                            ckpt_refused_o,
+    input  logic                                            bbt_wr_i,
+    input  logic        [         1:0]                      bbt_lane_i,
+    input  logic        [         3:0]                      bbt_index_i,
+    input  bbt_entry_t                                      bbt_wdata_i,
+    output bbt_entry_t                                      bbt_rdata_o,
+    output logic                                            bad_block_o,
+    output logic                                            log_full_o,
+    output logic                                            erase_fault_o,
+    output logic                                            mode_busy_o,
+    input  logic                                            gen_request_i,
+    output logic                                            gen_open_o,
+    input  logic                                            lsn_jump_i,
+    output logic                                            gen_used_o,
+    output logic                                            idle_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -208,10 +207,10 @@ module rfdr_space_mgr
   logic        [  Lanes-1:0]                 spare_list_stale_q;
   logic        [  Lanes-1:0]                 alloc_hold;
   logic        [  Lanes-1:0]                 spare_wait;
-  block_t      [  Lanes-1:0][           3:0] spare_next_d;
-  logic        [  Lanes-1:0][           3:0] spare_next_valid_d;
-  block_t      [  Lanes-1:0][           3:0] spare_next_q;
-  logic        [  Lanes-1:0][           3:0] spare_next_valid_q;
+  block_t      [  Lanes-1:0][           1:0] spare_next_d;
+  logic        [  Lanes-1:0][           1:0] spare_next_valid_d;
+  block_t      [  Lanes-1:0][           1:0] spare_next_q;
+  logic        [  Lanes-1:0][           1:0] spare_next_valid_q;
   logic        [  Lanes-1:0]                 alloc;
   logic        [  Lanes-1:0]                 alloc_ok;
   logic        [  Lanes-1:0]                 alloc_erase;
@@ -644,8 +643,7 @@ module rfdr_space_mgr
     end
   end
 
-  // Next four unused spares of each lane, lowest block first. Allocation takes the first two, and
-  // the scanner probes past the spares that it adopts, so it needs the others.
+  // next two unused spares of each lane, lowest block first
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       spare_next_d[lane]       = '0;
@@ -658,12 +656,6 @@ module rfdr_space_mgr
           end else if (!spare_next_valid_d[lane][1]) begin
             spare_next_d[lane][1]       = block_t'(LogBlocks + j);
             spare_next_valid_d[lane][1] = 1'b1;
-          end else if (!spare_next_valid_d[lane][2]) begin
-            spare_next_d[lane][2]       = block_t'(LogBlocks + j);
-            spare_next_valid_d[lane][2] = 1'b1;
-          end else if (!spare_next_valid_d[lane][3]) begin
-            spare_next_d[lane][3]       = block_t'(LogBlocks + j);
-            spare_next_valid_d[lane][3] = 1'b1;
           end
         end
       end
@@ -828,23 +820,21 @@ module rfdr_space_mgr
 
   // outputs
   always_comb begin
-    erase_valid_o      = '0;
-    erase_block_o      = '0;
-    map_rsp_valid_o    = '0;
-    map_rsp_block_o    = '0;
-    spare_rsp_valid_o  = '0;
-    spare_rsp_o        = '0;
-    spare_next_o       = '0;
-    spare_next_valid_o = '0;
+    erase_valid_o     = '0;
+    erase_block_o     = '0;
+    map_rsp_valid_o   = '0;
+    map_rsp_block_o   = '0;
+    spare_rsp_valid_o = '0;
+    spare_rsp_o       = '0;
+    spare_used_o      = '0;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      erase_valid_o[lane]      = erase_valid_q[lane];
-      erase_block_o[lane]      = erase_block_q[lane];
-      map_rsp_valid_o[lane]    = map_rsp_valid_q[lane];
-      map_rsp_block_o[lane]    = map_rsp_block_q[lane];
-      spare_rsp_valid_o[lane]  = spare_rsp_valid_q[lane];
-      spare_rsp_o[lane]        = spare_rsp_q[lane];
-      spare_next_o[lane]       = spare_next_q[lane];
-      spare_next_valid_o[lane] = spare_next_valid_q[lane];
+      erase_valid_o[lane]     = erase_valid_q[lane];
+      erase_block_o[lane]     = erase_block_q[lane];
+      map_rsp_valid_o[lane]   = map_rsp_valid_q[lane];
+      map_rsp_block_o[lane]   = map_rsp_block_q[lane];
+      spare_rsp_valid_o[lane] = spare_rsp_valid_q[lane];
+      spare_rsp_o[lane]       = spare_rsp_q[lane];
+      spare_used_o[lane]      = spare_used_q[lane];
     end
   end
 

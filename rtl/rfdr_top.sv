@@ -202,8 +202,7 @@ module rfdr_top
   map_req_t [MaxLanes-1:0] spare_req;
   logic [MaxLanes-1:0] spare_rsp_valid;
   spare_rsp_t [MaxLanes-1:0] spare_rsp;
-  block_t [MaxLanes-1:0][3:0] spare_next;
-  logic [MaxLanes-1:0][3:0] spare_next_valid;
+  logic [MaxLanes-1:0][Cfg.SpareBlocks-1:0] spare_used;
 
   // scanner and lanes
   logic [MaxLanes-1:0] rd_cmd_valid;
@@ -670,8 +669,7 @@ module rfdr_top
       .spare_req_i       (spare_req),
       .spare_rsp_valid_o (spare_rsp_valid),
       .spare_rsp_o       (spare_rsp),
-      .spare_next_o      (spare_next),
-      .spare_next_valid_o(spare_next_valid),
+      .spare_used_o      (spare_used),
       .head_o            (head),
       .head_wr_i         (head_wr),
       .head_wdata_i      (head_wdata),
@@ -722,39 +720,38 @@ module rfdr_top
   rfdr_scanner #(
       .Cfg(Cfg)
   ) u_scanner (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_n[RstScanner]),
-      .scan_valid_i      (scan_valid),
-      .scan_ready_o      (scan_ready),
-      .scan_i            (scan_cmd),
-      .ckpt_i            (ckpt),
-      .spare_next_i      (spare_next),
-      .spare_next_valid_i(spare_next_valid),
-      .rd_cmd_valid_o    (rd_cmd_valid),
-      .rd_cmd_ready_i    (rd_cmd_ready),
-      .rd_cmd_o          (rd_cmd),
-      .rd_valid_i        (rd_valid),
-      .rd_ready_o        (rd_ready),
-      .rd_i              (rd),
-      .rd_sts_valid_i    (rd_sts_valid),
-      .rd_sts_i          (rd_sts),
-      .stg_valid_o       (scan_stg_valid),
-      .stg_ready_i       (scan_stg_ready),
-      .stg_o             (scan_stg),
-      .stg_rvalid_i      (scan_stg_rvalid),
-      .stg_rdata_i       (scan_stg_rdata),
-      .wr_cmd_valid_o    (scan_wr_cmd_valid),
-      .wr_cmd_ready_i    (scan_wr_cmd_ready),
-      .wr_cmd_o          (scan_wr_cmd),
-      .wr_beat_valid_o   (scan_wr_beat_valid),
-      .wr_beat_ready_i   (scan_wr_beat_ready),
-      .wr_beat_o         (scan_wr_beat),
-      .wr_rsp_valid_i    (scan_wr_rsp_valid),
-      .wr_rsp_i          (scan_wr_rsp),
-      .cpl_valid_o       (scan_cpl_valid),
-      .cpl_ready_i       (scan_cpl_ready),
-      .cpl_o             (scan_cpl),
-      .idle_o            (scan_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n[RstScanner]),
+      .scan_valid_i   (scan_valid),
+      .scan_ready_o   (scan_ready),
+      .scan_i         (scan_cmd),
+      .ckpt_i         (ckpt),
+      .spare_used_i   (spare_used),
+      .rd_cmd_valid_o (rd_cmd_valid),
+      .rd_cmd_ready_i (rd_cmd_ready),
+      .rd_cmd_o       (rd_cmd),
+      .rd_valid_i     (rd_valid),
+      .rd_ready_o     (rd_ready),
+      .rd_i           (rd),
+      .rd_sts_valid_i (rd_sts_valid),
+      .rd_sts_i       (rd_sts),
+      .stg_valid_o    (scan_stg_valid),
+      .stg_ready_i    (scan_stg_ready),
+      .stg_o          (scan_stg),
+      .stg_rvalid_i   (scan_stg_rvalid),
+      .stg_rdata_i    (scan_stg_rdata),
+      .wr_cmd_valid_o (scan_wr_cmd_valid),
+      .wr_cmd_ready_i (scan_wr_cmd_ready),
+      .wr_cmd_o       (scan_wr_cmd),
+      .wr_beat_valid_o(scan_wr_beat_valid),
+      .wr_beat_ready_i(scan_wr_beat_ready),
+      .wr_beat_o      (scan_wr_beat),
+      .wr_rsp_valid_i (scan_wr_rsp_valid),
+      .wr_rsp_i       (scan_wr_rsp),
+      .cpl_valid_o    (scan_cpl_valid),
+      .cpl_ready_i    (scan_cpl_ready),
+      .cpl_o          (scan_cpl),
+      .idle_o         (scan_idle)
   );
 
   rfdr_replay_dma #(

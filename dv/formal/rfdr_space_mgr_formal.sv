@@ -47,28 +47,27 @@ module rfdr_space_mgr_formal
   localparam int unsigned BlockKib = FormalCfg.PagesPerBlock * PageBytes / 1024;
   localparam int unsigned BlockBits = $clog2(LogBlocks);
 
-  logic                            loc_valid;
-  stripe_loc_t                     loc;
-  logic        [MaxLanes-1:0]      erase_valid;
-  block_t      [MaxLanes-1:0]      erase_block;
-  logic        [MaxLanes-1:0]      map_rsp_valid;
-  block_t      [MaxLanes-1:0]      map_rsp_block;
-  logic        [MaxLanes-1:0]      spare_rsp_valid;
-  spare_rsp_t  [MaxLanes-1:0]      spare_rsp;
-  block_t      [MaxLanes-1:0][3:0] spare_next;
-  logic        [MaxLanes-1:0][3:0] spare_next_valid;
-  head_t                           head;
-  ckpt_t                           ckpt;
-  logic                            ckpt_refused;
-  bbt_entry_t                      bbt_rdata;
-  logic                            bad_block;
-  logic                            log_full;
-  logic                            erase_fault;
-  logic                            mode_busy;
-  logic                            gen_open;
-  logic                            gen_used;
-  logic                            idle;
-  logic                            idle_q;
+  logic                                                  loc_valid;
+  stripe_loc_t                                           loc;
+  logic        [MaxLanes-1:0]                            erase_valid;
+  block_t      [MaxLanes-1:0]                            erase_block;
+  logic        [MaxLanes-1:0]                            map_rsp_valid;
+  block_t      [MaxLanes-1:0]                            map_rsp_block;
+  logic        [MaxLanes-1:0]                            spare_rsp_valid;
+  spare_rsp_t  [MaxLanes-1:0]                            spare_rsp;
+  logic        [MaxLanes-1:0][FormalCfg.SpareBlocks-1:0] spare_used;
+  head_t                                                 head;
+  ckpt_t                                                 ckpt;
+  logic                                                  ckpt_refused;
+  bbt_entry_t                                            bbt_rdata;
+  logic                                                  bad_block;
+  logic                                                  log_full;
+  logic                                                  erase_fault;
+  logic                                                  mode_busy;
+  logic                                                  gen_open;
+  logic                                                  gen_used;
+  logic                                                  idle;
+  logic                                                  idle_q;
 
   rfdr_space_mgr #(
       .Cfg(FormalCfg)
@@ -94,8 +93,7 @@ module rfdr_space_mgr_formal
       .spare_req_i       (spare_req_i),
       .spare_rsp_valid_o (spare_rsp_valid),
       .spare_rsp_o       (spare_rsp),
-      .spare_next_o      (spare_next),
-      .spare_next_valid_o(spare_next_valid),
+      .spare_used_o      (spare_used),
       .head_o            (head),
       .head_wr_i         (head_wr_i),
       .head_wdata_i      (head_wdata_i),

@@ -22,8 +22,7 @@ module tb_rfdr_scanner;
   logic scan_ready;
   scan_cmd_t scan_cmd;
   ckpt_t ckpt;
-  block_t [MaxLanes-1:0][3:0] spare_next;
-  logic [MaxLanes-1:0][3:0] spare_next_valid;
+  logic [MaxLanes-1:0][Cfg.SpareBlocks-1:0] spare_used;
   logic [MaxLanes-1:0] rd_cmd_valid;
   logic [MaxLanes-1:0] rd_cmd_ready;
   read_cmd_t [MaxLanes-1:0] rd_cmd;
@@ -84,8 +83,7 @@ module tb_rfdr_scanner;
       .scan_ready_o      (scan_ready),
       .scan_i            (scan_cmd),
       .ckpt_i            (ckpt),
-      .spare_next_i      (spare_next),
-      .spare_next_valid_i(spare_next_valid),
+      .spare_used_i      (spare_used),
       .rd_cmd_valid_o    (rd_cmd_valid),
       .rd_cmd_ready_i    (rd_cmd_ready),
       .rd_cmd_o          (rd_cmd),
@@ -145,6 +143,45 @@ module tb_rfdr_scanner;
     end
   end
 
+  // the loaded bad-block table, in entry order, and the spares that it holds
+  typedef struct {
+    int unsigned logical;
+    int unsigned first_page;
+    int unsigned spare;
+  } bbt_entry_model_t;
+
+  bbt_entry_model_t bbt[MaxLanes][$];
+
+  function automatic void load_entry(int lane, int logical, int first_page, int spare);
+    bbt[lane].push_back('{logical, first_page, spare});
+    spare_used[lane][spare-SpareBase] = 1'b1;
+  endfunction
+
+  // a logical read goes where the table's highest matching entry points
+  function automatic int unsigned mapped_block(int lane, read_cmd_t cmd);
+    int unsigned where;
+    where = cmd.block;
+    if (!cmd.physical) begin
+      foreach (bbt[lane][i]) begin
+        if ((bbt[lane][i].logical == cmd.block) && (cmd.page >= bbt[lane][i].first_page))
+          where = bbt[lane][i].spare;
+      end
+    end
+    return where;
+  endfunction
+
+  // the reference scanner, given the loaded table
+  function automatic rfdr_ref_scanner table_model();
+    rfdr_ref_scanner model;
+    model = new(geometry, image);
+    for (int l = 0; l < MaxLanes; l++) begin
+      foreach (bbt[l][i]) begin
+        model.add_remap(l, bbt[l][i].logical, bbt[l][i].first_page, bbt[l][i].spare);
+      end
+    end
+    return model;
+  endfunction
+
   // Lane engine stand-in, with the read timing of the flash channel. Data starts one array time
   // after the command, and the next read is taken once the previous one is sending (cache read),
   // so its array time runs under that data-out.
@@ -202,11 +239,13 @@ module tb_rfdr_scanner;
         // page into the data register once its array time is over
         if (!loaded && (reads.size() != 0) && (cycle + 1 >= data_at[0])) begin
           ref_bytes_t body;
+          int unsigned where;
           body.delete();
-          out_data = image.read_page(l, reads[0].block, reads[0].page);
+          where = mapped_block(l, reads[0]);
+          out_data = image.read_page(l, where, reads[0].page);
           for (int i = 0; i < UnitBodyBytes; i++) body.push_back(out_data[i]);
           out_crc  = rfdr_ref_crc::compute(body);
-          out_fail = fail_page.exists(rfdr_ref_image::key(l, reads[0].block, reads[0].page));
+          out_fail = fail_page.exists(rfdr_ref_image::key(l, where, reads[0].page));
           loaded   = 1;
           out_beat = 0;
         end
@@ -334,7 +373,7 @@ module tb_rfdr_scanner;
   task automatic check_scan(string name, int unsigned block, int unsigned page, bit [15:0] epoch,
                             bit [7:0] status);
     rfdr_ref_scanner scanner;
-    scanner = new(geometry, image);
+    scanner = table_model();
     check_result(name, scanner.run(block, page, epoch), status);
   endtask
 
@@ -453,10 +492,8 @@ module tb_rfdr_scanner;
     rsp_latency_min = 10;
     rsp_latency_max = 120;
     ckpt = '0;
-    for (int l = 0; l < MaxLanes; l++) begin
-      for (int k = 0; k < 4; k++) spare_next[l][k] = block_t'(SpareBase + k);
-      spare_next_valid[l] = '1;
-    end
+    spare_used = '0;
+    for (int l = 0; l < MaxLanes; l++) bbt[l].delete();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -546,6 +583,30 @@ module tb_rfdr_scanner;
       image.erase_page(lane, from, b.stripes[s].page);
     end
     garble(lane, from, first);
+  endfunction
+
+  // One step of a chain of remaps that a block makes on program fails, none of them saved. The
+  // program of a lane's unit at a page fails where the block's pages are, and the unit and the
+  // later pages go to a spare. Where a spare failed in between, its page holds junk too.
+  function automatic void remap_step(rfdr_ref_log_builder b, int lane, int block, int page,
+                                     int from, int to, int failed);
+    if (from == block) begin
+      move_to_spare(b, lane, block, page, to);
+      garble(lane, block, page);
+    end else begin
+      move_between_spares(b, lane, block, page, from, to);
+    end
+    if (failed >= 0) garble(lane, failed, page);
+  endfunction
+
+  // host records of up to max_len bytes, a commit after every burst of them
+  function automatic void fill_records(rfdr_ref_log_builder b, int records, int max_len, int burst);
+    for (int i = 1; i <= records; i++) begin
+      void'(b.host(4'($urandom_range(0, 15)), 4'($urandom_range(0, 11)),
+                   payload($urandom_range(0, max_len))));
+      if (i % burst == 0) b.commit();
+    end
+    if (b.open != null) b.commit();
   endfunction
 
   // one header bit of the first record that starts in a stripe, flipped in a lane's stored unit
@@ -1002,7 +1063,8 @@ module tb_rfdr_scanner;
             if (variant == 3) begin
               spares = '{SpareBase + 1, SpareBase + 3, SpareBase + 4, SpareBase + 5};
               for (int l = 0; l < MaxLanes; l++) begin
-                for (int k = 0; k < 4; k++) spare_next[l][k] = block_t'(spares[k]);
+                load_entry(l, 200, 0, SpareBase);
+                load_entry(l, 201, 0, SpareBase + 2);
               end
             end
             block = 40;
@@ -1037,16 +1099,88 @@ module tb_rfdr_scanner;
               end
             endcase
             garble(lane, block, first);
-            model = new(geometry, image);
-            if (variant == 3) begin
-              for (int l = 0; l < MaxLanes; l++) begin
-                model.add_remap(l, 200, 0, SpareBase);
-                model.add_remap(l, 201, 0, SpareBase + 2);
-              end
-            end
+            model = table_model();
             expected = model.run(block, start, 5);
             expect_whole(name, b, expected);
             run_scan(name, 1'b1, block, start, 5);
+            check_result(name, expected, StsOk);
+          end
+        end
+      end
+    end
+
+    // Chains of unsaved remaps up the spare pool on one lane, or on every lane, of block 30: the
+    // chain at pages 3, 5 and 7 into spares 240, 242 and 244, the same at pages 2, 5 and 8, a
+    // block remapped whole to 240 by the loaded table whose chain goes on into 241, 243, 245 and
+    // 247, and a chain into 240, 243 and 246 around two spares that the table holds for other
+    // blocks. A probe above an adopted spare reads the next two spares above it that neither the
+    // table nor an adoption holds, so every record is recovered.
+    if (want_named("spare_chain")) begin
+      for (int lanes = 1; lanes <= 4; lanes++) begin
+        for (int variant = 0; variant < 5; variant++) begin
+          for (int lane = 0; lane < lanes; lane += (lanes > 1) ? lanes - 1 : 1) begin
+            string name;
+            int pages[$];
+            int taken[$];
+            int failed[$];
+            int from;
+            int last_page;
+            rfdr_ref_scanner model;
+            rfdr_ref_scan_result expected;
+            if ((variant == 4) && ((lanes == 1) || (lane != 0))) continue;
+            name = (variant == 4) ? $sformatf("spare_chain_%0d_lanes_every_lane", lanes) :
+                $sformatf("spare_chain_%0d_lanes_lane_%0d_variant_%0d", lanes, lane, variant);
+            reset_env();
+            case (variant)
+              1: begin
+                pages  = '{2, 5, 8};
+                taken  = '{SpareBase, SpareBase + 2, SpareBase + 4};
+                failed = '{-1, SpareBase + 1, SpareBase + 3};
+              end
+              2: begin
+                pages  = '{2, 4, 6, 8};
+                taken  = '{SpareBase + 1, SpareBase + 3, SpareBase + 5, SpareBase + 7};
+                failed = '{-1, SpareBase + 2, SpareBase + 4, SpareBase + 6};
+                load_entry(lane, 30, 0, SpareBase);
+              end
+              3: begin
+                pages  = '{2, 4, 6};
+                taken  = '{SpareBase, SpareBase + 3, SpareBase + 6};
+                failed = '{-1, SpareBase + 1, SpareBase + 4};
+                for (int l = 0; l < MaxLanes; l++) begin
+                  load_entry(l, 200, 0, SpareBase + 2);
+                  load_entry(l, 201, 0, SpareBase + 5);
+                end
+              end
+              default: begin
+                pages  = '{3, 5, 7};
+                taken  = '{SpareBase, SpareBase + 2, SpareBase + 4};
+                failed = '{-1, SpareBase + 1, SpareBase + 3};
+              end
+            endcase
+            b = new_log(30, 0, 6, lanes, 4, 32'h000E_0000 + 32'(lanes * 16 + variant) * 32'h100);
+            fill_records(b, 45 * lanes, 2000, 2);
+            while ((b.stripes[$].block == 30) && (b.stripes[$].page < pages[$] + 2))
+              fill_records(b, 2, 2000, 2);
+            b.write(image);
+            last_page = b.stripes[$].page;
+            for (int l = 0; l < lanes; l++) begin
+              if ((l != lane) && (variant != 4)) continue;
+              from = 30;
+              if (variant == 2) begin
+                move_to_spare(b, l, 30, 0, SpareBase);
+                for (int page = 0; page <= last_page + 2; page++) garble(l, 30, page);
+                from = SpareBase;
+              end
+              foreach (pages[k]) begin
+                remap_step(b, l, 30, pages[k], from, taken[k], failed[k]);
+                from = taken[k];
+              end
+            end
+            model = table_model();
+            expected = model.run(30, 0, 6);
+            expect_whole(name, b, expected);
+            run_scan(name, 1'b1, 30, 0, 6);
             check_result(name, expected, StsOk);
           end
         end
@@ -1183,7 +1317,8 @@ module tb_rfdr_scanner;
     // more gaps than the list holds: every other stripe has a dropped unit
     if (want("many_gaps")) begin
       reset_env();
-      spare_next_valid = '0;
+      // every spare is held, so no unit is probed
+      spare_used = '1;
       b = new_log(100, 0, 4, 2, 1, 32'h0000_D000);
       fill_log(b, 40, 2500, 1000);
       b.write(image);

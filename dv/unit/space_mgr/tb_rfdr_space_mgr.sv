@@ -472,30 +472,16 @@ module tb_rfdr_space_mgr;
     end
   endtask
 
-  task automatic check_spare_next(input int lane);
-    int expected[4];
-    bit wrong;
-    wrong = 1'b0;
-    for (int rank = 0; rank < 4; rank++) begin
-      expected[rank] = ref_spare(lane, rank);
-      if ((spare_next_valid_o[lane][rank] != (expected[rank] >= 0)) ||
-          ((expected[rank] >= 0) && (int'(spare_next_o[lane][rank]) != expected[rank])))
-        wrong = 1'b1;
+  // every spare that is not among the lane's unused ones is held by its table
+  task automatic check_spare_used(input int lane);
+    logic [Spares-1:0] expected;
+    expected = '1;
+    for (int rank = 0; rank < Spares; rank++) begin
+      if (ref_spare(lane, rank) >= 0) expected[ref_spare(lane, rank)-LogBlocks] = 1'b0;
     end
-    if (wrong) begin
-      fail($sformatf(
-           "lane %0d next spares %0d/%0d/%0d/%0d valid %b, expected %0d/%0d/%0d/%0d",
-           lane,
-           spare_next_o[lane][0],
-           spare_next_o[lane][1],
-           spare_next_o[lane][2],
-           spare_next_o[lane][3],
-           spare_next_valid_o[lane],
-           expected[0],
-           expected[1],
-           expected[2],
-           expected[3]
-           ));
+    if (spare_used_o[lane] !== expected) begin
+      fail($sformatf("lane %0d spares held by the table %b, expected %b", lane, spare_used_o[lane],
+                     expected));
     end
   endtask
 
@@ -572,7 +558,7 @@ module tb_rfdr_space_mgr;
     check_map(lane, block, 0);
     check_map(lane, block, 1);
     check_map(lane, block, 2);
-    check_spare_next(lane);
+    check_spare_used(lane);
   endtask
 
   // where a mode command starts a generation: the first multiple of 16 blocks at or after the head
@@ -770,7 +756,7 @@ module tb_rfdr_space_mgr;
     check_map(1, 7, 3);
     check_map(0, 7, 3);
     check_map(1, 8, 0);
-    for (int lane = 0; lane < MaxLanes; lane++) check_spare_next(lane);
+    for (int lane = 0; lane < MaxLanes; lane++) check_spare_used(lane);
 
     // after reset the checkpoint sits on the empty head
     write_ckpt(5, 1'b0);
@@ -783,8 +769,8 @@ module tb_rfdr_space_mgr;
     erase_fail_once[1][LogBlocks+1] = 1'b1;
     mode_command(3, 5, 0);
     run_stripes(30, 1'b1);
-    check_spare_next(1);
-    check_spare_next(2);
+    check_spare_used(1);
+    check_spare_used(2);
     check_table();
 
     // a checkpoint accepted while an erase is in flight
@@ -808,7 +794,7 @@ module tb_rfdr_space_mgr;
     check_map(0, head_o.block, 1);
     check_map(0, head_o.block, 2);
     check_map(0, head_o.block, 3);
-    for (int lane = 0; lane < MaxLanes; lane++) check_spare_next(lane);
+    for (int lane = 0; lane < MaxLanes; lane++) check_spare_used(lane);
     run_stripes(200, 1'b1);
     for (int lane = 0; lane < MaxLanes; lane++) begin
       for (int block = 0; block < LogBlocks; block++) begin
@@ -953,14 +939,14 @@ module tb_rfdr_space_mgr;
     // spare exhaustion on lane 3
     for (int i = 0; i < Entries + 1; i++) begin
       program_fail(3, 5, i);
-      check_spare_next(3);
+      check_spare_used(3);
     end
 
     // firmware clears an entry, and its spare is free again
     write_bbt(3, 1,
               '{valid: 1'b0, logical: 16'd5, first_page: 8'd1, spare: ref_table[3][1].spare});
     cycles(2);
-    check_spare_next(3);
+    check_spare_used(3);
     check_table();
 
     // an erase fail on lane 3, whose last entry is taken, stops the log until a mode command

@@ -36,8 +36,7 @@
   map_req_t    [MaxLanes-1:0]      spare_req_i;
   logic        [MaxLanes-1:0]      spare_rsp_valid_o;
   spare_rsp_t  [MaxLanes-1:0]      spare_rsp_o;
-  block_t      [MaxLanes-1:0][3:0] spare_next_o;
-  logic        [MaxLanes-1:0][3:0] spare_next_valid_o;
+  logic        [MaxLanes-1:0][Cfg.SpareBlocks-1:0] spare_used_o;
   head_t                           head_o;
   logic                            head_wr_i;
   head_t                           head_wdata_i;

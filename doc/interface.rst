@@ -680,10 +680,14 @@ A commit record is placed at the earliest of these points, counted from the
 oldest durable barrier that has no commit yet: when the group-commit window
 of bytes has been sequenced after it, when no append is waiting, or when the
 next append would leave fewer than 24 bytes of the open stripe. An append is
-waiting from the cycle the last read beat of its descriptor is accepted until
-it is sequenced, whatever appends and barriers stand before it, unless a mode
-or scan command, or a barrier held back by 16 barriers in flight, stands
-before it. The commit is
+waiting from the fourth cycle after the handshake of the last read beat of its
+descriptor on R until it is sequenced or completes with NO_GENERATION or
+MEDIA_ERROR, whatever other commands stand before it, unless a mode or scan
+command, or a barrier held back by 16 barriers in flight, stands before it. An
+append of a reserved type never waits. A read error ends the wait of the
+descriptors of its batch in the fourth cycle after the handshake of the failed
+beat, and the batches read behind it, which are dropped, do not wait. The
+commit is
 always followed by an end-of-burst record, which closes the stripe, and the
 stripe is programmed as soon as the lanes are free. Every durable barrier
 sequenced before the commit shares it.

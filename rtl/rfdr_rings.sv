@@ -20,6 +20,9 @@ module rfdr_rings
     output logic         desc_valid_o,
     input  logic         desc_ready_i,
     output desc_t        desc_o,
+    output logic         desc_append_o,
+    output logic         desc_stop_o,
+    output logic         append_held_o,
     input  logic         seq_cpl_valid_i,
     output logic         seq_cpl_ready_o,
     input  cpl_req_t     seq_cpl_i,
@@ -71,6 +74,7 @@ module rfdr_rings
   typedef logic [CountWidth-1:0] count_t;
   typedef logic [SlotWidth-1:0] slot_index_t;
   typedef logic [$clog2(TrackDepth+1)-1:0] track_count_t;
+  typedef logic [DescSlots-1:0] slot_mask_t;
 
   typedef struct packed {
     addr_t      addr;
@@ -146,6 +150,25 @@ module rfdr_rings
   count_t                             stored_d;
   logic                               out_valid_q;
   logic                               out_pop;
+
+  // commands held for the sequencer, in ring order from the read pointer
+  slot_mask_t                         slot_append_q;
+  slot_mask_t                         slot_stop_q;
+  slot_mask_t                         pending_mask_q;
+  slot_mask_t                         pending_mask_d;
+  slot_mask_t                         stored_mask_q;
+  slot_mask_t                         stored_mask_d;
+  slot_mask_t                         read_from_q;
+  slot_mask_t                         read_slot;
+  slot_mask_t                         write_onehot;
+  logic                               beat_append_q;
+  logic                               beat_stop_q;
+  logic                               desc_done;
+  logic                               pending_drop;
+  logic                               append_all;
+  logic                               append_held;
+  logic                               stop_all;
+  logic                               append_held_q;
 
   // completion arbiter
   logic         [        Sources-1:0] source_valid;
@@ -406,6 +429,89 @@ module rfdr_rings
     end
   end
 
+  // A descriptor counts from its last beat until it is handed on, or until a read error in its
+  // batch drops the batch. The read position is kept as a mask of its own, so that this logic
+  // loads neither the read pointer nor the slot mux behind it.
+  function automatic logic append_first(input slot_mask_t appends, input slot_mask_t stops);
+    logic stopped;
+    logic found;
+    stopped = 1'b0;
+    found   = 1'b0;
+    for (int unsigned slot = 0; slot < DescSlots; slot++) begin
+      if (appends[slot] && !stopped) found = 1'b1;
+      if (stops[slot]) stopped = 1'b1;
+    end
+    return found;
+  endfunction
+
+  function automatic logic append_ahead(input slot_mask_t appends, input slot_mask_t stops,
+                                        input slot_mask_t from);
+    logic later;
+    logic wrapped;
+    later   = append_first(appends & from, stops & from);
+    wrapped = append_first(appends & ~from, stops & ~from);
+    return later || !(|(stops & from)) && wrapped;
+  endfunction
+
+  assign write_onehot = slot_mask_t'(1) << write_slot;
+  assign read_slot = read_from_q & ~(read_from_q << 1);
+  assign desc_done = beat_fire && !batch_stale && beat_q == 2'(BeatsPerDesc - 1) && !batch_error_q
+      && !desc_beat_i.err;
+  assign pending_drop = beat_fire && desc_beat_i.err || batch_drop;
+
+  always_comb begin
+    pending_mask_d = pending_mask_q;
+    stored_mask_d  = stored_mask_q;
+    if (desc_done) pending_mask_d = pending_mask_d | write_onehot;
+    if (batch_end || pending_drop) pending_mask_d = '0;
+    if (out_pop) stored_mask_d = stored_mask_d & ~read_slot;
+    if (batch_commit) stored_mask_d = stored_mask_d | pending_mask_q | write_onehot;
+  end
+
+  // The flag is taken from the registered masks, and a descriptor that completes in this cycle
+  // joins at the end of the ring order. A descriptor handed on in this cycle is still counted,
+  // as the sequencer counts it too from the next cycle.
+  assign append_all = append_ahead(
+      (stored_mask_q | pending_mask_q) & slot_append_q,
+      (stored_mask_q | pending_mask_q) & slot_stop_q,
+      read_from_q
+  );
+  assign append_held = append_ahead(
+      stored_mask_q & slot_append_q, stored_mask_q & slot_stop_q, read_from_q
+  );
+  assign stop_all = |((stored_mask_q | pending_mask_q) & slot_stop_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_mask_q <= '0;
+      stored_mask_q  <= '0;
+      read_from_q    <= '1;
+      append_held_q  <= 1'b0;
+    end else begin
+      pending_mask_q <= pending_mask_d;
+      stored_mask_q  <= stored_mask_d;
+      if (out_pop) begin
+        read_from_q <= read_slot[DescSlots-1] ? '1 : read_from_q << 1;
+      end
+      if (pending_drop) begin
+        append_held_q <= append_held;
+      end else begin
+        append_held_q <= append_all || !stop_all && desc_done && beat_append_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_fire && beat_q == 2'd0) begin
+      beat_append_q <= desc_beat_i.data[7:0] == OpAppend && desc_beat_i.data[11:8] < RecCommit;
+      beat_stop_q   <= desc_beat_i.data[7:0] == OpMode || desc_beat_i.data[7:0] == OpScan;
+    end
+    if (desc_done) begin
+      slot_append_q[write_slot] <= beat_append_q;
+      slot_stop_q[write_slot]   <= beat_stop_q;
+    end
+  end
+
   // completion sources, the grant is registered so no ready follows its own valid
   assign source_valid = {
     scan_cpl_valid_i, barrier_cpl_valid_i, framer_cpl_valid_i, seq_cpl_valid_i
@@ -560,6 +666,9 @@ module rfdr_rings
   assign desc_beat_ready_o = beat_ready_q;
   assign desc_valid_o = out_valid_q;
   assign slot_out = slots_q[read_ptr_q];
+  assign desc_append_o = |(read_slot & slot_append_q);
+  assign desc_stop_o = |(read_slot & slot_stop_q);
+  assign append_held_o = append_held_q;
 
   always_comb begin
     desc_o = desc_t'({slot_out.w3_w2, slot_out.w1_w0});
@@ -611,6 +720,12 @@ module rfdr_rings
   assert property (stale_q <= track_count);
   assert property (used_q <= count_t'(DescSlots) && stored_q <= used_q);
   assert property (out_valid_q == (stored_q != '0));
+  assert property (read_slot == slot_mask_t'(1) << read_ptr_q);
+  assert property ($countones(stored_mask_q) == 32'(stored_q));
+  assert property ($countones(pending_mask_q) <= 32'(desc_index_q));
+  assert property ((stored_mask_q & pending_mask_q) == '0);
+  assert property (stored_q != '0 |-> stored_mask_q[read_ptr_q] && stored_mask_q[start_ptr_q-1'b1]);
+  assert property (pending_mask_q != '0 |-> pending_mask_q[start_ptr_q]);
   assert property ($onehot0(grant_q));
   assert property ((grant_q & ~source_valid) == '0);
   assert property (push |-> queue_ready);

@@ -9,6 +9,9 @@ module rfdr_sequencer
     input  logic       desc_valid_i,
     output logic       desc_ready_o,
     input  desc_t      desc_i,
+    input  logic       desc_append_i,
+    input  logic       desc_stop_i,
+    input  logic       ring_append_i,
     input  mode_t      mode_i,
     input  logic       quiesced_i,
     input  logic       media_fault_i,
@@ -112,6 +115,19 @@ module rfdr_sequencer
     tail_split_t split;
   } queued_t;
 
+  // what a command means to group commit, a host append or a mode or scan command
+  typedef struct packed {
+    logic append;
+    logic stop;
+  } wait_kind_t;
+
+  function automatic wait_kind_t wait_kind(input kind_e kind, input logic reserved);
+    wait_kind_t meaning;
+    meaning.append = kind == KindAppend && !reserved;
+    meaning.stop   = kind inside {KindMode, KindScan};
+    return meaning;
+  endfunction
+
   // input queue
   logic input_valid;
   logic input_ready;
@@ -119,6 +135,9 @@ module rfdr_sequencer
   queued_t input_head;
   desc_t input_desc;
   logic [InputCountWidth-1:0] input_count;
+  logic input_take;
+  wait_kind_t queued_wait_q[InputDepth];
+  wait_kind_t queued_wait_d[InputDepth];
 
   // head register
   decoded_t head_q;
@@ -127,6 +146,9 @@ module rfdr_sequencer
   logic head_consume;
   logic [2:0] lanes_q;
   logic head_load;
+  wait_kind_t head_wait_q;
+  wait_kind_t head_wait_d;
+  logic head_held;
 
   // log state
   lsn_t next_lsn_q;
@@ -164,6 +186,7 @@ module rfdr_sequencer
   logic adopt_decided_q;
   mode_t mode_prev;
   logic append_waiting_q;
+  logic append_waiting_d;
   logic stripe_tight_q;
   logic idle_q;
   logic idle;
@@ -242,14 +265,11 @@ module rfdr_sequencer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q     <= 1'b0;
-      append_waiting_q <= 1'b0;
+      head_valid_q <= 1'b0;
     end else if (head_load) begin
-      head_valid_q     <= 1'b1;
-      append_waiting_q <= head_d.kind == KindAppend && !head_d.reserved;
+      head_valid_q <= 1'b1;
     end else if (head_consume) begin
-      head_valid_q     <= 1'b0;
-      append_waiting_q <= 1'b0;
+      head_valid_q <= 1'b0;
     end
   end
 
@@ -328,6 +348,57 @@ module rfdr_sequencer
   end
 
   assign head_consume = dispatch.append || dispatch.barrier || dispatch.complete || dispatch.scan;
+
+  // Appends waiting for group commit, in the order of the head, the input queue and the rings. A
+  // commit waits for an append anywhere in that order unless a mode or scan command, or a barrier
+  // held by a full tracker, comes before it, because the append could not be sequenced before
+  // the log is quiesced or a barrier completes. The rings' flag lags a cycle, so a descriptor
+  // handed over in this or the last cycle is counted there and here, which moves no verdict.
+  assign input_take = desc_valid_i && desc_ready_o;
+  assign head_held = head_valid_q && head_q.kind inside {KindDurable, KindLazy} &&
+      !barrier_ready_i && !barrier_valid_q && !no_generation && !head_consume;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < InputDepth; entry++) begin
+      queued_wait_d[entry] = queued_wait_q[entry];
+      if (head_load) begin
+        queued_wait_d[entry] = (entry + 1 < InputDepth) ? queued_wait_q[entry+1] : '0;
+      end
+    end
+    if (input_take) begin
+      queued_wait_d[32'(input_count)-32'(head_load)].append = desc_append_i;
+      queued_wait_d[32'(input_count)-32'(head_load)].stop   = desc_stop_i;
+    end
+    head_wait_d = head_wait_q;
+    if (head_load) begin
+      head_wait_d = queued_wait_q[0];
+    end else if (head_consume) begin
+      head_wait_d = '0;
+    end
+  end
+
+  always_comb begin
+    append_waiting_d = ring_append_i;
+    for (int entry = InputDepth - 1; entry >= 0; entry--) begin
+      if (queued_wait_d[entry].stop) append_waiting_d = 1'b0;
+      if (queued_wait_d[entry].append) append_waiting_d = 1'b1;
+    end
+    if (head_wait_d.stop || head_held) append_waiting_d = 1'b0;
+    if (head_wait_d.append) append_waiting_d = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_wait_q    <= '{default: '0};
+      head_wait_q      <= '0;
+      append_waiting_q <= 1'b0;
+    end else begin
+      queued_wait_q    <= queued_wait_d;
+      head_wait_q      <= head_wait_d;
+      append_waiting_q <= append_waiting_d;
+    end
+  end
+
   assign abort_pop = dispatch.abort_marker;
 
   // stream position, open stripe and admission
@@ -811,6 +882,14 @@ module rfdr_sequencer
   assert property (dispatch != '0 |-> $past(dispatch) == '0);
 
   assert property (32'(input_count) <= InputDepth);
+
+  // the kinds kept for group commit belong to the commands they stand for
+  assert property (head_valid_q |-> head_wait_q == wait_kind(head_q.kind, head_q.reserved));
+  assert property (!head_valid_q |-> head_wait_q == '0);
+  assert property (input_valid |-> queued_wait_q[0] == wait_kind(head_d.kind, head_d.reserved));
+  for (genvar entry = 0; entry < InputDepth; entry++) begin : g_queued_wait
+    assert property (32'(input_count) <= entry |-> queued_wait_q[entry] == '0);
+  end
   assert property (input_valid |-> input_head.split == split_of(input_head.desc.w1[15:0]));
   assert property (head_valid_q && !mode_wait_q |-> head_q == decode_head(
       head_q.desc, split_of(head_q.desc.w1[15:0]), lanes_q
@@ -837,6 +916,8 @@ module rfdr_sequencer
       if (eob_owed_q || dispatch.commit) assert (flush_space);
       if (dispatch.append && durable_open_q) assert (u_stream.room_q >= head_q.need);
       if (input_valid) assert (input_head.split == split_of(input_head.desc.w1[15:0]));
+      if (head_valid_q) assert (head_wait_q == wait_kind(head_q.kind, head_q.reserved));
+      if (!head_valid_q) assert (head_wait_q == '0);
       if (head_valid_q && !mode_wait_q) begin
         assert (head_q == decode_head(head_q.desc, split_of(head_q.desc.w1[15:0]), lanes_q));
       end

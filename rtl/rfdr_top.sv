@@ -66,6 +66,9 @@ module rfdr_top
   rd_beat_t desc_beat;
   logic desc_valid;
   logic desc_ready;
+  logic desc_append;
+  logic desc_stop;
+  logic ring_append;
   desc_t desc;
 
   // completions
@@ -395,6 +398,9 @@ module rfdr_top
       .desc_valid_o       (desc_valid),
       .desc_ready_i       (desc_ready),
       .desc_o             (desc),
+      .desc_append_o      (desc_append),
+      .desc_stop_o        (desc_stop),
+      .append_held_o      (ring_append),
       .seq_cpl_valid_i    (seq_cpl_valid),
       .seq_cpl_ready_o    (seq_cpl_ready),
       .seq_cpl_i          (seq_cpl),
@@ -459,6 +465,9 @@ module rfdr_top
       .desc_valid_i    (desc_valid),
       .desc_ready_o    (desc_ready),
       .desc_i          (desc),
+      .desc_append_i   (desc_append),
+      .desc_stop_i     (desc_stop),
+      .ring_append_i   (ring_append),
       .mode_i          (mode),
       .quiesced_i      (command_quiesced),
       .media_fault_i   (seq_fault),

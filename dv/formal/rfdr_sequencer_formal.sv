@@ -5,6 +5,9 @@ module rfdr_sequencer_formal
     input logic       rst_ni,
     input logic       desc_valid_i,
     input desc_t      desc_i,
+    input logic       desc_append_i,
+    input logic       desc_stop_i,
+    input logic       ring_append_i,
     input mode_t      mode_i,
     input logic       quiesced_i,
     input logic       media_fault_i,
@@ -59,6 +62,9 @@ module rfdr_sequencer_formal
       .desc_valid_i    (desc_valid_i),
       .desc_ready_o    (desc_ready),
       .desc_i          (desc_i),
+      .desc_append_i   (desc_append_i),
+      .desc_stop_i     (desc_stop_i),
+      .ring_append_i   (ring_append_i),
       .mode_i          (mode_i),
       .quiesced_i      (quiesced_i),
       .media_fault_i   (media_fault_i),
@@ -127,10 +133,21 @@ module rfdr_sequencer_formal
     else idle_before_q <= idle;
   end
 
+  function automatic logic host_append(input desc_t desc);
+    return desc.opcode == OpAppend && desc.ident[3:0] < RecCommit;
+  endfunction
+
+  function automatic logic mode_or_scan(input desc_t desc);
+    return desc.opcode == OpMode || desc.opcode == OpScan;
+  endfunction
+
   // The register file writes the lsn only behind an idle sequencer, and reports quiesced behind
-  // one too, except in media fault, when the log counts as quiesced whatever is in flight.
+  // one too, except in media fault, when the log counts as quiesced whatever is in flight. The
+  // rings give the kinds of the descriptor they offer, and their own flag is left free.
   always_comb begin
     if (initial_q) assume (!rst_ni);
+    assume (desc_append_i == host_append(desc_i));
+    assume (desc_stop_i == mode_or_scan(desc_i));
     if (lsn_wr_i) assume (idle);
     if (quiesced_i && !media_fault_i) assume (idle_before_q);
   end
@@ -168,6 +185,70 @@ module rfdr_sequencer_formal
               rfdr_sequencer_pkg::size_t'(dut.u_input.storage_q[dut.u_input.read_ptr_q +
                                                                 1'(entry)].desc.w1[15:0]) +
               rfdr_sequencer_pkg::size_t'(RecOverhead)));
+        end
+      end
+    end
+  end
+
+  // The append flag against the commands as they stand, decoded here from their descriptors: the
+  // head, the input queue and then the rings' flag of the cycle before. A barrier at the head
+  // that found the tracker full in the cycle before, with no generation closed, stops the order.
+  logic ring_append_q;
+  logic head_held_q;
+  logic expected_waiting;
+  desc_t queued_desc[Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_append_q <= 1'b0;
+      head_held_q   <= 1'b0;
+    end else begin
+      ring_append_q <= ring_append_i;
+      head_held_q <= dut.head_valid_q && dut.head_q.desc.opcode inside {OpDurable, OpLazy} &&
+          !barrier_ready_i && !barrier_valid && !dut.no_generation && !dut.head_consume;
+    end
+  end
+
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_queued_desc
+    assign queued_desc[entry] = dut.u_input.storage_q[dut.u_input.read_ptr_q+1'(entry)].desc;
+  end
+
+  always_comb begin
+    expected_waiting = ring_append_q;
+    for (int entry = Entries - 1; entry >= 0; entry--) begin
+      if (entry < 32'(dut.u_input.count_q)) begin
+        if (mode_or_scan(queued_desc[entry])) expected_waiting = 1'b0;
+        if (host_append(queued_desc[entry])) expected_waiting = 1'b1;
+      end
+    end
+    if (dut.head_valid_q) begin
+      if (mode_or_scan(dut.head_q.desc) || head_held_q) expected_waiting = 1'b0;
+      if (host_append(dut.head_q.desc)) expected_waiting = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (append_waiting == expected_waiting);
+      // induction strengthening: the head's kind is its descriptor's, also while a mode waits
+      if (dut.head_valid_q) begin
+        assert ((dut.head_q.kind == rfdr_sequencer_pkg::KindAppend) ==
+                (dut.head_q.desc.opcode == OpAppend));
+        assert (dut.head_q.reserved == (dut.head_q.desc.ident[3:0] >= RecCommit));
+        assert ((dut.head_q.kind inside {rfdr_sequencer_pkg::KindMode,
+                                         rfdr_sequencer_pkg::KindScan}) ==
+                mode_or_scan(dut.head_q.desc));
+      end
+      if (dut.mode_wait_q) begin
+        assert (dut.head_valid_q && dut.head_q.kind == rfdr_sequencer_pkg::KindMode);
+      end
+      // induction strengthening: the kinds queued with each descriptor are its own
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        if (entry < 32'(dut.u_input.count_q)) begin
+          assert (dut.queued_wait_q[entry].append == host_append(queued_desc[entry]));
+          assert (dut.queued_wait_q[entry].stop == mode_or_scan(queued_desc[entry]));
+        end else begin
+          assert (dut.queued_wait_q[entry] == '0);
         end
       end
     end
@@ -285,6 +366,12 @@ module rfdr_sequencer_formal
              dut.head_q.kind == rfdr_sequencer_pkg::KindDurable);
       cover (dut.dispatch.append && decided_closed_q);
       cover (dut.dispatch != '0 && dut.gen_closed_q && commit_req_i && !dut.commit_done_q);
+      cover (append_waiting && dut.head_valid_q && dut.head_q.kind == rfdr_sequencer_pkg::KindLazy
+             && !ring_append_q);
+      cover (!append_waiting && head_held_q && host_append(queued_desc[0]) &&
+             dut.u_input.count_q != '0);
+      cover (!append_waiting && dut.head_valid_q && dut.head_q.kind == rfdr_sequencer_pkg::KindMode
+             && ring_append_q);
     end
   end
 

@@ -23,6 +23,9 @@ module tb_rfdr_rings;
   logic                       desc_valid_o;
   logic                       desc_ready_i;
   desc_t                      desc_o;
+  logic                       desc_append_o;
+  logic                       desc_stop_o;
+  logic                       append_held_o;
   logic         [Sources-1:0] cpl_valid;
   logic         [Sources-1:0] cpl_ready;
   cpl_req_t     [Sources-1:0] cpl;
@@ -71,7 +74,20 @@ module tb_rfdr_rings;
     int unsigned due;
     int          error_beat;
     desc_t       data[8];
+    bit          stale;
+    int unsigned held;
   } fetch_t;
+
+  // Descriptors the rings hold for the sequencer in ring order, each from its last beat until it
+  // is taken or a read error drops its batch. Batches in flight when one fails are dropped too,
+  // up to the read of the failed batch again.
+  desc_t              held                [      $];
+  bit                 dropping;
+  int                 taken_cycle;
+  desc_t              taken;
+  int unsigned        held_checks;
+  int unsigned        held_appends;
+  int unsigned        held_stopped;
 
   fetch_t             fetches             [      $];
   int unsigned        beat_index;
@@ -150,7 +166,16 @@ module tb_rfdr_rings;
       $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
     });
     value.tag = 16'(number);
+    if ($urandom_range(9, 0) != 0) value.opcode = 8'($urandom_range(4, 0));
     return value;
+  endfunction
+
+  function automatic bit host_append(input desc_t value);
+    return value.opcode == OpAppend && value.ident[3:0] < RecCommit;
+  endfunction
+
+  function automatic bit mode_or_scan(input desc_t value);
+    return value.opcode == OpMode || value.opcode == OpScan;
   endfunction
 
   // the rings keep only the descriptor words that a command reads and return zeros elsewhere
@@ -227,6 +252,12 @@ module tb_rfdr_rings;
         request.count = int'(desc_rd_o.count);
         request.due = cycle + $urandom_range(40, 3);
         request.error_beat = -1;
+        request.held = 0;
+        request.stale = dropping;
+        if (dropping && desc_rd_o.addr == error_addr) begin
+          request.stale = 1'b0;
+          dropping = 1'b0;
+        end
         index = (desc_rd_o.addr - sq_base) / DescBytes;
         if (desc_rd_o.addr < sq_base || index + request.count > sq_size || desc_rd_o.count == 0
             || desc_rd_o.count > 8 || (desc_rd_o.addr - sq_base) % DescBytes != 0) begin
@@ -258,6 +289,16 @@ module tb_rfdr_rings;
       desc_rd_ready_i <= chance(fetch_rate);
 
       if (desc_beat_valid_i && desc_beat_ready_o) begin
+        if (!fetches[0].stale && desc_beat_i.err) begin
+          repeat (fetches[0].held) void'(held.pop_back());
+          fetches[0].held = 0;
+          fetches[0].stale = 1'b1;
+          for (int i = 1; i < fetches.size(); i++) fetches[i].stale = 1'b1;
+          dropping = 1'b1;
+        end else if (!fetches[0].stale && beat_index % 4 == 3) begin
+          held.push_back(kept_fields(fetches[0].data[beat_index/4]));
+          fetches[0].held++;
+        end
         beat_index++;
         if (beat_index == fetches[0].count * 4) begin
           void'(fetches.pop_front());
@@ -288,6 +329,12 @@ module tb_rfdr_rings;
       desc_ready_i <= 1'b0;
     end else begin
       if (desc_valid_o && desc_ready_i) begin
+        if (held.size() == 0 || held[0].tag != desc_o.tag) begin
+          fail($sformatf("descriptor %0d taken that the model does not hold", desc_o.tag));
+        end else begin
+          taken = held.pop_front();
+          taken_cycle = cycle;
+        end
         if (desc_seen >= desc_total) begin
           fail("more descriptors than posted");
         end else if (desc_o !== kept_fields(posted[desc_seen])) begin
@@ -444,6 +491,43 @@ module tb_rfdr_rings;
     end
   end
 
+  // The flag to the sequencer says that an append comes before any mode or scan command among
+  // the descriptors held, as they stood after the last edge, with one taken at that edge still
+  // counted. The kinds of the descriptor offered are given with it.
+  always @(negedge clk_i) begin
+    if (rst_ni) begin
+      bit expected;
+      bit decided;
+      bit behind;
+      desc_t order[$];
+      order = held;
+      if (taken_cycle == int'(cycle) - 1) order.push_front(taken);
+      expected = 1'b0;
+      decided  = 1'b0;
+      behind   = 1'b0;
+      foreach (order[i]) begin
+        if (decided && host_append(order[i])) behind = 1'b1;
+        if (!decided && mode_or_scan(order[i])) decided = 1'b1;
+        if (!decided && host_append(order[i])) begin
+          expected = 1'b1;
+          decided  = 1'b1;
+        end
+      end
+      held_checks++;
+      if (expected) held_appends++;
+      if (!expected && behind) held_stopped++;
+      if (append_held_o !== expected) begin
+        fail($sformatf("append flag %b with %0d descriptors held, expected %b", append_held_o,
+                       order.size(), expected));
+      end
+      if (desc_valid_o && (desc_append_o !== host_append(desc_o) ||
+                           desc_stop_o !== mode_or_scan(desc_o))) begin
+        fail($sformatf("kinds %b%b given with descriptor %0d of opcode %0d", desc_append_o,
+                       desc_stop_o, desc_o.tag, desc_o.opcode));
+      end
+    end
+  end
+
   // completion consumer: reads an entry once its phase says it is new
   always @(posedge clk_i) begin
     if (rst_ni && chance(consumer_rate)) begin
@@ -478,6 +562,11 @@ module tb_rfdr_rings;
     error_injected = 0;
     error_reported = 0;
     error_pending = 1'b0;
+    dropping = 1'b0;
+    taken_cycle = -2;
+    held_checks = 0;
+    held_appends = 0;
+    held_stopped = 0;
     restart_at = 0;
     desc_checks = 0;
     cpl_idle_cycles = 0;
@@ -591,6 +680,9 @@ module tb_rfdr_rings;
     $display("idle flags checked in %0d cycles, completion side idle in %0d, descriptor side in %0d",
              desc_checks, cpl_idle_cycles, desc_idle_cycles);
     $display("at most %0d completions written and awaiting a response", most_unanswered);
+    $display("append flag checked in %0d cycles, high in %0d, low with appends behind a %s in %0d",
+             held_checks, held_appends, "mode or scan command", held_stopped);
+    if (held_appends == 0 || held_stopped == 0) fail("the append flag kept one value");
     if (cpl_idle_cycles == 0 || cpl_idle_cycles == desc_checks || desc_idle_cycles == 0
         || desc_idle_cycles == desc_checks) begin
       fail("an idle flag kept one value through the whole run");

@@ -28,6 +28,9 @@ module tb_rfdr_sequencer;
   logic desc_valid;
   logic desc_ready;
   desc_t desc;
+  logic desc_append;
+  logic desc_stop;
+  logic ring_append;
   mode_t mode;
   logic quiesced;
   logic gen_open;
@@ -93,6 +96,9 @@ module tb_rfdr_sequencer;
       .desc_valid_i    (desc_valid),
       .desc_ready_o    (desc_ready),
       .desc_i          (desc),
+      .desc_append_i   (desc_append),
+      .desc_stop_i     (desc_stop),
+      .ring_append_i   (ring_append),
       .mode_i          (mode),
       .quiesced_i      (quiesced),
       .media_fault_i   (media_fault),
@@ -607,10 +613,35 @@ module tb_rfdr_sequencer;
   int next_tag;
   desc_t pending_desc[$];
 
+  function automatic bit host_append(input desc_t d);
+    return d.opcode == OpAppend && d.ident[3:0] < RecCommit;
+  endfunction
+
+  function automatic bit mode_or_scan(input desc_t d);
+    return d.opcode == OpMode || d.opcode == OpScan;
+  endfunction
+
+  // The source stands for the rings, which hold every descriptor not yet taken. Their flag says
+  // that an append comes before any mode or scan command among them, a cycle late.
+  function automatic bit ring_append_ahead();
+    if (desc_valid && mode_or_scan(desc)) return 0;
+    if (desc_valid && host_append(desc)) return 1;
+    foreach (pending_desc[i]) begin
+      if (mode_or_scan(pending_desc[i])) return 0;
+      if (host_append(pending_desc[i])) return 1;
+    end
+    return 0;
+  endfunction
+
+  assign desc_append = host_append(desc);
+  assign desc_stop   = mode_or_scan(desc);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      desc_valid <= 1'b0;
+      desc_valid  <= 1'b0;
+      ring_append <= 1'b0;
     end else begin
+      ring_append <= ring_append_ahead();
       if (desc_valid && desc_ready) desc_valid <= 1'b0;
       if ((!desc_valid || desc_ready) && pending_desc.size() != 0 && !chance(desc_gap_pct)) begin
         desc <= pending_desc.pop_front();
@@ -1564,6 +1595,154 @@ module tb_rfdr_sequencer;
     held_rounds++;
   endtask
 
+  // A durable barrier ahead of appends, later barriers and other commands, all posted at once so
+  // that every descriptor waits in the block before the first is sequenced. The expected commit
+  // is taken from Barriers by walking the burst behind the barrier. It follows the append that
+  // brings the bytes sequenced after the barrier to the window, or else the last append ahead of
+  // a mode or scan command or of a barrier that finds 16 in flight, or else the last append.
+  // Barriers complete in order, so none of the burst completes before the commit.
+  typedef enum int {
+    AheadLazy,
+    AheadNeutral,
+    AheadMode,
+    AheadScan,
+    AheadHeld
+  } ahead_kind_e;
+
+  int ahead_rounds;
+  int ahead_errors;
+
+  function automatic int rule_commit_after(input desc_t burst[$], input int durable_at,
+                                           input int unsigned window);
+    int unsigned fill;
+    int unsigned in_flight;
+    int last;
+    fill = 0;
+    in_flight = 1;
+    last = durable_at - 1;
+    for (int i = durable_at + 1; i < burst.size(); i++) begin
+      if (host_append(burst[i])) begin
+        fill += 32'(burst[i].w1[15:0]) + RecOverhead;
+        last = i;
+        if (fill >= window) return i;
+      end else if (mode_or_scan(burst[i])) begin
+        return last;
+      end else if (burst[i].opcode == OpDurable || burst[i].opcode == OpLazy) begin
+        if (in_flight == 16) return last;
+        in_flight++;
+      end
+    end
+    return last;
+  endfunction
+
+  task automatic commit_ahead(input ahead_kind_e kind);
+    desc_t burst[$];
+    int durable_at;
+    int expected;
+    int expected_at;
+    int commit_at;
+    int cover_at;
+    int from;
+    int unsigned window;
+    int unsigned sizes[3];
+    string what;
+    rec_ready_pct = 100;
+    pay_ready_pct = 100;
+    cpl_ready_pct = 100;
+    desc_gap_pct = 0;
+    program_cycles = 200;
+    foreach (sizes[i]) sizes[i] = $urandom_range(600, 200);
+
+    // Lazy and neutral rounds reach the window only with the third append, the others never.
+    if (kind inside {AheadLazy, AheadNeutral}) begin
+      window = 2 * RecOverhead + sizes[0] + sizes[1] + $urandom_range(sizes[2] + RecOverhead, 1);
+    end else begin
+      window = 3000;
+    end
+    post_mode(3'd1, 16'd1024, 32'(window), 16'd7);
+    wait_drained(100000);
+    check_phase(0);
+    from = stream.size();
+
+    burst.push_back(make_desc(OpAppend));
+    burst[$].w1 = 32'd100;
+    burst.push_back(make_desc(OpDurable));
+    durable_at = 1;
+    for (int i = 0; i < 2; i++) begin
+      burst.push_back(make_desc(OpAppend));
+      burst[$].w1 = 32'(sizes[i]);
+    end
+    case (kind)
+      AheadLazy: burst.push_back(make_desc(OpLazy));
+      AheadNeutral: begin
+        burst.push_back(make_desc(OpAppend));
+        burst[$].ident = 8'h0D;
+        burst.push_back(make_desc(8'd9));
+      end
+      AheadMode: begin
+        burst.push_back(make_desc(OpMode));
+        burst[$].w1 = {16'd1024, 13'd0, 3'd1};
+        burst[$].w2 = 32'(window);
+        burst[$].w3 = 32'd8;
+      end
+      AheadScan: burst.push_back(make_desc(OpScan));
+      default: for (int i = 0; i < 16; i++) burst.push_back(make_desc(OpLazy));
+    endcase
+    burst.push_back(make_desc(OpAppend));
+    burst[$].w1 = 32'(sizes[2]);
+    burst.push_back(make_desc(OpAppend));
+    burst[$].w1 = 32'($urandom_range(300, 100));
+    burst.push_back(make_desc(OpDurable));
+    foreach (burst[i]) begin
+      if (burst[i].opcode == OpAppend) begin
+        burst[i].ident[7:4] = 4'($urandom_range(15, 0));
+        if (burst[i].ident[3:0] < RecCommit) burst[i].ident[3:0] = 4'($urandom_range(11, 0));
+        burst[i].w2 = $urandom();
+      end
+    end
+    expected = rule_commit_after(burst, durable_at, window);
+    foreach (burst[i]) pending_desc.push_back(burst[i]);
+    wait_drained(200000);
+    check_phase(0);
+
+    // the first commit of the round and the record ahead of it
+    commit_at = -1;
+    for (int i = from; i < stream.size(); i++) begin
+      if (stream[i].rec.rtype == RecCommit) begin
+        commit_at = i;
+        break;
+      end
+    end
+    cover_at = stream_at(int'(burst[0].tag), from);
+    expected_at = stream_at(int'(burst[expected].tag), from);
+    what = $sformatf("%s round, window %0d, appends of %0d, %0d and %0d bytes", kind.name(),
+                     window, sizes[0], sizes[1], sizes[2]);
+    if (commit_at < 0 || cover_at < 0 || expected_at < 0) begin
+      $display("ERROR: %s: records missing (commit %0d, cover %0d, expected %0d)", what,
+               commit_at, cover_at, expected_at);
+      ahead_errors++;
+      errors++;
+    end else if (commit_at != expected_at + 1) begin
+      int placed;
+      int wanted;
+      placed = 0;
+      for (int i = cover_at + 1; i < commit_at; i++) begin
+        if (stream[i].rec.rtype < RecCommit) placed++;
+      end
+      wanted = 0;
+      for (int i = durable_at + 1; i <= expected; i++) begin
+        if (host_append(burst[i])) wanted++;
+      end
+      $display("ERROR: %s: commit after %0d host records behind the cover, expected after %0d",
+               what, placed, wanted);
+      ahead_errors++;
+      errors++;
+    end else begin
+      $display("%s: commit after descriptor %0d as expected", what, expected);
+    end
+    ahead_rounds++;
+  endtask
+
   // With no generation open a record is staged only if it ends within the staging window, and
   // NO_GENERATION is given only to an append that would end past it or to a barrier that found
   // the tracker full.
@@ -2253,6 +2432,8 @@ module tb_rfdr_sequencer;
     marker_cases = 0;
     behind_partial = 0;
     held_rounds = 0;
+    ahead_rounds = 0;
+    ahead_errors = 0;
     refused_appends = 0;
     refused_barriers = 0;
     placed_after_refusal = 0;
@@ -2277,6 +2458,20 @@ module tb_rfdr_sequencer;
       phase = "closed commits";
       closed_commits(3'd1, 8);
       closed_commits(3'd3, 8);
+    end else if ($test$plusargs("commit_ahead")) begin
+      phase = "commit with commands ahead";
+      for (int round = 0; round < 4; round++) begin
+        commit_ahead(AheadLazy);
+        commit_ahead(AheadNeutral);
+        commit_ahead(AheadMode);
+        commit_ahead(AheadScan);
+        commit_ahead(AheadHeld);
+      end
+      if (ahead_rounds != 20) begin
+        $display("ERROR: %0d of 20 rounds with commands ahead checked", ahead_rounds);
+        errors++;
+      end
+      named_verdict("sequencer:commit_ahead", ahead_errors, "commit with commands ahead");
     end else if ($test$plusargs("held_barrier")) begin
       phase = "held barrier";
       held_barrier(427);

@@ -589,9 +589,10 @@ register, so the compare never drives the register's enable. The
 spares in use are kept as
 a bitmap per lane, set on an allocation and rebuilt from the entries of the
 lane that firmware writes, so the spare list needs no compare of its own.
-The list of the next four unused spares is registered from the bitmap, so it
-is loaded two cycles after the pulse of a firmware write. Allocation takes the
-first two, and the scanner probes past the spares that it adopts. A lane makes no
+The next two unused spares are registered from the bitmap, so they are
+loaded two cycles after the pulse of a firmware write. Allocation takes the
+first of them, or the second right after an allocation, and the scanner gets
+the bitmap itself for its probes. A lane makes no
 allocation in those two cycles, because it would take a spare that the written
 entry holds or miss one that it frees. A spare request that meets them is
 answered up to two cycles late, which the lane engine waits for, and an erase
@@ -691,9 +692,11 @@ The de-striper's words pass through a skid buffer, so the parser's ready
 never reaches the group buffers or their counters.
 
 A unit that does not continue the log, or whose body CRC fails, is probed
-in the first two of the lane's four listed spares that no probe of the scan
-has adopted and that lie above every spare adopted for the same block, one
-after the other. A block reads from the spare of its latest adoption. The other lanes
+in the two lowest spares of the lane's pool that neither the loaded table nor
+an adoption of the scan holds and that lie above every spare adopted for the
+same block, one after the other. The scanner keeps an adoption flag and its
+block for every spare of the pool, so the choice reaches the top of the pool,
+and it is made from the table's bitmap in parallel logic and registered. A block reads from the spare of its latest adoption. The other lanes
 are judged against lane 0's first read while lane 0 is probed, and judged
 again from their own units if a spare moves its lane count, epoch or
 generation start. Each lane is checked against both references in parallel,

@@ -812,6 +812,16 @@ Features and cases
        reference model's group-commit rule
      - ``top_commit_abort_more_*``, ``top_commit_lazy_more*``,
        ``top_commit_window_sweep_*``, ``top_commit_window_mixed_*``
+   * - a durable barrier whose group-commit window is reached by an append
+       behind later lazy and durable barriers of the same descriptor batch,
+       at one and four lanes, and batches in which a mode or scan command
+       (refused with NOT_QUIESCED) or a 17th barrier while 16 are in flight
+       stands right behind the barrier or behind an append, a lazy barrier
+       and a second append. The batch is read in one burst, and the commit
+       follows the record that the reference model's group-commit rule
+       names, with no append counted as waiting behind the cut. Every
+       command completes
+     - ``top_commit_wait_*``
    * - ring writes with CTRL.ENABLE set, then with CTRL.ENABLE at 0 a CQ_BASE
        or CQ_SIZE write set up in each cycle from 12 before to 14 after the
        write response of a durable barrier's completion, refused up to 10

@@ -1918,21 +1918,76 @@ package rfdr_ref_pkg;
     endfunction
   endclass
 
+  // a command that stands behind a durable barrier in the block's input
+  typedef enum int {
+    QueuedAppend,
+    QueuedBarrier,
+    QueuedMode,
+    QueuedScan
+  } ref_queued_e;
+
+  // size is the append's stream bytes, record overhead included
+  typedef struct {
+    ref_queued_e kind;
+    int unsigned size;
+  } ref_queued_t;
+
   // The group-commit rule of the oldest durable barrier that has no commit yet: how many of the
   // records queued behind it go ahead of its commit. Sizes include the record overhead, and fill
   // is the open stripe's fill where the barrier is sequenced. The commit follows the record that
-  // brings the bytes sequenced behind the barrier to the window, or goes ahead of a record that
-  // would leave fewer than 24 bytes of the stripe. When the queue ends first only an input that
-  // runs dry places the commit, and decided stays 0.
+  // brings the bytes sequenced behind the barrier to the window, goes ahead of a record that
+  // would leave fewer than 24 bytes of the stripe, or follows the last waiting append. When the
+  // waiting appends run out before the window or the room decides, decided stays 0: the commit
+  // is placed there only if no further append is read in time.
   class rfdr_ref_commit_rule;
     localparam int unsigned CommitRoom = 24;
 
     int unsigned capacity;
     int unsigned window;
+    int unsigned slots = TbCfg.BarrierSlots;
 
     function new(int unsigned capacity, int unsigned window);
       this.capacity = capacity;
       this.window = window;
+    endfunction
+
+    // Appends of the queue that count as waiting: every one up to a mode or scan command, or up
+    // to a barrier that finds every slot taken. in_flight is the barrier count in flight once
+    // the barrier itself is sequenced, and no barrier is taken to complete meanwhile. stopped
+    // says that the queue was cut, so that no append behind the cut waits.
+    function void waiting_of(ref_queued_t queued[$], int unsigned in_flight,
+                             output int unsigned waiting[$], output bit stopped);
+      waiting.delete();
+      stopped = 1'b0;
+      foreach (queued[i]) begin
+        case (queued[i].kind)
+          QueuedAppend: waiting.push_back(queued[i].size);
+          QueuedBarrier: begin
+            if (in_flight >= slots) begin
+              stopped = 1'b1;
+              return;
+            end
+            in_flight++;
+          end
+          default: begin
+            stopped = 1'b1;
+            return;
+          end
+        endcase
+      end
+    endfunction
+
+    // the rule over a queue of commands; by_stop says that the cut of the queue placed the commit
+    function int unsigned place(int unsigned fill, ref_queued_t queued[$], int unsigned in_flight,
+                                output bit decided, output bit by_room, output bit by_stop);
+      int unsigned waiting[$];
+      int unsigned count;
+      bit stopped;
+      waiting_of(queued, in_flight, waiting, stopped);
+      count = behind(fill, waiting, decided, by_room);
+      by_stop = !decided && stopped;
+      if (by_stop) decided = 1'b1;
+      return count;
     endfunction
 
     function int unsigned behind(int unsigned fill, int unsigned waiting[$], output bit decided,

@@ -401,27 +401,45 @@ class rfdr_test_commit_window_more extends rfdr_commit_place_test;
     mixed = $test$plusargs("mixed");
   endfunction
 
-  // Append index after which the commit of a window opened behind append cover lands. Without a
-  // decision in the burst the input runs dry behind the last append.
-  function int commit_after(int unsigned fill, int cover_index, int unsigned sizes[$],
-                            int unsigned capacity, int unsigned window, output bit by_window,
-                            output string reason);
+  // stream bytes of the append at place n among the queued appends
+  function int unsigned waiting_size(ref_queued_t queued[$], int unsigned n);
+    foreach (queued[i]) begin
+      if (queued[i].kind != QueuedAppend) continue;
+      if (n == 0) return queued[i].size;
+      n--;
+    end
+    return 0;
+  endfunction
+
+  // Append index after which the commit of the durable barrier at descriptor index lands, its
+  // cover being append cover_index. The burst holds no mode or scan command and too few barriers
+  // to fill the slots, so every append behind the barrier waits, and the input runs dry behind
+  // the last one.
+  function int commit_after(int unsigned fill, rfdr_window_round r, int index, int cover_index,
+                            int unsigned capacity, output bit by_window, output string reason);
     rfdr_ref_commit_rule rule;
-    int unsigned waiting[$];
+    ref_queued_t queued[$];
+    int unsigned in_flight;
     int unsigned count;
     int unsigned sum;
     bit decided;
     bit by_room;
-    for (int i = cover_index + 1; i < sizes.size(); i++) waiting.push_back(sizes[i]);
-    rule = new(capacity, window);
-    count = rule.behind(fill, waiting, decided, by_room);
-    by_window = decided && !by_room;
+    bit by_stop;
+    in_flight = 0;
+    for (int i = 0; i <= index; i++) if (r.kinds[i] != 0) in_flight++;
+    for (int i = index + 1; i < r.kinds.size(); i++)
+      queued.push_back('{kind: r.kinds[i] == 0 ? QueuedAppend : QueuedBarrier,
+                         size: r.kinds[i] == 0 ? r.sizes[i] + RecOverhead : 0});
+    rule = new(capacity, r.window);
+    count = rule.place(fill, queued, in_flight, decided, by_room, by_stop);
+    by_window = decided && !by_room && !by_stop;
     sum = 0;
-    for (int unsigned i = 0; i < count; i++) sum += waiting[i];
+    for (int unsigned i = 0; i < count; i++) sum += waiting_size(queued, i);
     if (!decided) reason = "the end of the input";
+    else if (by_stop) reason = "a cut of the input";
     else if (by_room) reason = "the room rule";
-    else if (window == 0) reason = "a window of 0";
-    else if (sum == window) reason = "the exact window";
+    else if (r.window == 0) reason = "a window of 0";
+    else if (sum == r.window) reason = "the exact window";
     else reason = "the window";
     return cover_index + count;
   endfunction
@@ -463,7 +481,7 @@ class rfdr_test_commit_window_more extends rfdr_commit_place_test;
       if (commit_at >= cover_index) continue;
       fill = 0;
       for (int j = commit_at + 1; j <= cover_index; j++) fill = (fill + sizes[j]) % capacity;
-      commit_at = commit_after(fill, cover_index, sizes, capacity, r.window, by_window, reason);
+      commit_at = commit_after(fill, r, i, cover_index, capacity, by_window, reason);
     end
   endfunction
 
@@ -636,7 +654,7 @@ class rfdr_test_commit_window_more extends rfdr_commit_place_test;
       fill = cover_record.offset + cover_record.size() -
           (cover_record.end_stripe - cover_record.stripe_index) * capacity;
       if (fill >= capacity) fill = 0;
-      expected = commit_after(fill, cover_index, sizes, capacity, r.window, by_window, reason);
+      expected = commit_after(fill, r, i, cover_index, capacity, by_window, reason);
       actual = cover_index + hosts_to_commit(walked, places[cover_index], commit);
       judged++;
       if (reason == "the exact window") exact_hits++;

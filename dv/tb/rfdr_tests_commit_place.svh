@@ -362,6 +362,9 @@ class rfdr_held_round;
   int unsigned sizes[$];
   rfdr_cmd queued[$];
   longint unsigned queued_read[$];
+  // every command in posting order, and the place of each barrier ahead in it
+  ref_queued_t posted[$];
+  int unsigned barrier_at[$];
 endclass
 
 // The tracker is filled with barriers that have short appends between them while the first waits
@@ -429,6 +432,13 @@ class rfdr_test_commit_window_held extends rfdr_commit_place_test;
     return descriptor_taken.exists(slot) ? descriptor_taken[slot] : 0;
   endfunction
 
+  task append_ahead(rfdr_held_round r);
+    rfdr_cmd cmd;
+    fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(8, 120), cmd);
+    r.ahead.push_back(cmd);
+    r.posted.push_back('{kind: QueuedAppend, size: cmd.desc.w1[15:0] + RecOverhead});
+  endtask
+
   task post_round(rfdr_held_round r);
     rfdr_cmd cmd;
     addr_t held_slot;
@@ -436,26 +446,26 @@ class rfdr_test_commit_window_held extends rfdr_commit_place_test;
     fw.hold_doorbell = 1'b1;
     for (int unsigned k = 0; k < slots; k++) begin
       if (k == slots - Group) begin
-        while (fw.sq_tail != 0 && fw.sq_tail + 2 * (Group + 1) > (1 << fw.sq_log2)) begin
-          fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(8, 120), cmd);
-          r.ahead.push_back(cmd);
-        end
+        while (fw.sq_tail != 0 && fw.sq_tail + 2 * (Group + 1) > (1 << fw.sq_log2))
+          append_ahead(r);
         fw.ring();
         env.idle(600);
       end
-      fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(8, 120), cmd);
-      r.ahead.push_back(cmd);
+      append_ahead(r);
       fw.fdr_barrier(durable_at(r.pattern, k), cmd);
       r.barriers.push_back(cmd);
+      r.barrier_at.push_back(r.posted.size());
+      r.posted.push_back('{kind: QueuedBarrier, size: 0});
     end
-    fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(8, 120), cmd);
-    r.ahead.push_back(cmd);
+    append_ahead(r);
     held_slot = next_slot();
     fw.fdr_barrier(1'b1, r.held);
+    r.posted.push_back('{kind: QueuedBarrier, size: 0});
     foreach (r.sizes[i]) begin
       queued_slots.push_back(next_slot());
       fw.fdr_append(rng.range(0, 15), rng.range(0, 11), r.sizes[i] - RecOverhead, cmd);
       r.queued.push_back(cmd);
+      r.posted.push_back('{kind: QueuedAppend, size: r.sizes[i]});
     end
     fw.hold_doorbell = 1'b0;
     fw.ring();
@@ -532,29 +542,32 @@ class rfdr_test_commit_window_held extends rfdr_commit_place_test;
                r.window);
 
     // Each durable barrier ahead has its commit no later than its own window or room allows,
-    // and at the latest behind the held barrier's cover, because no append waits while the held
-    // barrier waits in the ring. A barrier at the position of a commit may have been sequenced
-    // after it, so the first commit behind the position is taken, which can only be earlier.
+    // and at the latest behind the held barrier's cover, because the held barrier finds every
+    // slot taken and no append behind it waits. With the first barrier in flight, barrier k is
+    // sequenced with k + 1 barriers in flight. The input can run dry at the doorbell of the
+    // last group, so this is a bound. A barrier at the position of a commit may have been
+    // sequenced after it, so the first commit behind the position is taken, which can only be
+    // earlier.
     unclear = 1'b0;
     foreach (r.barriers[k]) begin
       lsn_t position;
+      ref_queued_t queued[$];
       int unsigned bound;
       int actual;
+      bit by_stop;
       if (r.barriers[k].desc.opcode != OpDurable) continue;
       position = r.barriers[k].cover_lsn;
-      waiting.delete();
-      for (lsn_t lsn = position + 1; lsn != held_cover + 1; lsn++)
-        waiting.push_back(walked.parsed[at[lsn]].size());
+      queued = r.posted[r.barrier_at[k]+1:$];
       fill = closed_after(walked, at[position]) ? 0 : rule.fill_after(walked.parsed[at[position]]);
-      bound = rule.behind(fill, waiting, decided, by_room);
+      bound = rule.place(fill, queued, k + 1, decided, by_room, by_stop);
       actual = hosts_before_commit(walked, at[position], commit);
       if (actual < 0 || actual > int'(bound)) begin
-        if (!decided) reason = "the wait of the barrier behind the full tracker";
+        if (by_stop || !decided) reason = "the wait of the barrier behind the full tracker";
         else if (by_room) reason = "the room rule";
         else reason = "the window";
         rfdr_log::error($sformatf("%s: %s behind LSN 0x%08x has %0d records ahead of its commit, at most %0d by %s",
                                   what, r.barriers[k].describe(), position, actual, bound, reason),
-                        decided ? "commit:window" : "commit:held");
+                        decided && !by_stop ? "commit:window" : "commit:held");
         unclear = 1'b1;
       end
     end

@@ -36,6 +36,7 @@ class rfdr_flash_lane;
   longint unsigned programmed_at[int unsigned];
   longint unsigned launched_at[int unsigned];
   longint unsigned erased_at[int unsigned];
+  longint unsigned erase_failed_at[int unsigned];
 
   // fault injection
   bit program_fails_at[int unsigned];
@@ -411,6 +412,7 @@ class rfdr_flash_lane;
     if (erase_fail) last_page[erase_block] = pages_per_block - 1;
     else last_page.delete(erase_block);
     if (!erase_fail) erased_at[erase_block] = rfdr_log::now();
+    else erase_failed_at[erase_block] = rfdr_log::now();
     push_status('{op: FlErase, fail: erase_fail}, 0);
     erase_active = 1'b0;
   endfunction

@@ -78,6 +78,9 @@ class rfdr_ref_checker extends rfdr_checker;
   int unsigned bbt_first_page[$];
   int unsigned bbt_spare[$];
 
+  // cycle at which a mode command placed each generation, by index
+  longint unsigned placed_at[int unsigned];
+
   // durable barriers as sequenced, with the generation that was open then
   rfdr_ref_prediction durable_issued[$];
   rfdr_ref_generation durable_issued_in[$];
@@ -150,6 +153,9 @@ class rfdr_ref_checker extends rfdr_checker;
       OpLazy: p = model.barrier(1'b0, forced);
       OpMode: begin
         p = model.mode(cmd.desc.w1, cmd.desc.w2, cmd.desc.w3, forced);
+        if (p.status == StsOk)
+          foreach (model.generations[i])
+            if (model.generations[i].placed && !placed_at.exists(i)) placed_at[i] = cmd.submit_cycle;
         if (p.status == StsOk && !walk_known) begin
           walk_known = 1'b1;
           walk_block = 0;
@@ -231,8 +237,63 @@ class rfdr_ref_checker extends rfdr_checker;
   function void settle_fault();
     rfdr_ref_report report;
     report = new();
-    model.settle_fault(report);
+    model.settle_fault(report, fault_unstarted(model.window_generation));
     flush(report);
+  endfunction
+
+  // The fault came before any stripe of the generation was programmed on every active lane when
+  // some lane had programmed no unit launched since the generation was placed by the time of the
+  // last program or erase fail. A lane programs its units in order and retries a failed unit
+  // before the next, so its first unit programmed is the first stripe's.
+  function bit fault_unstarted(rfdr_ref_generation g);
+    longint unsigned placed;
+    longint unsigned fault_at;
+    if (g == null || !g.placed || !placed_at.exists(g.index)) return 1'b0;
+    placed = placed_at[g.index];
+    fault_at = 0;
+    foreach (lanes[l]) begin
+      foreach (lanes[l].failed[i])
+        if (lanes[l].failed[i].reported >= placed && lanes[l].failed[i].reported > fault_at)
+          fault_at = lanes[l].failed[i].reported;
+      foreach (lanes[l].erase_failed_at[b])
+        if (lanes[l].erase_failed_at[b] >= placed && lanes[l].erase_failed_at[b] > fault_at)
+          fault_at = lanes[l].erase_failed_at[b];
+    end
+    if (fault_at == 0) fault_at = rfdr_log::now();
+    for (int unsigned l = 0; l < g.lanes && l < MaxLanes; l++) begin
+      bit programmed;
+      programmed = 1'b0;
+      foreach (lanes[l].programmed_at[k])
+        if (lanes[l].launched_at.exists(k) && lanes[l].launched_at[k] >= placed &&
+            lanes[l].programmed_at[k] <= fault_at)
+          programmed = 1'b1;
+      if (!programmed) begin
+        rfdr_log::info($sformatf("ref: media fault at cycle %0d before lane %0d programmed a unit of %s",
+                                 fault_at, l, g.describe()));
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // the first block of a generation, from the stored image for one placed behind another
+  function bit generation_start(rfdr_ref_generation g, output bit [15:0] block);
+    rfdr_ref_scan_result walked;
+    rfdr_ref_report ignored;
+    walked = null;
+    if (walk_known) begin
+      ignored = new();
+      walked = walk(walk_block, walk_page, walk_epoch, 1'b0);
+      log_check.check(walked, model, ignored);
+    end
+    return log_check.start_of(walked, model, g.index, -1, block);
+  endfunction
+
+  // HEAD in a media fault that came before any stripe was programmed on every active lane, until
+  // the next mode command: page 0 of the faulted generation's first block
+  function bit head_in_fault(output bit [15:0] block);
+    if (model.restart_of == null) return 1'b0;
+    return generation_start(model.restart_of, block);
   endfunction
 
   // firmware's resume writes HEAD as the end of the log of the scan just made

@@ -1490,6 +1490,10 @@ package rfdr_ref_pkg;
     bit from_head;
     bit [15:0] head_block;
     bit [7:0] head_page;
+    // A media fault before any stripe was programmed on every active lane sends the head back to
+    // the generation's first block, and the generation after it starts there again.
+    bit unstarted;
+    bit restarts;
 
     function string describe();
       return $sformatf(
@@ -1547,6 +1551,9 @@ package rfdr_ref_pkg;
     bit head_known;
     bit [15:0] head_block;
     bit [7:0] head_page;
+    // the generation whose first block the head returned to at a media fault, until a mode
+    // command starts the next generation there or a HEAD write moves the head
+    rfdr_ref_generation restart_of;
     // media fault window, see the scoreboard
     bit fault_window;
     rfdr_ref_prediction window[$];
@@ -1578,6 +1585,18 @@ package rfdr_ref_pkg;
       head_known = 1'b1;
       head_block = block;
       head_page  = page;
+      restart_of = null;
+    endfunction
+
+    // a generation placed by a mode command starts from the head register, at the first block of
+    // the generation that the head returned to, or behind the generation before it
+    function void place(rfdr_ref_generation g);
+      g.from_head = head_known;
+      g.head_block = head_block;
+      g.head_page = head_page;
+      g.restarts = !head_known && restart_of != null;
+      head_known = 1'b0;
+      restart_of = null;
     endfunction
 
     // a reset or power cut: work in flight is lost, the registers return to reset values
@@ -1760,10 +1779,7 @@ package rfdr_ref_pkg;
           current.lanes = lanes;
           current.seg_log2 = seg_log2_of(w1[31:16]);
           current.epoch = w3[15:0];
-          current.from_head = head_known;
-          current.head_block = head_block;
-          current.head_page = head_page;
-          head_known = 1'b0;
+          place(current);
           adopted = (w1[2:0] == lanes);
         end
         lanes = w1[2:0];
@@ -1776,17 +1792,14 @@ package rfdr_ref_pkg;
         if (generations.size() > 1 && generations[generations.size()-2].faulted &&
             !start_known(generations[generations.size()-2]))
           current.prev_unknown = 1'b1;
-        current.from_head = head_known;
-        current.head_block = head_block;
-        current.head_page = head_page;
-        head_known = 1'b0;
+        place(current);
       end
       return p;
     endfunction
 
     // every window command has completed: faulted appends took no LSN, and the generation ends
-    // with a media fault
-    function void settle_fault(rfdr_ref_report report);
+    // with a media fault, unstarted when no stripe of it was programmed on every active lane
+    function void settle_fault(rfdr_ref_report report, bit unstarted = 1'b0);
       bit any_dropped;
       bit [31:0] first_dropped;
       fault_window = 1'b0;
@@ -1821,7 +1834,19 @@ package rfdr_ref_pkg;
         end
       end
       if (any_dropped) next_lsn = first_dropped;
-      if (window_generation != null) window_generation.faulted = 1'b1;
+      if (window_generation != null) begin
+        window_generation.faulted = 1'b1;
+        window_generation.unstarted = unstarted;
+      end
+      // the head is back at the first block of the faulted generation, so the next one starts
+      // there, also one that a mode command sent before the window settled has placed
+      if (unstarted && window_generation != null) begin
+        if (current != null && current != window_generation && current.placed) begin
+          if (!current.from_head) current.restarts = 1'b1;
+        end else begin
+          restart_of = window_generation;
+        end
+      end
       // a mode command sent before the window settled starts at the settled next LSN
       if (current != null && current != window_generation && current.hosts.size() == 0) begin
         current.first_lsn = next_lsn;
@@ -1990,7 +2015,8 @@ package rfdr_ref_pkg;
     // that followed the last NEXT_LSN write, else the write's value minus one, else the LSN it
     // started from. Records are on the media exactly when their last stripe was programmed on
     // every lane, because the walk stops at the first stripe that was not. A generation that the
-    // walk did not reach is judged only when none of its records followed the write or its start.
+    // walk did not reach is judged only when none of its records followed the write or its start,
+    // or when none of its stripes was programmed on every lane.
     function bit fault_start(rfdr_ref_scan_result walk, rfdr_ref_generation faulted,
                              output bit [31:0] last);
       int unsigned on_media;
@@ -2003,7 +2029,8 @@ package rfdr_ref_pkg;
             on_media++;
           end
         end
-      end else if (faulted.hosts.size() > (faulted.lsn_written ? faulted.written_index : 0)) begin
+      end else if (!faulted.unstarted &&
+                   faulted.hosts.size() > (faulted.lsn_written ? faulted.written_index : 0)) begin
         return 1'b0;
       end
       if (on_media > 0 && (!faulted.lsn_written || on_media > faulted.written_index)) return 1'b1;
@@ -2013,6 +2040,47 @@ package rfdr_ref_pkg;
       end
       if (faulted.prev_unknown) return 1'b0;
       last = faulted.prev_last;
+      return 1'b1;
+    endfunction
+
+    // The first block of model generation index: the boundary at or after the head register it
+    // started from, the one behind the generation before it on the walk (walk generation follows,
+    // or any with -1), or for a generation placed after a media fault that came before any stripe
+    // was programmed on every lane, the first block of the faulted generation. Units of that
+    // generation still under program at the fault can complete it on the media.
+    function bit start_of(rfdr_ref_scan_result walk, rfdr_ref_append_model model, int index,
+                          int follows, output bit [15:0] start_block);
+      rfdr_ref_generation g;
+      rfdr_ref_generation previous;
+      rfdr_ref_stripe_view stripes[$];
+      bit [15:0] block;
+      bit [7:0] page;
+      bit [15:0] epoch;
+      g = model.generations[index];
+      while (!g.from_head && g.restarts && g.index > 0) begin
+        g = model.generations[g.index-1];
+        if (walk != null && g.matched >= 0) begin
+          generation_stripes(walk, g.matched, stripes);
+          if (stripes.size() != 0) begin
+            start_block = stripes[0].block;
+            return 1'b1;
+          end
+        end
+      end
+      if (g.from_head) begin
+        boundary(g.head_block, g.head_page, start_block);
+        return 1'b1;
+      end
+      if (g.index == 0 || walk == null) return 1'b0;
+      previous = model.generations[g.index-1];
+      if (previous.matched < 0 || (follows >= 0 && previous.matched != follows)) return 1'b0;
+      generation_stripes(walk, previous.matched, stripes);
+      if (stripes.size() == 0) return 1'b0;
+      block = stripes[stripes.size()-1].block;
+      page = stripes[stripes.size()-1].page;
+      epoch = 0;
+      geometry.step(block, page, epoch);
+      boundary(block, page, start_block);
       return 1'b1;
     endfunction
 
@@ -2122,31 +2190,16 @@ package rfdr_ref_pkg;
           report.fail($sformatf("media: %s starts at %s, not at a multiple of 16 blocks",
                                 g.describe(), stripes[0].where()));
         else begin
-          bit known;
-          bit [15:0] head_block;
-          bit [7:0] head_page;
-          bit [15:0] head_epoch;
           bit [15:0] want;
-          known = 1'b0;
-          if (g.from_head) begin
-            known = 1'b1;
-            head_block = g.head_block;
-            head_page = g.head_page;
-          end else if (w > 0 && g.index > 0 && model.generations[g.index-1].matched == w - 1) begin
-            rfdr_ref_stripe_view previous[$];
-            generation_stripes(walk, w - 1, previous);
-            known = 1'b1;
-            head_block = previous[previous.size()-1].block;
-            head_page = previous[previous.size()-1].page;
-            head_epoch = 0;
-            geometry.step(head_block, head_page, head_epoch);
-          end
-          if (known) begin
-            boundary(head_block, head_page, want);
-            if (stripes[0].block != want)
-              report.fail($sformatf("media: %s starts at %s, the head %0d/%0d gives block %0d",
-                                    g.describe(), stripes[0].where(), head_block, head_page,
-                                    want));
+          if (start_of(walk, model, g.index, w - 1, want) && stripes[0].block != want) begin
+            if (g.restarts)
+              report.fail($sformatf(
+                          "media: %s starts at %s, not at block %0d, where the media fault of %s before any of its stripes was programmed on every lane left the head",
+                          g.describe(), stripes[0].where(), want,
+                          model.generations[g.index-1].describe()), "ref:fault_restart");
+            else
+              report.fail($sformatf("media: %s starts at %s, the head gives block %0d",
+                                    g.describe(), stripes[0].where(), want));
           end
         end
         if (stripes[0].epoch != g.epoch)

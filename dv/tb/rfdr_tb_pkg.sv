@@ -36,4 +36,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_reset_more.svh"
   `include "rfdr_tests_fault_more.svh"
   `include "rfdr_tests_hold_more.svh"
+  `include "rfdr_tests_fault_first.svh"
 endpackage

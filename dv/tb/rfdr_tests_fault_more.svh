@@ -205,8 +205,6 @@ class rfdr_fault_wait_test extends rfdr_fault_test;
     for (int unsigned i = 0; i + 1 < fails; i++)
       env.lanes[fail_lane].program_fails_at[env.lanes[fail_lane].key(first_spare + preload + i,
                                                                        fail_page)] = 1'b1;
-    own_block = wait_block + GenerationBlocks;
-    if (own_block >= first_spare) own_block = 0;
     if (later) begin
       prev_known = 1'b1;
       prev_expected = last_of_first.lsn;
@@ -261,6 +259,7 @@ class rfdr_fault_wait_test extends rfdr_fault_test;
     own = appends_model.open_generation(1'b1);
     own.prev_unknown = !appends_model.start_known(waiting);
     if (!own.prev_unknown) own.prev_last = waiting.written_last;
+    appends_model.place(own);
     appends_model.current = own;
   endfunction
 
@@ -324,8 +323,6 @@ class rfdr_fault_wait_test extends rfdr_fault_test;
     if (next_lsn != resume_lsn)
       rfdr_log::error($sformatf("NEXT_LSN 0x%08x after the fault, the completions give 0x%08x",
                                 next_lsn, resume_lsn), "fault_wait:status");
-    // the head leaves the failed stripe, and the new generation starts at the next group
-    apb.check(RegHead, {16'd0, own_block}, 32'h00FF_FFFF, "HEAD of the generation after the fault");
     if (programs() != programs_at_fault)
       rfdr_log::error($sformatf("%0d units programmed after the fault and before any new append",
                                 programs() - programs_at_fault), "fault_wait:dropped");
@@ -333,6 +330,22 @@ class rfdr_fault_wait_test extends rfdr_fault_test;
     save_bbt();
     check_table();
     split_adopted();
+
+    // The new generation starts again at the failed generation's first block after a fault on
+    // its first stripe, else at the next group of 16 blocks, and HEAD reads its first page.
+    if (!model.generation_start(model.model.current, own_block)) begin
+      rfdr_log::error("the model does not place the generation after the fault", "fault_wait:head");
+    end else begin
+      logic [31:0] head;
+      apb.read(RegHead, head);
+      if (head[23:0] != {8'd0, own_block})
+        rfdr_log::error($sformatf("HEAD %0d/%0d after the mode command, the generation after the fault starts at %0d/0",
+                                  head[15:0], head[23:16], own_block), "fault_wait:head");
+    end
+
+    // The failed pages are good again, so that a generation started again at the same block
+    // does not meet the same fault with no entry left.
+    env.lanes[fail_lane].program_fails_at.delete();
     sb.resumed_after_fault(resume_lsn);
   endtask
 

@@ -164,6 +164,6 @@ function automatic rfdr_test rfdr_make_hold_more_test(string name, rfdr_env env)
       rfdr_test_hold_no_barrier test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_fault_first_test(name, env);
   endcase
 endfunction

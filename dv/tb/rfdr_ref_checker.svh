@@ -242,9 +242,10 @@ class rfdr_ref_checker extends rfdr_checker;
   endfunction
 
   // The fault came before any stripe of the generation was programmed on every active lane when
-  // some lane had programmed no unit launched since the generation was placed by the time of the
-  // last program or erase fail. A lane programs its units in order and retries a failed unit
-  // before the next, so its first unit programmed is the first stripe's.
+  // some lane programmed no unit launched between the generation's placement and the last program
+  // or erase fail. A lane programs its units in order and retries a failed unit before the next,
+  // so its first unit programmed is the first stripe's. A unit already under program at an erase
+  // fail counts, because the block enters media fault only once no stripe is being programmed.
   function bit fault_unstarted(rfdr_ref_generation g);
     longint unsigned placed;
     longint unsigned fault_at;
@@ -265,7 +266,7 @@ class rfdr_ref_checker extends rfdr_checker;
       programmed = 1'b0;
       foreach (lanes[l].programmed_at[k])
         if (lanes[l].launched_at.exists(k) && lanes[l].launched_at[k] >= placed &&
-            lanes[l].programmed_at[k] <= fault_at)
+            lanes[l].launched_at[k] <= fault_at)
           programmed = 1'b1;
       if (!programmed) begin
         rfdr_log::info($sformatf("ref: media fault at cycle %0d before lane %0d programmed a unit of %s",

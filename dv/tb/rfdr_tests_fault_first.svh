@@ -1,9 +1,9 @@
 // A media fault in the generation after a first one of three durable stripes, a mode command in
 // the fault, four records in the generation after it, a power cut and a scan from the checkpoint.
 // The fault comes from three program fails of the first stripe on one lane (+path=program), from
-// an erase-ahead fail with the table full while the first stripe is programmed (+path=erase), or
-// from three program fails of the second stripe once the first is durable (+path=second).
-// +transient takes the failed pages as good again after the fault.
+// a failed erase of the generation's first block with the table full, before any stripe can
+// start (+path=erase), or from three program fails of the second stripe once the first is
+// durable (+path=second). +transient takes the failed pages as good again after the fault.
 class rfdr_test_fault_first extends rfdr_fault_test;
   localparam int unsigned FaultCycles = 400_000;
 
@@ -25,9 +25,6 @@ class rfdr_test_fault_first extends rfdr_fault_test;
     max_cycles = 2_000_000;
     if (!$value$plusargs("path=%s", path)) path = "program";
     transient = $test$plusargs("transient");
-    // an erase shorter than a program, so that the erase-ahead that starts with the generation
-    // fails while its first stripe is still in the array
-    if (path == "erase") erase_cycles = 1000;
   endfunction
 
   function rfdr_ref_trailer trailer_of(rfdr_page data);
@@ -104,7 +101,7 @@ class rfdr_test_fault_first extends rfdr_fault_test;
     longint unsigned start;
     block_t block;
     reached = 1'b0;
-    block = gen_block + 1;
+    block = gen_block;
     start = rfdr_log::now();
     while (!env.lanes[fail_lane].erase_failed_at.exists(block) &&
            rfdr_log::now() - start < FaultCycles && fw.up)
@@ -196,8 +193,10 @@ class rfdr_test_fault_first extends rfdr_fault_test;
     if (path == "erase") fill_bbt();
 
     // the generation that meets the fault
-    if (path == "erase") env.lanes[fail_lane].erase_fails_at[GenerationBlocks + 1] = 1'b1;
-    start_log(lanes, 256, 0, first_epoch + 1);
+    if (path == "erase") env.lanes[fail_lane].erase_fails_at[GenerationBlocks] = 1'b1;
+    fw.fdr_mode(lanes, 256, 0, first_epoch + 1, mode);
+    fw.wait_cmd(mode, 200_000);
+    if (!mode.done) return;
     if (!model.generation_start(model.model.current, gen_block) || gen_block != GenerationBlocks) begin
       rfdr_log::error($sformatf("scenario not reached: the model places the second generation at block %0d",
                                 gen_block));

@@ -604,6 +604,6 @@ function automatic rfdr_test rfdr_make_commit_wait_test(string name, rfdr_env en
       rfdr_test_commit_wait test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_fault_first_test(name, env);
   endcase
 endfunction

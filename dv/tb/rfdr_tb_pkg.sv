@@ -37,4 +37,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_reset_pulse.svh"
   `include "rfdr_tests_fault_more.svh"
   `include "rfdr_tests_hold_more.svh"
+  `include "rfdr_tests_review_more.svh"
 endpackage

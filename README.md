@@ -88,9 +88,13 @@ Everything below is built and exercised by `make test`.
   lockstep programs, erase-ahead, the next stripe launched during the running
   stripe's array time.
 - Durable and lazy barriers, 16 in flight, group commit at the window's
-  exact record, completion in issue order.
+  exact record, completion in issue order. Every fetched append counts as
+  waiting for the window, up to a mode or scan command or a barrier held
+  for a slot.
 - Program-fail retry into up to two spares, erase-fail remap, bad-block
-  table, media fault and a new generation after it. A mode command whose
+  table, media fault and a new generation after it. A fault before the
+  generation's first stripe is programmed takes the head back to its first
+  block, where the next generation starts again. A mode command whose
   generation passes the checkpoint waits for a checkpoint write.
 - A HEAD write ends the generation. Records staged while no generation is
   open (after reset or such a write) wait, up to a staging window of two
@@ -102,7 +106,8 @@ Everything below is built and exercised by `make test`.
   ends the generation.
 - Redo scan with header and trailer correction, spare probes whose adopted
   spare serves the later pages of its block, even those read ahead, and whose
-  later probes read the spares above the adopted one, lanes judged again
+  later probes read the next two unused spares above it anywhere in the
+  pool, lanes judged again
   when a spare changes lane 0's lane count or epoch, gap list with
   causes, generation continuation across power cycles. The reads at a clean
   log end are queued ahead and held in the flash until the scan takes or
@@ -202,16 +207,14 @@ reports without failing. The main ones:
   +0.100 ns, but the path from the submission ring's read pointer into the
   sequencer's input queue moves between -0.462 and +0.166 ns from one
   revision to the next with unrelated placement (`synth:placed_timing`).
-- A durable barrier waiting for its group-commit window gets its commit as
-  soon as a later barrier of the same descriptor burst is next, before the
-  window is reached (`top_commit_window_mixed_*`).
-- A media fault on the first stripe of a generation hides the generations
-  after it from a scan that starts before it, so records acknowledged there
-  are not recovered from that start (`scan:fault_first_stripe`).
+- A generation started again on a first page that fails with no spare or
+  table entry left faults again, until a HEAD write moves the head past the
+  block (`fault:first_stripe_again`).
+- Unsaved remaps of two blocks of one lane, each past a spare whose program
+  failed, lose the second block's records, because Redo scan counts a failed
+  spare as unused (`scan:junk_spare_blocks`).
 - Erases longer than one block's program time fall behind a sustained load
   (`top_perf_segments_4`, 506.0 MB/s).
-- The scanner knows only the first four unused spares of each lane, so a
-  block that has adopted the third or fourth gets fewer than two probes.
 - The four scan lanes and the top-level assembly of the units are in no
   layout run.
 - The fetch and replay DMA proofs are bounded only.

@@ -471,6 +471,21 @@ Features and cases
        it, and that row is a listed known issue
      - ``top_fault_wait_ckpt_l2``, ``top_fault_wait_ckpt_fault_l4``,
        ``top_fault_wait_ckpt_later_l4``
+   * - the generation started again at the faulted block after a fault on
+       its first stripe, where the failed page fails again and its lane has
+       no spare or entry left. It faults on its first stripe too, its
+       barriers and the appends posted in the fault complete MEDIA_ERROR,
+       the table is unchanged and HEAD reads page 0 of the block again. A
+       HEAD write in media fault to the next group of 16 blocks and a mode
+       command resume logging there, followed by a power cut, the table as
+       the block left it and a scan from the checkpoint, also with the
+       checkpoint moved onto the stuck block before the HEAD write. Where
+       records lie before the stuck block, a scan from a checkpoint behind
+       it ends with those records and does not reach the generation behind
+       the HEAD write
+     - ``top_fault_wait_reset_stuck_l1``,
+       ``top_fault_wait_ckpt_fault_stuck_l4``,
+       ``top_fault_wait_ckpt_fault_stuck_ckpt_l4``
    * - a mode command in media fault behind more barriers than the tracker
        holds, the last of them held at the head of the sequencer, at one,
        two and four lanes

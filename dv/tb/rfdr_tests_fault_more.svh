@@ -15,6 +15,8 @@ class rfdr_fault_wait_test extends rfdr_fault_test;
   int unsigned fail_page;
   bit fault;
   bit later;
+  bit stuck;
+  bit stuck_ckpt;
   epoch_t first_epoch;
   epoch_t mode_epoch;
   block_t wait_block;
@@ -36,10 +38,16 @@ class rfdr_fault_wait_test extends rfdr_fault_test;
   longint unsigned fault_cycle;
   longint unsigned programs_at_fault;
 
+  // where the scan after the power cut starts, as firmware saved the checkpoint
+  block_t scan_block;
+  epoch_t scan_epoch;
+
   function new(rfdr_env env);
     super.new(env);
     max_cycles = 2_000_000;
     later = $test$plusargs("later");
+    stuck_ckpt = $test$plusargs("stuck_ckpt");
+    stuck = stuck_ckpt || $test$plusargs("stuck");
     if (!$value$plusargs("preload=%d", preload)) preload = RfdrDefaultCfg.BbtEntries;
     // each fail takes the next spare until two have failed for the unit or the table is full
     fails = RfdrDefaultCfg.BbtEntries + 1 - preload;
@@ -261,6 +269,9 @@ class rfdr_fault_wait_test extends rfdr_fault_test;
     if (!own.prev_unknown) own.prev_last = waiting.written_last;
     appends_model.place(own);
     appends_model.current = own;
+    // the model takes a fault of this generation as one before any full stripe by the units
+    // launched since its placement, which came with the fault
+    model.placed_at[own.index] = fault_cycle;
   endfunction
 
   function void check_table();
@@ -344,9 +355,173 @@ class rfdr_fault_wait_test extends rfdr_fault_test;
     end
 
     // The failed pages are good again, so that a generation started again at the same block
-    // does not meet the same fault with no entry left.
-    env.lanes[fail_lane].program_fails_at.delete();
+    // does not meet the same fault with no entry left. With +stuck they fail for good.
+    if (!stuck) env.lanes[fail_lane].program_fails_at.delete();
     sb.resumed_after_fault(resume_lsn);
+  endtask
+
+  task submit_checkpoint(block_t block, epoch_t epoch, lsn_t lsn, string what);
+    logic [31:0] irq;
+    apb.write(RegIrqStatus, 32'h1 << IrqCkptRefused);
+    apb.write(RegCkptLsn, lsn);
+    apb.write(RegCkptEpoch, {16'd0, epoch});
+    apb.write(RegCkptBlock, {16'd0, block});
+    env.idle(4);
+    apb.read(RegIrqStatus, irq);
+    rfdr_log::info($sformatf("checkpoint %s, block %0d epoch %0d: CKPT_REFUSED %0d", what, block,
+                             epoch, irq[IrqCkptRefused]));
+    if (irq[IrqCkptRefused])
+      rfdr_log::error($sformatf("checkpoint %s to block %0d refused", what, block),
+                      "fault_wait:checkpoint");
+    else model.set_checkpoint(block, epoch);
+  endtask
+
+  // The generation started again at the faulted block meets the same failed page with no spare
+  // or entry left, so it faults on its first stripe too and HEAD stays at that block. Firmware
+  // then writes HEAD to the next group of 16 blocks, optionally after moving the checkpoint onto
+  // the stuck block (+stuck_ckpt), and starts a generation there.
+  task stuck_restart(output bit reached);
+    rfdr_cmd cmd;
+    rfdr_cmd early[$];
+    rfdr_cmd late[$];
+    rfdr_cmd restart;
+    rfdr_failed_program failure;
+    rfdr_ref_trailer t;
+    rfdr_bbt_entry_t table_before[$];
+    block_t head_block;
+    block_t moved_block;
+    longint unsigned start;
+    int unsigned failed_before;
+    logic [31:0] value;
+    bit seen;
+    reached = 1'b0;
+    if (own_block != wait_block) begin
+      rfdr_log::error($sformatf("scenario not reached: the generation after the fault starts at %0d, not again at %0d",
+                                own_block, wait_block));
+      return;
+    end
+
+    // the restarted generation's first stripe
+    failed_before = env.lanes[fail_lane].failed.size();
+    sb.fault_window = 1'b1;
+    model.open_fault_window();
+    fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(100, 2000), cmd);
+    early.push_back(cmd);
+    fw.fdr_barrier(1'b1, cmd);
+    early.push_back(cmd);
+    start = rfdr_log::now();
+    while (env.lanes[fail_lane].failed.size() == failed_before && rfdr_log::now() - start < 400_000 &&
+           fw.up)
+      env.idle(20);
+    if (env.lanes[fail_lane].failed.size() != failed_before + 1) begin
+      rfdr_log::error($sformatf("scenario not reached: %0d program fails on lane %0d after the restart, expected 1",
+                                env.lanes[fail_lane].failed.size() - failed_before, fail_lane));
+      return;
+    end
+    failure = env.lanes[fail_lane].failed[failed_before];
+    t = trailer_of(failure.data);
+    rfdr_log::info($sformatf("program fail of the restarted generation at %0d/%0d on lane %0d, cycle %0d: %s",
+                             failure.block, failure.page, fail_lane, failure.reported,
+                             t.describe()));
+    if (t.epoch != mode_epoch || t.block != wait_block || t.page != 0 || !t.gen_start) begin
+      rfdr_log::error($sformatf("scenario not reached: the failed unit is not the first of the generation restarted at %0d (%s)",
+                                wait_block, t.describe()));
+      return;
+    end
+    wait_status(StatusMediaFault, 100_000, seen);
+    if (!seen) begin
+      rfdr_log::error($sformatf("no media fault after the restarted generation's first stripe failed at %0d/0 on lane %0d with no entry left",
+                                wait_block, fail_lane), "fault_wait:stuck");
+      return;
+    end
+
+    // an append and a barrier posted in the fault
+    fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 2000), cmd);
+    late.push_back(cmd);
+    fw.fdr_barrier(1'b1, cmd);
+    late.push_back(cmd);
+    fw.wait_all();
+    sb.settle_fault();
+    model.settle_fault();
+    resume_lsn = sb.next_lsn;
+    if (early[1].cpl.status != StsMediaError)
+      rfdr_log::error($sformatf("%s of the restarted generation completes %s, expected MEDIA_ERROR",
+                                early[1].describe(), rfdr_status_name(early[1].cpl.status)),
+                      "fault_wait:stuck");
+    foreach (late[i])
+      if (late[i].cpl.status != StsMediaError)
+        rfdr_log::error($sformatf("%s posted in media fault completes %s, expected MEDIA_ERROR",
+                                  late[i].describe(), rfdr_status_name(late[i].cpl.status)),
+                        "fault_wait:stuck");
+    apb.check(RegStatus, (32'h1 << StatusMediaFault) | (32'h1 << StatusQuiesced),
+              (32'h1 << StatusMediaFault) | (32'h1 << StatusQuiesced),
+              "STATUS after the restarted generation's fault");
+    apb.read(RegNextLsn, value);
+    if (value != resume_lsn)
+      rfdr_log::error($sformatf("NEXT_LSN 0x%08x after the second fault, the completions give 0x%08x",
+                                value, resume_lsn), "fault_wait:stuck");
+
+    // HEAD back at the same block, page 0
+    if (!model.head_in_fault(head_block)) begin
+      rfdr_log::error("the model does not take the restarted generation's fault as one before any full stripe",
+                      "fault_wait:stuck");
+      return;
+    end
+    if (head_block != wait_block)
+      rfdr_log::error($sformatf("the model sends the head back to block %0d, the generation restarted at %0d",
+                                head_block, wait_block), "fault_wait:stuck");
+    apb.read(RegHead, value);
+    rfdr_log::info($sformatf("HEAD %0d/%0d after the restarted generation's fault", value[15:0],
+                             value[23:16]));
+    if (value[23:0] != {8'd0, head_block})
+      rfdr_log::error($sformatf("HEAD %0d/%0d after the restarted generation's fault, expected %0d/0",
+                                value[15:0], value[23:16], head_block), "fault_wait:stuck");
+
+    // with no entry left the second fault adds none
+    table_before = saved;
+    save_bbt();
+    if (saved.size() != table_before.size())
+      rfdr_log::error($sformatf("%0d bbt entries after the second fault, %0d before it", saved.size(),
+                                table_before.size()), "fault_wait:table");
+
+    if (stuck_ckpt) begin
+      // the records behind the checkpoint leave the scope of the scan and of the media walk
+      submit_checkpoint(wait_block, mode_epoch, resume_lsn, "onto the stuck block");
+      model.forget_generations();
+      model.set_walk_start(wait_block, 0, mode_epoch);
+      scan_block = wait_block;
+      scan_epoch = mode_epoch;
+    end
+
+    // HEAD past the stuck block, and a generation there
+    moved_block = wait_block + GenerationBlocks;
+    if (moved_block >= first_spare) moved_block = 0;
+    write_again(RegHead, {16'd0, moved_block}, "HEAD write in media fault");
+    apb.check(RegHead, {16'd0, moved_block}, 32'h00FF_FFFF, "HEAD after the write in media fault");
+    model.set_head(moved_block, 0);
+    model.model.end_generation();
+    sb.end_generation();
+    mode_epoch++;
+    fw.fdr_mode(mode_lanes, segment_kib, 0, mode_epoch, restart);
+    fw.wait_cmd(restart, 400_000);
+    if (!restart.done) return;
+    if (restart.cpl.status != StsOk) begin
+      rfdr_log::error($sformatf("the mode command after the HEAD write completes %s",
+                                rfdr_status_name(restart.cpl.status)), "fault_wait:stuck");
+      return;
+    end
+    fw.wait_quiesced(200_000);
+    apb.check(RegStatus, 32'h0, 32'h1 << StatusMediaFault,
+              "STATUS.MEDIA_FAULT after the mode command behind the HEAD write");
+    sb.resumed_after_fault(resume_lsn);
+    if (!model.generation_start(model.model.current, own_block) || own_block != moved_block)
+      rfdr_log::error($sformatf("the model places the generation behind the HEAD write at %0d, HEAD was written to %0d/0",
+                                own_block, moved_block), "fault_wait:stuck");
+    apb.check(RegHead, {16'd0, moved_block}, 32'h00FF_FFFF,
+              "HEAD after the mode command behind the HEAD write");
+    rfdr_log::info($sformatf("generation of epoch %0d at %0d/0 after the HEAD write, LSN 0x%08x",
+                             mode_epoch, moved_block, resume_lsn));
+    reached = 1'b1;
   endtask
 
   // logging in the generation of the mode command, a power cut after a durable completion and a
@@ -461,9 +636,16 @@ class rfdr_test_fault_wait_held extends rfdr_fault_wait_test;
     fw.wait_cmd(mode, 400_000);
     if (!mode.done) return;
     check_after_fault();
+    scan_block = 0;
+    scan_epoch = first_epoch;
+    if (stuck) begin
+      stuck_restart(reached);
+      if (!reached) return;
+    end
     // with nothing of the waiting records on the media the scan starts with the generation
     // after the fault
-    cut_and_scan(0, first_epoch, (from_reset && !later) ? resume_lsn : 0);
+    cut_and_scan(scan_block, scan_epoch,
+                 ((from_reset && !later) || stuck_ckpt) ? resume_lsn : 0);
   endtask
 endclass
 
@@ -628,12 +810,18 @@ class rfdr_test_fault_wait_ckpt extends rfdr_fault_wait_test;
 
     released = rfdr_log::now();
     checkpoint(head[15:0], "onto the head block");
+    scan_block = 0;
+    scan_epoch = first_epoch;
     if (fault) begin
       wait_fault(reached);
       if (!reached) return;
       fw.wait_cmd(mode, 400_000);
       if (!mode.done) return;
       check_after_fault();
+      if (stuck) begin
+        stuck_restart(reached);
+        if (!reached) return;
+      end
     end else begin
       fw.wait_cmd(mode, 400_000);
       if (!mode.done) return;
@@ -643,7 +831,7 @@ class rfdr_test_fault_wait_ckpt extends rfdr_fault_wait_test;
       foreach (behind[i]) fw.wait_cmd(behind[i], 200_000);
       check_logged();
     end
-    cut_and_scan(0, first_epoch, 0);
+    cut_and_scan(scan_block, scan_epoch, stuck_ckpt ? resume_lsn : 0);
   endtask
 endclass
 

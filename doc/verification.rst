@@ -329,6 +329,13 @@ Features and cases
      - ``sequencer_placement``
    * - reset in mid-traffic, APB access in the first cycle after reset
      - ``top_reset_mid_traffic*``, ``top_regs_reset``, ``regs_map*``
+   * - low pulses of ``rst_ni`` that begin and end between two rising
+       edges, late in the low phase, across its middle, over most of it and
+       in the high phase, on a quiesced running log: every output low from
+       the pulse to the third edge after it, the first access waiting at
+       most three cycles, every register at its reset value, then a scan,
+       NEXT_LSN and HEAD writes, a mode command and durable barriers
+     - ``top_reset_pulse*``
    * - reset in mid-burst with a host bus that keeps its bursts: no address
        and both response readies high for 1,024 cycles, stray beats and
        responses discarded with ERR_CODE 3 and their ID, no interrupt, APB
@@ -455,9 +462,10 @@ Features and cases
        fault, every barrier still waiting completes MEDIA_ERROR, one made
        durable in the first stripe completes OK, and STATUS, the interrupts,
        MODE, EPOCH, NEXT_LSN, HEAD and the table read as the specification
-       gives. The mode command's own generation starts at the next group of
-       16 blocks, names the last record programmed in full where there is
-       one and is followed by a scan after a power cut
+       gives. The mode command's own generation starts again at the faulted
+       block after a fault on the first stripe and at the next group of 16
+       blocks after one on the second, names the last record programmed in
+       full where there is one and is followed by a scan after a power cut
      - ``top_fault_wait_reset_l1``, ``top_fault_wait_head_l4``,
        ``top_fault_wait_reset_to_l4``
    * - the same mode command held with STATUS.LOG_FULL by a checkpoint
@@ -466,9 +474,8 @@ Features and cases
        and HEAD writes refused, a checkpoint moved on within the span
        holding it still and one moved onto the head block releasing it. The
        records are then logged, or their generation meets the media fault
-       above on its first or second stripe. A fault on the first stripe
-       hides the mode command's generation from a scan that starts before
-       it, and that row is a listed known issue
+       above on its first or second stripe, and a scan from the checkpoint
+       recovers every acknowledged record
      - ``top_fault_wait_ckpt_l2``, ``top_fault_wait_ckpt_fault_l4``,
        ``top_fault_wait_ckpt_later_l4``
    * - the generation started again at the faulted block after a fault on
@@ -486,6 +493,24 @@ Features and cases
      - ``top_fault_wait_reset_stuck_l1``,
        ``top_fault_wait_ckpt_fault_stuck_l4``,
        ``top_fault_wait_ckpt_fault_stuck_ckpt_l4``
+   * - a generation whose first stripe fails on one active lane at block 16
+       after a generation at block 0, at one, two and four lanes, with the
+       two spares that the unit takes failing too: the barrier completes
+       MEDIA_ERROR, HEAD reads block 16, page 0 in the fault and after the
+       next mode command, whose generation starts there and takes four
+       appends with durable barriers, and a scan from the checkpoint after a
+       power cut recovers every acknowledged record with the dropped LSN
+       listed closed. Also with the erase of block 16 failing with the table
+       full before any stripe starts, and with the fault on the second
+       stripe, where HEAD stays past the failed stripe and the next
+       generation starts 16 blocks on
+     - ``top_fault_first_*``
+   * - the head return at unit level: a program fault and an erase fault
+       (also with a take in the cycle after it) before the first stripe is
+       programmed, each followed by a HEAD write or a mode command, and
+       faults after the first stripe is programmed, against a head model in
+       the testbench
+     - ``space_mgr_head_return`` (unit level)
    * - a mode command in media fault behind more barriers than the tracker
        holds, the last of them held at the head of the sequencer, at one,
        two and four lanes
@@ -606,6 +631,17 @@ Features and cases
        CRC
      - ``top_scan_spare_chain_*``, ``top_l2_scan_spare_chain*``,
        ``top_scan_spare_third_*``, ``top_scan_spare_twice_*``
+   * - chains of unsaved remaps that pass the fourth unused spare of a lane
+       (pages 3, 5 and 7 into spares 240, 242 and 244, pages 2, 5 and 8, a
+       block remapped whole by a loaded entry whose chain goes on to 241,
+       243, 245 and 247, and chains around spares that the table holds), on
+       one lane or on every lane at one to four lanes, every record recovered
+       as the reference scanner gives
+     - ``scanner_spare_chain`` (unit level)
+   * - unsaved remaps of two blocks of one lane, each past a spare whose
+       program failed, at one lane and on lane 3 of four. Listed known
+       issues, because Redo scan counts the failed spare as unused
+     - ``top_scan_spare_junk_blocks_l1``, ``top_scan_spare_junk_blocks_lane_l4``
    * - an unsaved program-fail remap at page 1 to 4 of block 0 on lane 0,
        scanned with no table: the failed page junk, it and every later
        lane-0 page of the block in the lane's first spare and erased in the
@@ -811,6 +847,12 @@ Features and cases
        completion is taken, and the commit follows the record that brings
        the bytes sequenced after the barrier to a 1,000-byte window
      - ``sequencer_held_barrier``
+   * - the commit of a durable barrier whose window is reached by an append
+       behind a lazy barrier, a reserved-type append or a bad opcode of the
+       same burst, and commits placed at once where a mode or scan command or
+       a barrier held by 16 in flight stands before the next append, against
+       a walk of the Barriers rule in the testbench
+     - ``sequencer_commit_ahead*`` (unit level)
    * - a durable barrier that waits because 16 barriers are in flight, slow programs keeping
        the first of them in flight, with appends queued behind it whose first records reach
        the group-commit window exactly or pass it by up to 40 bytes, behind lazy barriers and

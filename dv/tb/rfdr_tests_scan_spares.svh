@@ -359,16 +359,18 @@ endclass
 // Unsaved remaps along the spares of one block: a program fail at page p of block 0 on one lane
 // moves the block's later pages to the lane's next unused spare, a fail at a later page of that
 // spare moves them on to the next one, and so on for +moves fails. With +twice the first fail
-// also fails in the first spare, and with +loaded the table already holds the lane's first spare
-// for a block the log never reaches, both while logging and at every scan. Each scan starts at
-// block 0. The first reads the image as it is, then each spare gets a correctable header flip,
-// once on a later page of it and once on the first page that it took, where no spare passes its
-// body crc.
+// also fails in the first spare, with +double every later fail also fails in the first spare that
+// it tries, so that each later move passes over a failed spare, and with +loaded the table
+// already holds the lane's first spare for a block the log never reaches, both while logging and
+// at every scan. Each scan starts at block 0. The first reads the image as it is, then each spare
+// gets a correctable header flip, once on a later page of it and once on the first page that it
+// took, where no spare passes its body crc.
 class rfdr_test_scan_spare_chain extends rfdr_fault_test;
   localparam int unsigned Unreached = RfdrDefaultCfg.BlocksPerLane - RfdrDefaultCfg.SpareBlocks - 1;
 
   int unsigned moves;
   bit twice;
+  bit doubled;
   bit loaded;
   int unsigned lane;
   int unsigned appended;
@@ -387,6 +389,7 @@ class rfdr_test_scan_spare_chain extends rfdr_fault_test;
     max_cycles = 4_000_000;
     if (!$value$plusargs("moves=%d", moves)) moves = 2;
     twice  = $test$plusargs("twice");
+    doubled = $test$plusargs("double");
     loaded = $test$plusargs("loaded");
   endfunction
 
@@ -419,7 +422,7 @@ class rfdr_test_scan_spare_chain extends rfdr_fault_test;
     for (int unsigned m = 0; m < moves; m++) begin
       arm(holders[m], page);
       expect_entry(0, page, next);
-      if (twice && m == 0) begin
+      if (m == 0 ? twice : doubled) begin
         arm(next, page);
         next++;
         expect_entry(0, page, next);
@@ -585,7 +588,8 @@ class rfdr_test_scan_spare_chain extends rfdr_fault_test;
 
     // two records and a durable barrier a stripe, well past the last move
     appended = 0;
-    while (env.lanes[lane].programs < firsts[moves] + moves + 8) begin
+    while (env.lanes[lane].programs <
+           firsts[moves] + moves + 8 + (doubled ? env.lanes[lane].program_fails_at.size() : 0)) begin
       fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 1500), cmd);
       fw.fdr_append(rng.range(0, 15), rng.range(0, 11), rng.range(0, 1500), cmd);
       appended += 2;
@@ -681,6 +685,6 @@ function automatic rfdr_test rfdr_make_scan_spare_test(string name, rfdr_env env
       rfdr_test_scan_spare_chain test = new(env);
       return test;
     end
-    default: return rfdr_make_next_lsn_test(name, env);
+    default: return rfdr_make_scan_spare_more_test(name, env);
   endcase
 endfunction

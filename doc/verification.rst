@@ -638,6 +638,17 @@ Features and cases
        one lane or on every lane at one to four lanes, every record recovered
        as the reference scanner gives
      - ``scanner_spare_chain`` (unit level)
+   * - a clean log of 45 records per lane from block 30, page 0, written to
+       the lanes with a remap chain on one or two lanes that climbs past the
+       fourth unused spare (pages 3, 5 and 7 into 240, 242 and 244, pages 2,
+       5 and 8, five moves to 247 and images that reach 248 and 250), around
+       spares that a loaded table holds, and with failed pages that keep
+       their trailer over a damaged body, scanned from 30/0 with no table
+       or with the loaded one. Also chains that the block leaves itself
+       when each later move also fails in the first spare tried. Every
+       record is recovered and replayed as written
+     - ``top_scan_spare_climb_*``, ``top_l2_scan_spare_climb``,
+       ``top_scan_spare_double_*``
    * - unsaved remaps of two blocks of one lane, each past a spare whose
        program failed, at one lane and on lane 3 of four. Listed known
        issues, because Redo scan counts the failed spare as unused

@@ -37,38 +37,7 @@ module tb_rfdr_space_mgr;
   logic                            take_enable;
   int                              take_rate;
 
-  rfdr_space_mgr_check #(
-      .Cfg(Cfg)
-  ) u_check (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .mode_set_i        (mode_set_i),
-      .mode_new_i        (mode_new_i),
-      .loc_valid_i       (loc_valid_o),
-      .loc_i             (loc_o),
-      .loc_take_i        (loc_take_i),
-      .stripe_done_i     (stripe_done_i),
-      .media_fault_i     (media_fault_i),
-      .erase_fault_i     (erase_fault_o),
-      .erase_valid_i     (erase_valid_o),
-      .erase_block_i     (erase_block_o),
-      .erase_done_valid_i(erase_done_valid_i),
-      .erase_done_i      (erase_done_i),
-      .map_req_valid_i   (map_req_valid_i),
-      .map_req_i         (map_req_i),
-      .map_rsp_valid_i   (map_rsp_valid_o),
-      .map_rsp_block_i   (map_rsp_block_o),
-      .head_i            (head_o),
-      .head_wr_i         (head_wr_i),
-      .head_wdata_i      (head_wdata_i),
-      .ckpt_i            (ckpt_o),
-      .ckpt_wr_i         (ckpt_wr_i),
-      .ckpt_refused_i    (ckpt_refused_o),
-      .step_start_i      (u_dut.step_start),
-      .open_start_i      (u_dut.open_start),
-      .erase_ptr_i       (u_dut.erase_ptr_q),
-      .table_i           (u_dut.table_q)
-  );
+  `include "tb_space_mgr_check.svh"
 
   function automatic logic chance(input int percent);
     return ($urandom_range(99, 0) < percent);

@@ -100,7 +100,8 @@ module rfdr_scan_issue
   logic         [ MaxLanes-1:0][Spares-1:0] serve_q;
   lane_block_t  [ MaxLanes-1:0][Spares-1:0] remap_block_q;
   logic         [ MaxLanes-1:0][Spares-1:0] serve_hit;
-  logic         [ MaxLanes-1:0][Spares-1:0] block_held;
+  logic         [ MaxLanes-1:0][Spares-1:0] block_held_q;
+  lane_block_t                              slot_block_next;
   logic         [ MaxLanes-1:0][Spares-1:0] pick_free;
   logic         [ MaxLanes-1:0][Spares-1:0] pick_first;
   logic         [ MaxLanes-1:0][Spares-1:0] pick_second;
@@ -199,15 +200,31 @@ module rfdr_scan_issue
   // adoption holds, above every spare that the block has adopted, because the block took its
   // spares in that order. The choice is registered. It follows the evaluated slot two cycles late
   // and an adoption three cycles late, and the check probes a slot, or a lane after its adoption,
-  // only several cycles after that.
+  // only several cycles after that. The spares adopted for the evaluated block are matched as its
+  // slot is read out, counting this cycle's adoption, so the match is registered beside
+  // slot_block_o and the pick starts from flops with the same timing.
+  assign slot_block_next = lane_block_t'(slot_block_q[slot_i]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_held_q <= '0;
+    end else begin
+      for (int l = 0; l < MaxLanes; l++) begin
+        for (int j = 0; j < Spares; j++) begin
+          block_held_q[l][j] <= !start_i &&
+              ((held_q[l][j] && (remap_block_q[l][j] == slot_block_next)) ||
+               (adopt_valid_i[l] && (32'(adopt_index_i[l]) == j) &&
+                (lane_block_t'(adopt_block_i) == slot_block_next)));
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
       for (int j = 0; j < Spares; j++) begin
-        block_held[l][j] = held_q[l][j] && (remap_block_q[l][j] == lane_block_t'(slot_block_o));
-      end
-      for (int j = 0; j < Spares; j++) begin
         pick_free[l][j] = (l < Lanes) && !held_q[l][j] && !spare_used_i[l][j] &&
-            ((block_held[l] >> (j + 1)) == '0);
+            ((block_held_q[l] >> (j + 1)) == '0);
       end
       pick_first[l]  = lowest(pick_free[l]);
       pick_second[l] = lowest(pick_free[l] & ~pick_first[l]);

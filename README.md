@@ -132,9 +132,9 @@ listed known issues failed on their named checks alone.
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan`, `top_perf_scan_s13*`) |
 | line and branch coverage, total | >= 90% | 99.6% lines, 99.6% branches, every file at 90% or more | `make coverage` |
-| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (0d709a9) |
-| the same after a global placement and repair_design | >= 0 | +0.100 ns; recovery +2.220 ns, removal +1.484 ns | `make synth` (0d709a9) |
-| cells, flops, macros and area after synthesis | | 190,786 cells, 39,498 flops, 11 macros, 6.07 mm2 | `make synth` (0d709a9) |
+| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (6bf4be1) |
+| the same after a global placement and repair_design | >= 0 | -0.217 ns at one endpoint, missed; recovery +1.923 ns, removal +1.516 ns | `make synth` (6bf4be1) |
+| cells, flops, macros and area after synthesis | | 192,440 cells, 39,785 flops, 11 macros, 6.08 mm2 | `make synth` (6bf4be1) |
 
 `make gate` passed on the netlist of `make synth` of revision 0d709a9, the
 present RTL: the reset from X in Icarus with every control output known, and
@@ -185,10 +185,10 @@ unit does not use.
 
 The top-level assembly of the units is not laid out. It needs a floorplan of
 unit blocks with their macros and a top-level route of the wide buses between
-them, and the whole block (190,786 cells) is over four times what one layout
+them, and the whole block (192,440 cells) is over four times what one layout
 run can take here. Before that assembly the block's area is the sum of its
-units after synthesis, 6.07 mm2 of cells and macros, of which the eleven
-macros are 2.40 mm2 (`make synth`, 0d709a9). The four scan lanes, which the
+units after synthesis, 6.08 mm2 of cells and macros, of which the eleven
+macros are 2.40 mm2 (`make synth`, 6bf4be1). The four scan lanes, which the
 scanner holds beside its four parts, are in no layout run.
 
 ## Known issues
@@ -203,10 +203,11 @@ reports without failing. The main ones:
   cover staged just as its stripe opens or ending a few bytes into the next
   stripe (up to 3,952), and idle barriers behind a record with no room for
   its commit (up to 3,968).
-- Timing after a global placement of the whole design meets setup with
-  +0.100 ns, but the path from the submission ring's read pointer into the
-  sequencer's input queue moves between -0.462 and +0.166 ns from one
-  revision to the next with unrelated placement (`synth:placed_timing`).
+- Timing after a global placement of the whole design misses setup by
+  0.217 ns at one endpoint, from the stripe writer's fault copy into the
+  sequencer's dispatch, and the margins into the sequencer move with
+  unrelated placement from one revision to the next (`synth:placed_timing`).
+  Every unit meets timing in its own layout.
 - A generation started again on a first page that fails with no spare or
   table entry left faults again, until a HEAD write moves the head past the
   block (`fault:first_stripe_again`).

@@ -136,7 +136,7 @@ listed known issues failed on their named checks alone.
 | the same after a global placement and repair_design | >= 0 | -0.217 ns at one endpoint, missed; recovery +1.923 ns, removal +1.516 ns | `make synth` (6bf4be1) |
 | cells, flops, macros and area after synthesis | | 192,440 cells, 39,785 flops, 11 macros, 6.08 mm2 | `make synth` (6bf4be1) |
 
-`make gate` passed on the netlist of `make synth` of revision 0d709a9, the
+`make gate` passed on the netlist of `make synth` of revision 6bf4be1, the
 present RTL: the reset from X in Icarus with every control output known, and
 `top_smoke_one_append` (an append and a durable barrier),
 `top_power_cut_basic` (a power cut and its scan) and `top_program_fail_l1` (a

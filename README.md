@@ -59,11 +59,9 @@ memory in LSN order, with a list of the gaps it found.
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
 mutants and formal. The test command is `make test`. It was run on a clean
-clone of revision dcf343d on eight cores with nothing else running, and passed
-in 45 minutes: 547 checks passed, none failed. After it, the scan lane's
-ready terms were shared with its page advance, which a Yosys equivalence check
-proves equal, and the 26 scanner and scan tests and 4 sequencer tests run on
-the result passed.
+clone of revision d68f213, the present RTL, on eight cores with nothing else
+running, and passed in 51 minutes, over the 50 it should take (`ci:wall_time`):
+594 checks passed, none failed.
 
 ## Features
 
@@ -118,7 +116,7 @@ Everything below is built and exercised by `make test`.
 
 Each figure is the worst over the registered seeds of its test. The rows of
 `make test` and `make coverage` come from their run in `.ci/run` on revision
-dcf343d, where 448 tests passed, none failed and the 22
+d68f213, where 495 tests passed, none failed and the 22
 listed known issues failed on their named checks alone.
 
 | figure | target | measured, worst | make target |
@@ -219,3 +217,4 @@ reports without failing. The main ones:
 - The four scan lanes and the top-level assembly of the units are in no
   layout run.
 - The fetch and replay DMA proofs are bounded only.
+- `.ci/run` takes 51 minutes on eight cores against 50 (`ci:wall_time`).

@@ -205,10 +205,11 @@ reports without failing. The main ones:
   0.217 ns at one endpoint, from the stripe writer's fault copy into the
   sequencer's dispatch, and the margins into the sequencer move with
   unrelated placement from one revision to the next (`synth:placed_timing`).
-  Every unit meets timing in its own layout.
+  Every unit that is laid out meets timing in its own layout.
 - A generation started again on a first page that fails with no spare or
   table entry left faults again, until a HEAD write moves the head past the
-  block (`fault:first_stripe_again`).
+  block, and a scan from a checkpoint behind that block then misses the
+  generation after the write (`fault:first_stripe_again`).
 - Unsaved remaps of two blocks of one lane, each past a spare whose program
   failed, lose the second block's records, because Redo scan counts a failed
   spare as unused (`scan:junk_spare_blocks`).

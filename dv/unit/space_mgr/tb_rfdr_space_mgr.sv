@@ -316,9 +316,7 @@ module tb_rfdr_space_mgr;
     end
   end
 
-  task automatic cycles(input int count);
-    repeat (count) @(negedge clk_i);
-  endtask
+  `include "tb_space_mgr_waits.svh"
 
   // optionally with a program fail's spare request on alloc_lane in the same cycle
   task automatic write_ckpt(input int block, input logic expect_accept, input int alloc_lane = -1,
@@ -620,16 +618,6 @@ module tb_rfdr_space_mgr;
     cycles(1);
     if (head_o.block != 16'(block) || head_o.page != 8'(page)) fail("head write not taken");
     if (loc_valid_o) fail("location valid after a head write");
-  endtask
-
-  task automatic wait_idle();
-    int limit;
-    limit = 0;
-    while (!idle_o && limit < 5000) begin
-      cycles(1);
-      limit++;
-    end
-    if (!idle_o) fail("space manager never idle");
   endtask
 
   // stripes taken as offered until the log is full or 20,000 cycles have passed

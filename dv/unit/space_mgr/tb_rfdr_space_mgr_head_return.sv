@@ -136,19 +136,7 @@ module tb_rfdr_space_mgr_head_return;
     end
   end
 
-  task automatic cycles(input int count);
-    repeat (count) @(negedge clk_i);
-  endtask
-
-  task automatic wait_idle();
-    int limit;
-    limit = 0;
-    while (!idle_o && limit < WaitLimit) begin
-      cycles(1);
-      limit++;
-    end
-    if (!idle_o) fail("space manager never idle");
-  endtask
+  `include "tb_space_mgr_waits.svh"
 
   // A generation starts at the first multiple of 16 blocks at or after the head that holds no
   // programmed page, and at block 0 past the ring end.

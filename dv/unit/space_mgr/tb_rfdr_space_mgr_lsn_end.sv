@@ -67,19 +67,7 @@ module tb_rfdr_space_mgr_lsn_end;
     end
   end
 
-  task automatic cycles(input int count);
-    repeat (count) @(negedge clk_i);
-  endtask
-
-  task automatic wait_idle();
-    int limit;
-    limit = 0;
-    while (!idle_o && limit < 5000) begin
-      cycles(1);
-      limit++;
-    end
-    if (!idle_o) fail("space manager never idle");
-  endtask
+  `include "tb_space_mgr_waits.svh"
 
   task automatic take_stripes(input int count);
     int target;

@@ -728,22 +728,25 @@ recovered LSN plus one after a scan (see Resuming the log), and a later scan
 then follows into the new generation even when the first scan recovered less
 than was programmed.
 
-A mode command accepted in media fault drops every record sequenced before
-it, also those whose payload is still being fetched or framed, and the new
-generation starts with the first record sequenced after the mode command.
-The block knows only the head register, so a segment holds no programmed page
-when the head is at page 0 of its first block. The head moves on when a stripe
-is started, so a media fault that comes before any stripe of the open
-generation has been programmed on every active lane moves the head back to
-page 0 of the generation's first block. HEAD then reads that position, and the
-next mode command starts its generation there again and erases what the
-failed stripes left. Where a page fails again and its lane has no spare or
-table entry left, that generation faults on its first stripe in the same way,
-and every generation started there does so until a HEAD write moves the head
-past the block. After reset the head and the
-checkpoint are both block 0, page 0, so the first mode command erases segment
-0 and starts the log there (a checkpoint equal to the head does not protect its
-segment).
+A mode command accepted in media fault drops every record sequenced before it,
+also those whose payload is still being fetched or framed, and the new
+generation starts with the first record sequenced after the mode command. The
+block knows only the head register, so a segment holds no programmed page when
+the head is at page 0 of its first block. The head moves on when a stripe is
+started, so a media fault that comes before any stripe of the open generation
+has been programmed on every active lane moves the head back to page 0 of the
+generation's first block. HEAD then reads that position, and the next mode
+command starts its generation there again and erases what the failed stripes
+left. Where a page fails again and its lane has no spare or table entry left,
+that generation faults on its first stripe in the same way, and every
+generation started there does so until a HEAD write moves the head past the
+block. A HEAD write to page 0 of the next multiple of 16 blocks, or to any
+position between the block and it, makes the next mode command start its
+generation at that multiple, and a scan from a checkpoint behind the block
+reaches it, because Redo scan passes over the failed page. After reset the
+head and the checkpoint are both block 0, page 0, so the first mode command
+erases segment 0 and starts the log there (a checkpoint equal to the head does
+not protect its segment).
 
 A HEAD write ends the generation, and so does a NEXT_LSN write below the value
 read once a stripe of the generation has been programmed. From then until the
@@ -1160,12 +1163,20 @@ CRC. A spare used for a page of a lane's block is read for every later page of
 that block on that lane. Such a spare is no longer unused, and the block would
 take only spares above it, so a later probe of a page of that block on that
 lane, also one read from that spare, reads the next two unused spares above
-the highest spare used for the block. A later page already read ahead from the
-block is read again from the spare before it is judged. A spare used for lane
-0 gives the stripe's lane count, and a spare that is not used does not. The
-other units of the stripe are judged against the unit that is used for lane 0,
-with its lane count, epoch and generation start, also where that differs from
-lane 0's first read.
+the highest spare used for the block. A spare that a probe reads is no longer
+unused either where its unit there continues the log or is lost, whether or
+not the probe uses it, because the block took it for that unit (a failed
+program or erase leaves a lost unit). Such a spare is not read for later pages
+of the block. A spare whose unit there reads erased, or whose trailer decodes
+and does not continue the log, stays unused, because the block may have taken
+it for a later block whose erase failed ahead of the log. The spares of a
+loaded table are not unused, but they are not spares used for a block, because
+the block takes the lowest spare outside its table whatever block it remaps. A
+later page already read ahead from the block is read again from the spare
+before it is judged. A spare used for lane 0 gives the stripe's lane count,
+and a spare that is not used does not. The other units of the stripe are
+judged against the unit that is used for lane 0, with its lane count, epoch
+and generation start, also where that differs from lane 0's first read.
 
 A stripe read can be issued before the scanner has room for its pages, up to
 one stripe ahead. The scanner then holds back such a page with ``rd_ready``
@@ -1212,19 +1223,23 @@ the one before it.
 After the first gap nothing more is written to the destination, except that
 the bytes of the one record at which recovery stopped may already have been
 written past the extent in result word 4 (at most that record, padded to 8
-bytes). The scan continues at the trailer level to the end of the
-generation and lists each further gap. A lost stripe is a dropped unit when
-the next stripe, read with the same epoch, continues the log (a generation
-start there does not count), else a torn tail. The end of a generation is an
-erased stripe or a torn tail. There the scanner checks the next stripe and
-then page 0 of the next multiple of 16 blocks for a generation start whose
-previous last LSN equals the last recovered LSN, and continues there with
-that stripe's epoch. Every gap listed since the last recovered record is then
-marked closed, because no LSN is missing, and recovery resumes. Otherwise the
-log ends there. It also ends at a stale stripe, without a probe, or after one
-lap of the ring. A generation whose first stripe met a media fault is started
-again at its own first block (see Mode), so that page holds the generation
-after the fault.
+bytes). The scan continues at the trailer level to the end of the generation
+and lists each further gap. A lost stripe is a dropped unit when the next
+stripe, read with the same epoch, continues the log (a generation start there
+does not count), else a torn tail. The end of a generation is an erased stripe
+or a torn tail. There the scanner checks the next stripe and then page 0 of
+the next multiple of 16 blocks for a generation start whose previous last LSN
+equals the last recovered LSN, and continues there with that stripe's epoch.
+Every gap listed since the last recovered record is then marked closed,
+because no LSN is missing, and recovery resumes. Where that page 0 holds no
+such generation start but a unit that is lost after its spare probes, which is
+what a generation start that failed leaves (see Mode), the scanner checks page
+0 of the multiple of 16 blocks after it in the same way, and so on. Otherwise
+the log ends there, and the pages read past the end of the generation list no
+gap. It also ends at a stale stripe, without a probe, or after one lap of the
+ring. A generation whose first stripe met a media fault is started again at
+its own first block (see Mode), so that page holds the generation after the
+fault.
 
 At the end, once every replay write has its response, the scanner writes the
 result block and the gap list to the result address and then posts its

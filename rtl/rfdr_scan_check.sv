@@ -37,7 +37,8 @@ module rfdr_scan_check
     output scan_rd_t      [MaxLanes-1:0] probe_o,
     output logic          [MaxLanes-1:0] probe_end_o,
     output logic          [MaxLanes-1:0] adopt_valid_o,
-    output spare_index_t  [MaxLanes-1:0] adopt_index_o
+    output spare_index_t  [MaxLanes-1:0] adopt_index_o,
+    output scan_spares_t  [MaxLanes-1:0] mark_o
 );
 
   localparam int unsigned Lanes = Cfg.Lanes;
@@ -262,6 +263,18 @@ module rfdr_scan_check
     end
   end
 
+  // spares read by this stripe's probes that are no longer unused
+  scan_spares_t [MaxLanes-1:0] mark_q;
+  logic         [MaxLanes-1:0] spare_taken;
+
+  // A spare read by a probe is no longer unused where its unit continues or is lost, used or not.
+  // A unit that reads erased or decodes off the log leaves the spare unused.
+  always_comb begin
+    for (int l = 0; l < MaxLanes; l++) begin
+      spare_taken[l] = cur_ok_q[l] || (!t_dec_q[l] && !t_erased_q[l]);
+    end
+  end
+
   // lane 0 takes a spare that moves its reference, or is left with another probe to read
   assign rejudge = (probe_q[0] inside {PrSpare0, PrSpare1}) && cur_good_q[0] && ref_moved_q;
   assign lane0_takes = takes_current[0] || (probe_q[0] == PrTake0);
@@ -346,8 +359,11 @@ module rfdr_scan_check
       probed_q      <= 1'b0;
       adopt_valid_o <= '0;
       adopt_index_o <= '0;
+      mark_q        <= '0;
+      mark_o        <= '0;
     end else begin
       adopt_valid_o <= '0;
+      for (int l = 0; l < MaxLanes; l++) mark_o[l].valid <= '0;
 
       // trailer line decode
       if (line_valid_q) begin
@@ -368,6 +384,7 @@ module rfdr_scan_check
           if (check_i) begin
             state_q      <= ChWait;
             own_q        <= '1;
+            mark_q       <= '0;
             fin_ok_q     <= '0;
             fin_stale_q  <= '0;
             fin_erased_q <= '0;
@@ -421,6 +438,7 @@ module rfdr_scan_check
               if ((l != 0) && retake) begin
                 // Judged against a reference that lane 0 has now left. The own unit is read again
                 // where a spare has overwritten it, and the next pass judges it from scratch.
+                mark_q[l].valid <= '0;
                 if ((l < Lanes) && (2'(l) <= slot_n_m1) && (probe_q[l] != PrNone)) begin
                   probe_q[l] <= PrNone;
                   if (!own_q[l]) begin
@@ -456,6 +474,11 @@ module rfdr_scan_check
                   push_cmd_q[l].cmd.block <= spare_block(probe_spares_i[l].index[0]);
                 end
               end else if (active[l] && (probe_q[l] inside {PrSpare0, PrSpare1})) begin
+                if (spare_taken[l]) begin
+                  mark_q[l].valid[probe_q[l]==PrSpare1] <= 1'b1;
+                  mark_q[l].index[probe_q[l]==PrSpare1] <=
+                      probe_spares_i[l].index[probe_q[l]==PrSpare1];
+                end
                 fin_ok_q[l]     <= orig_ok_q[l];
                 fin_stale_q[l]  <= orig_stale_q[l];
                 fin_erased_q[l] <= orig_erased_q[l];
@@ -518,6 +541,8 @@ module rfdr_scan_check
           if ((push_q & ~probe_ready_i) == '0) begin
             state_q <= ((push_q == '0) && !again_q) ? ChDone : ChWait;
             again_q <= 1'b0;
+            // the stripe's spare marks go out once its verdict is final
+            if ((push_q == '0) && !again_q) mark_o <= mark_q;
           end
         end
 

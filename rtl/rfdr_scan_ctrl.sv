@@ -110,6 +110,7 @@ module rfdr_scan_ctrl
   logic                         finishing;
   logic          [MaxLanes-1:0] adopt_valid;
   spare_index_t  [MaxLanes-1:0] adopt_index;
+  scan_spares_t  [MaxLanes-1:0] mark;
   scan_spares_t  [MaxLanes-1:0] probe_spares;
   slot_t                        ev_slot;
   block_t                       ev_block;
@@ -262,6 +263,7 @@ module rfdr_scan_ctrl
       .adopt_valid_i    (adopt_valid),
       .adopt_index_i    (adopt_index),
       .adopt_block_i    (ev_block),
+      .mark_i           (mark),
       .probe_spares_o   (probe_spares),
       .slot_i           (ev_slot),
       .slot_block_o     (ev_block),
@@ -309,7 +311,8 @@ module rfdr_scan_ctrl
       .probe_o           (probe),
       .probe_end_o       (probe_end),
       .adopt_valid_o     (adopt_valid),
-      .adopt_index_o     (adopt_index)
+      .adopt_index_o     (adopt_index),
+      .mark_o            (mark)
   );
 
   assign issue_start = start_i && (ev_q == EvIdle);

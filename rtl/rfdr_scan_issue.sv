@@ -41,6 +41,7 @@ module rfdr_scan_issue
     input  logic         [ MaxLanes-1:0]                      adopt_valid_i,
     input  spare_index_t [ MaxLanes-1:0]                      adopt_index_i,
     input  block_t                                            adopt_block_i,
+    input  scan_spares_t [ MaxLanes-1:0]                      mark_i,
     output scan_spares_t [ MaxLanes-1:0]                      probe_spares_o,
     input  slot_t                                             slot_i,
     output block_t                                            slot_block_o,
@@ -95,8 +96,10 @@ module rfdr_scan_issue
   logic         [ScanSlots-1:0]             wait_q;
 
   // Spares adopted by probes, each for one block, and the latest adoption of each block.
-  // Every spare of the pool has its own place, so a lane can adopt all of them.
+  // Every spare of the pool has its own place, so a lane can adopt all of them. Taken spares are
+  // the adopted ones and those that a probe found lost or continuing without using them.
   logic         [ MaxLanes-1:0][Spares-1:0] held_q;
+  logic         [ MaxLanes-1:0][Spares-1:0] taken_q;
   logic         [ MaxLanes-1:0][Spares-1:0] serve_q;
   lane_block_t  [ MaxLanes-1:0][Spares-1:0] remap_block_q;
   logic         [ MaxLanes-1:0][Spares-1:0] serve_hit;
@@ -196,13 +199,14 @@ module rfdr_scan_issue
     end
   end
 
-  // The evaluated block's probes read the two lowest spares that neither the table nor an
-  // adoption holds, above every spare that the block has adopted, because the block took its
+  // The evaluated block's probes read the two lowest spares that the table does not hold and no
+  // probe has taken, above every spare that the block has adopted, because the block took its
   // spares in that order. The choice is registered. It follows the evaluated slot two cycles late
-  // and an adoption three cycles late, and the check probes a slot, or a lane after its adoption,
-  // only several cycles after that. The spares adopted for the evaluated block are matched as its
-  // slot is read out, counting this cycle's adoption, so the match is registered beside
-  // slot_block_o and the pick starts from flops with the same timing.
+  // and an adoption or a stripe's marks three cycles late, and the check probes a slot, or a lane
+  // after its adoption, only several cycles after that. The marks come with the stripe's verdict,
+  // so they never move the two spares of a probe under way. The spares adopted for the evaluated
+  // block are matched as its slot is read out, counting this cycle's adoption, so the match is
+  // registered beside slot_block_o and the pick starts from flops with the same timing.
   assign slot_block_next = lane_block_t'(slot_block_q[slot_i]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,7 +227,7 @@ module rfdr_scan_issue
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
       for (int j = 0; j < Spares; j++) begin
-        pick_free[l][j] = (l < Lanes) && !held_q[l][j] && !spare_used_i[l][j] &&
+        pick_free[l][j] = (l < Lanes) && !taken_q[l][j] && !spare_used_i[l][j] &&
             ((block_held_q[l] >> (j + 1)) == '0);
       end
       pick_first[l]  = lowest(pick_free[l]);
@@ -537,6 +541,7 @@ module rfdr_scan_issue
       alloc_q    <= '0;
       free_q     <= '0;
       held_q     <= '0;
+      taken_q    <= '0;
       serve_q    <= '0;
       wait_q     <= '0;
       adopted_q  <= '0;
@@ -566,7 +571,11 @@ module rfdr_scan_issue
             end
           end
           held_q[l][adopt_index_i[l]]  <= 1'b1;
+          taken_q[l][adopt_index_i[l]] <= 1'b1;
           serve_q[l][adopt_index_i[l]] <= 1'b1;
+        end
+        for (int k = 0; k < 2; k++) begin
+          if (mark_i[l].valid[k]) taken_q[l][mark_i[l].index[k]] <= 1'b1;
         end
       end
       if (free_i) begin
@@ -601,6 +610,7 @@ module rfdr_scan_issue
         alloc_q   <= '0;
         free_q    <= '0;
         held_q    <= '0;
+        taken_q   <= '0;
         serve_q   <= '0;
         wait_q    <= '0;
         adopted_q <= '0;
@@ -695,7 +705,12 @@ module rfdr_scan_issue
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_checks
     // each adoption of a lane takes a spare of the pool that no earlier one holds
     assert property (1'b1 ##1 (adopt_valid_i[l]) |-> (32'(adopt_index_i[l]) < Spares) &&
-                     !held_q[l][adopt_index_i[l]]);
+                     !taken_q[l][adopt_index_i[l]]);
+    // a spare left taken by a probe was one that neither the table nor the scan held
+    for (genvar k = 0; k < 2; k++) begin : g_mark_checks
+      assert property (1'b1 ##1 (mark_i[l].valid[k]) |-> (32'(mark_i[l].index[k]) < Spares) &&
+                       !spare_used_i[l][mark_i[l].index[k]]);
+    end
     assert property (1'b1 ##1 $onehot0(serve_hit[l]));
     assert property (lane_cmd_valid_o[l] && !lane_cmd_ready_i[l] |=> lane_cmd_valid_o[l] && $stable(
         lane_cmd_o[l]

@@ -39,7 +39,7 @@ package rfdr_scan_pkg;
     spare_index_t index;
   } scan_phys_t;
 
-  // the two spares that a lane probes next
+  // two spares of a lane's probe, the two it reads next or the two it has left no longer unused
   typedef struct packed {
     logic [1:0]         valid;
     spare_index_t [1:0] index;

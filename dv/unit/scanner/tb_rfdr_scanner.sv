@@ -645,6 +645,75 @@ module tb_rfdr_scanner;
     end
   endfunction
 
+  // LSN field of the last record that ends before a stripe of a log
+  function automatic bit [31:0] last_before(rfdr_ref_log_builder b, int stripe);
+    bit [31:0] lsn;
+    lsn = b.prev_last;
+    foreach (b.records[i]) if (b.records[i].end_stripe < stripe) lsn = b.records[i].lsn;
+    return lsn;
+  endfunction
+
+  function automatic rfdr_ref_gap gap_entry(bit [7:0] cause, bit closed, int block, int page,
+                                            bit [31:0] first, bit [31:0] last);
+    rfdr_ref_gap g;
+    g = new();
+    g.cause = cause;
+    g.closed = closed;
+    g.block = 16'(block);
+    g.page = 8'(page);
+    g.first_lsn = first;
+    g.last_lsn = last;
+    g.first_fixed = 1'b1;
+    g.last_fixed = 1'b1;
+    return g;
+  endfunction
+
+  // The result of a scan that reads logs back one after another, each up to the stripe given
+  // (its first stripe not read back, or its length), and ends where the last one stops. Every
+  // record that ends before that stripe is recovered, and the entries given are listed.
+  function automatic rfdr_ref_scan_result expect_logs(rfdr_ref_log_builder logs[$], int kept[$],
+                                                      rfdr_ref_gap entries[$]);
+    rfdr_ref_scan_result r;
+    rfdr_ref_log_builder b;
+    int last;
+    r = new();
+    foreach (logs[g]) begin
+      foreach (logs[g].records[i]) begin
+        rfdr_ref_record rec;
+        ref_bytes_t bytes;
+        rec = logs[g].records[i];
+        if (rec.end_stripe >= kept[g]) continue;
+        if (rec.rtype == RecCommit) begin
+          r.tail_valid = 1'b1;
+          r.tail = rec.lsn;
+        end else if (rec.rtype != RecEob) begin
+          bytes = rec.replay();
+          foreach (bytes[k]) r.replay.push_back(bytes[k]);
+          r.records++;
+          r.bytes += bytes.size();
+          r.any = 1'b1;
+          r.last_lsn = rec.lsn;
+        end
+      end
+    end
+    foreach (entries[i]) begin
+      r.entries.push_back(entries[i]);
+      if (!entries[i].closed) r.gap_count++;
+    end
+    b = logs[$];
+    last = kept[$];
+    if (last < b.stripes.size()) begin
+      r.end_block = b.stripes[last].block;
+      r.end_page  = b.stripes[last].page;
+      r.end_epoch = b.stripes[last].epoch;
+    end else begin
+      r.end_block = b.block;
+      r.end_page  = b.page;
+      r.end_epoch = b.epoch;
+    end
+    return r;
+  endfunction
+
   function automatic bit want(string name);
     string only;
     string skip;
@@ -1582,6 +1651,120 @@ module tb_rfdr_scanner;
         errors++;
       end else begin
         $display("held_reads: lane 0 held a page for its slot in %0d cycles", held_cycles);
+      end
+    end
+
+    // No table is loaded. On one lane the program at 0/p0 fails, and again in spare 240, so block
+    // 0 goes on from p0 in 241. The program at 1/p1 fails, and again in 242, so block 1 goes on
+    // from p1 in 243. The probe at 0/p0 leaves 240 taken, lost as it is, so the probe at 1/p1
+    // reads 242 and 243 and every record is recovered.
+    if (want_named("spare_lost_mark")) begin
+      for (int lanes = 1; lanes <= 4; lanes += 3) begin
+        for (int lane = 0; lane < lanes; lane += (lanes > 1) ? lanes - 1 : 1) begin
+          string name;
+          int p0;
+          int p1;
+          rfdr_ref_log_builder logs[$];
+          int kept[$];
+          rfdr_ref_gap entries[$];
+          name = $sformatf("spare_lost_mark_%0d_lanes_lane_%0d", lanes, lane);
+          reset_env();
+          logs.delete();
+          kept.delete();
+          entries.delete();
+          p0 = Pages - 4;
+          p1 = 3;
+          b = new_log(0, Pages - 6, 3, lanes, 4, 32'h0010_0000 + 32'(lanes * 16 + lane) * 32'h100);
+          while ((b.stripes.size() == 0) || (b.stripes[$].block == 0) ||
+                 (b.stripes[$].page < p1 + 3))
+            fill_records(b, 4, 3000, 2);
+          b.write(image);
+          remap_step(b, lane, 0, p0, 0, SpareBase + 1, SpareBase);
+          remap_step(b, lane, 1, p1, 1, SpareBase + 3, SpareBase + 2);
+          logs.push_back(b);
+          kept.push_back(b.stripes.size());
+          run_scan(name, 1'b1, 0, Pages - 6, 3);
+          check_result(name, expect_logs(logs, kept, entries), StsOk);
+        end
+      end
+    end
+
+    // On one lane the program at 4/3 fails, and again in spares 240 and 241, and the generation
+    // ends in a media fault. The next one starts at 16 and names the last LSN programmed. Its
+    // program at 16/2 fails on that lane, so block 16 goes on from page 2 in 242, the lowest
+    // spare outside the device's table. The probe at 4/3 leaves both spares taken and uses
+    // neither, the torn tail at 4/3 is closed at 16, and the probe at 16/2 reads 242.
+    if (want_named("spare_lost_unused")) begin
+      for (int lanes = 1; lanes <= 4; lanes += 3) begin
+        string name;
+        int lane;
+        int t;
+        bit [31:0] prev;
+        rfdr_ref_log_builder logs[$];
+        int kept[$];
+        rfdr_ref_gap entries[$];
+        lane = lanes - 1;
+        name = $sformatf("spare_lost_unused_%0d_lanes", lanes);
+        reset_env();
+        logs.delete();
+        kept.delete();
+        entries.delete();
+        b = new_log(4, 0, 6, lanes, 4, 32'h0011_0000 + 32'(lanes) * 32'h100);
+        while (b.stripes.size() < 5) fill_records(b, 4, 3000, 2);
+        t = 3;
+        for (int s = 0; s <= t; s++) write_stripe(b, s);
+        garble(lane, 4, b.stripes[t].page);
+        garble(lane, SpareBase, b.stripes[t].page);
+        garble(lane, SpareBase + 1, b.stripes[t].page);
+        prev = last_before(b, t);
+        b2 = new_log(16, 0, 7, lanes, 4, prev + 1);
+        b2.prev_last = prev;
+        while (b2.stripes.size() < 6) fill_records(b2, 4, 3000, 2);
+        b2.write(image);
+        remap_step(b2, lane, 16, 2, 16, SpareBase + 2, -1);
+        logs.push_back(b);
+        logs.push_back(b2);
+        kept.push_back(t);
+        kept.push_back(b2.stripes.size());
+        entries.push_back(gap_entry(CauseTornTail, 1'b1, 4, b.stripes[t].page, prev + 1, prev));
+        run_scan(name, 1'b1, 4, 0, 6);
+        check_result(name, expect_logs(logs, kept, entries), StsOk);
+      end
+    end
+
+    // Segments of one block. On one lane the program at 30/63 fails, and again in spare 240, so
+    // 241 holds the page. The erase ahead of block 32 fails and takes 242 for the whole block,
+    // and the program at 31/2 fails, so block 31 goes on in 243. The probe at 30/63 leaves 240
+    // taken. The probe at 31/2 finds block 32's unit in 242, which leaves it unused, and block 32
+    // is then found in 242.
+    if (want_named("spare_other_block")) begin
+      for (int lanes = 1; lanes <= 4; lanes += 3) begin
+        for (int lane = 0; lane < lanes; lane += (lanes > 1) ? lanes - 1 : 1) begin
+          string name;
+          int last_page;
+          rfdr_ref_log_builder logs[$];
+          int kept[$];
+          rfdr_ref_gap entries[$];
+          name = $sformatf("spare_other_block_%0d_lanes_lane_%0d", lanes, lane);
+          reset_env();
+          logs.delete();
+          kept.delete();
+          entries.delete();
+          b = new_log(30, Pages - 2, 5, lanes, 0, 32'h0012_0000 + 32'(lanes * 16 + lane) * 32'h100);
+          while ((b.stripes.size() == 0) || (b.stripes[$].block < 32) ||
+                 (b.stripes[$].page < 4))
+            fill_records(b, 4, 3000, 2);
+          b.write(image);
+          last_page = b.stripes[$].page;
+          remap_step(b, lane, 30, Pages - 1, 30, SpareBase + 1, SpareBase);
+          move_to_spare(b, lane, 32, 0, SpareBase + 2);
+          for (int page = 0; page <= last_page + 2; page++) garble(lane, 32, page);
+          remap_step(b, lane, 31, 2, 31, SpareBase + 3, -1);
+          logs.push_back(b);
+          kept.push_back(b.stripes.size());
+          run_scan(name, 1'b1, 30, Pages - 2, 5);
+          check_result(name, expect_logs(logs, kept, entries), StsOk);
+        end
       end
     end
 

@@ -266,12 +266,14 @@ module rfdr_scan_check
   // spares read by this stripe's probes that are no longer unused
   scan_spares_t [MaxLanes-1:0] mark_q;
   logic         [MaxLanes-1:0] spare_taken;
+  logic         [MaxLanes-1:0] fin_lost;
 
   // A spare read by a probe is no longer unused where its unit continues or is lost, used or not.
   // A unit that reads erased or decodes off the log leaves the spare unused.
   always_comb begin
     for (int l = 0; l < MaxLanes; l++) begin
       spare_taken[l] = cur_ok_q[l] || (!t_dec_q[l] && !t_erased_q[l]);
+      fin_lost[l] = !(fin_ok_q[l] || fin_stale_q[l] || fin_erased_q[l]);
     end
   end
 
@@ -302,6 +304,7 @@ module rfdr_scan_check
     for (int l = 0; l < MaxLanes; l++) begin
       if (active[l]) begin
         verdict_o.all_ok     = verdict_o.all_ok && fin_ok_q[l];
+        verdict_o.lost       = verdict_o.lost || fin_lost[l];
         any_stale            = any_stale || fin_stale_q[l];
         verdict_o.stale      = verdict_o.stale && (fin_ok_q[l] || fin_stale_q[l]);
         verdict_o.all_erased = verdict_o.all_erased && fin_erased_q[l];

@@ -181,6 +181,7 @@ module rfdr_scan_ctrl
   logic                         gap_mode;
   block_t                       seg_from;
   block_t                       seg_next;
+  block_t                       seg_after;
   lap_t                         idx_x;
   lap_t                         jump_idx_q;
   lap_t                         jump_diff_q;
@@ -330,14 +331,19 @@ module rfdr_scan_ctrl
     else first_missing = 32'd1;
   end
 
-  // next segment start after the end of a generation
+  // Next segment start after the end of a generation, and the jump target, the one after the
+  // evaluated stripe. The target is that same start, or the one after it where the stripe is
+  // already at its page 0.
   assign seg_from = pend_q ? pend_block_q : end_ref_block_q;
   always_comb begin
     logic [16:0] next_seg;
+    logic [16:0] after_seg;
     next_seg = ((({1'b0, seg_from} >> SearchLog2) + 17'd1) << SearchLog2);
     seg_next = (next_seg >= 17'(LogBlocks)) ? '0 : next_seg[15:0];
-    idx_x    = lap_t'({ev_block_q, ev_page_q[PageBits-1:0]});
-    idx_seg  = lap_t'({seg_next, PageBits'(0)});
+    after_seg = ((({1'b0, ev_block_q} >> SearchLog2) + 17'd1) << SearchLog2);
+    seg_after = (after_seg >= 17'(LogBlocks)) ? '0 : after_seg[15:0];
+    idx_x = lap_t'({ev_block_q, ev_page_q[PageBits-1:0]});
+    idx_seg = lap_t'({seg_after, PageBits'(0)});
     jump_epoch = (idx_seg > idx_x) ? ev_epoch_q : ev_epoch_q + 1'b1;
   end
 
@@ -369,7 +375,7 @@ module rfdr_scan_ctrl
     plan_gap_data.block = end_lost_block_q;
     plan_gap_data.page  = end_lost_page_q;
     if (end_phase_q != 2'd0) begin
-      // looking for the next generation
+      // looking for the next generation, past a page 0 that a failed generation start left lost
       if (found) begin
         plan_gap             = end_lost_q;
         plan_gap_data.closed = 1'b1;
@@ -377,7 +383,7 @@ module rfdr_scan_ctrl
         plan_found           = 1'b1;
         plan_close           = 1'b1;
         plan_good            = 1'b1;
-      end else if ((end_phase_q == 2'd1) && !at_seg) begin
+      end else if (((end_phase_q == 2'd1) && !at_seg) || verdict_q.lost) begin
         plan_next = NextJump;
       end else begin
         plan_gap  = end_lost_q;
@@ -401,8 +407,8 @@ module rfdr_scan_ctrl
         plan_good            = 1'b1;
       end else begin
         plan_end_lost = 1'b1;
-        plan_gap      = at_seg;
-        plan_next     = at_seg ? NextFinish : NextJump;
+        plan_gap      = at_seg && !verdict_q.lost;
+        plan_next     = (at_seg && !verdict_q.lost) ? NextFinish : NextJump;
       end
     end else if (good) begin
       plan_found = found;
@@ -595,7 +601,7 @@ module rfdr_scan_ctrl
           end else begin
             ev_q            <= EvGap;
             next_q          <= plan_next;
-            jump_block_q    <= seg_next;
+            jump_block_q    <= seg_after;
             jump_epoch_q    <= jump_epoch;
             jump_idx_q      <= idx_x;
             jump_step_q     <= '0;
@@ -719,6 +725,13 @@ module rfdr_scan_ctrl
               ev_epoch_q  <= jump_epoch_q;
               end_phase_q <= 2'd2;
               pend_q      <= 1'b0;
+            end else if (end_lost_q) begin
+              // the lap ends the search, and the gap at the end of the generation is listed
+              ev_q           <= EvDrain;
+              drain_return_q <= EvLapGap;
+              pend_block_q   <= end_lost_block_q;
+              pend_page_q    <= end_lost_page_q;
+              end_lost_q     <= 1'b0;
             end else begin
               ev_q <= EvFinish;
             end

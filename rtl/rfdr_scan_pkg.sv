@@ -107,6 +107,7 @@ package rfdr_scan_pkg;
     logic        all_ok;
     logic        stale;
     logic        all_erased;
+    logic        lost;
     logic        gen;
     logic        adopt;
     logic [1:0]  lanes_m1;

@@ -1768,6 +1768,171 @@ module tb_rfdr_scanner;
       end
     end
 
+    // The generation at 16 fails on its first page on one lane, in block 16 and in 247, the spare
+    // of the lane's last table entry, and ends in a media fault. Firmware writes HEAD 32/0 and the
+    // next generation starts at 32, naming the last LSN of the generation at block 0. The other
+    // lanes of 16/0 hold its generation start. The scan from the checkpoint at block 0 passes over
+    // 16/0 to 32 and lists the LSNs dropped at the fault.
+    if (want_named("gen_failed_start")) begin
+      for (int lanes = 1; lanes <= 4; lanes *= 2) begin
+        for (int lane = 0; lane < lanes; lane += (lanes > 1) ? lanes - 1 : 1) begin
+          string name;
+          rfdr_ref_log_builder failed;
+          rfdr_ref_log_builder logs[$];
+          int kept[$];
+          rfdr_ref_gap entries[$];
+          name = $sformatf("gen_failed_start_%0d_lanes_lane_%0d", lanes, lane);
+          reset_env();
+          logs.delete();
+          kept.delete();
+          entries.delete();
+          for (int i = 0; i < 7; i++) load_entry(lane, 200 + i, 0, SpareBase + i);
+          load_entry(lane, 16, 0, SpareBase + 7);
+          b = new_log(0, 0, 3, lanes, 4, 32'h0013_0000 + 32'(lanes * 16 + lane) * 32'h100);
+          fill_log(b, 4, 3000, 4);
+          b.write(image);
+          failed = new_log(16, 0, 4, lanes, 4, b.next_lsn);
+          failed.prev_last = b.last_host;
+          fill_records(failed, 2 * lanes, 3000, 2);
+          for (int l = 0; l < lanes; l++) begin
+            if (l != lane) image.write_page(l, 16, 0, failed.stripes[0].unit(l));
+          end
+          garble(lane, 16, 0);
+          garble(lane, SpareBase + 7, 0);
+          b2 = new_log(32, 0, 5, lanes, 4, failed.next_lsn);
+          b2.prev_last = b.last_host;
+          fill_log(b2, 3, 3000, 4);
+          b2.write(image);
+          logs.push_back(b);
+          logs.push_back(b2);
+          kept.push_back(b.stripes.size());
+          kept.push_back(b2.stripes.size());
+          entries.push_back(gap_entry(CauseFaultDrop, 1'b1, 32, 0, b.last_host + 1,
+                                      failed.next_lsn - 1));
+          ckpt.block = 0;
+          ckpt.epoch = 3;
+          run_scan(name, 1'b0, 0, 0, 0);
+          check_result(name, expect_logs(logs, kept, entries), StsOk);
+        end
+      end
+    end
+
+    // Two generations in a row fail on their first page on one lane, at 16 as above and at 32,
+    // where the lane has no table entry left, before the generation at 48 names the last LSN
+    // programmed. The log at block 0 ends erased, or in a torn tail that the generation at 48
+    // closes, listed once.
+    if (want_named("gen_failed_twice")) begin
+      for (int lanes = 1; lanes <= 4; lanes += 3) begin
+        for (int torn = 0; torn < 2; torn++) begin
+          string name;
+          int lane;
+          int t;
+          bit [31:0] prev;
+          rfdr_ref_log_builder failed;
+          rfdr_ref_log_builder failed2;
+          rfdr_ref_log_builder logs[$];
+          int kept[$];
+          rfdr_ref_gap entries[$];
+          lane = lanes - 1;
+          name = $sformatf("gen_failed_twice_%0d_lanes_torn_%0d", lanes, torn);
+          reset_env();
+          logs.delete();
+          kept.delete();
+          entries.delete();
+          for (int i = 0; i < 7; i++) load_entry(lane, 200 + i, 0, SpareBase + i);
+          load_entry(lane, 16, 0, SpareBase + 7);
+          b = new_log(0, 0, 3, lanes, 4, 32'h0014_0000 + 32'(lanes * 16 + torn) * 32'h100);
+          fill_log(b, 4, 3000, 4);
+          b.write(image);
+          t = b.stripes.size();
+          prev = b.last_host;
+          if (torn != 0) begin
+            t = b.stripes.size() - 1;
+            prev = last_before(b, t);
+            if (lanes == 1) begin
+              garble(0, b.stripes[t].block, b.stripes[t].page);
+            end else begin
+              image.erase_page(2, b.stripes[t].block, b.stripes[t].page);
+              image.erase_page(3, b.stripes[t].block, b.stripes[t].page);
+            end
+          end
+          failed = new_log(16, 0, 4, lanes, 4, b.next_lsn);
+          failed.prev_last = prev;
+          fill_records(failed, 2 * lanes, 3000, 2);
+          failed2 = new_log(32, 0, 5, lanes, 4, failed.next_lsn);
+          failed2.prev_last = prev;
+          fill_records(failed2, 2 * lanes, 3000, 2);
+          for (int l = 0; l < lanes; l++) begin
+            if (l == lane) continue;
+            image.write_page(l, 16, 0, failed.stripes[0].unit(l));
+            image.write_page(l, 32, 0, failed2.stripes[0].unit(l));
+          end
+          garble(lane, 16, 0);
+          garble(lane, SpareBase + 7, 0);
+          garble(lane, 32, 0);
+          b2 = new_log(48, 0, 6, lanes, 4, failed2.next_lsn);
+          b2.prev_last = prev;
+          fill_log(b2, 3, 3000, 4);
+          b2.write(image);
+          logs.push_back(b);
+          logs.push_back(b2);
+          kept.push_back(t);
+          kept.push_back(b2.stripes.size());
+          if (torn != 0) begin
+            entries.push_back(gap_entry(CauseTornTail, 1'b1, b.stripes[t].block,
+                                        b.stripes[t].page, prev + 1, prev));
+          end
+          entries.push_back(gap_entry(CauseFaultDrop, 1'b1, 48, 0, prev + 1, failed2.next_lsn - 1));
+          ckpt.block = 0;
+          ckpt.epoch = 3;
+          run_scan(name, 1'b0, 0, 0, 0);
+          check_result(name, expect_logs(logs, kept, entries), StsOk);
+        end
+      end
+    end
+
+    // The log ends erased in block 20, and a generation started at 32 behind it was torn on its
+    // first page, one lane garbled and the lanes from 2 on erased. The search passes over 32/0 to
+    // 48/0, which is erased or holds an older lap's generation start, and the scan ends at the
+    // end of the log at block 20 as it does without the torn page.
+    if (want_named("gen_torn_page0")) begin
+      for (int lanes = 1; lanes <= 4; lanes += 3) begin
+        for (int variant = 0; variant < 2; variant++) begin
+          string name;
+          int lane;
+          rfdr_ref_log_builder torn;
+          rfdr_ref_log_builder logs[$];
+          int kept[$];
+          rfdr_ref_gap entries[$];
+          lane = lanes - 1;
+          name = $sformatf("gen_torn_page0_%0d_lanes_variant_%0d", lanes, variant);
+          reset_env();
+          logs.delete();
+          kept.delete();
+          entries.delete();
+          if (variant == 1) begin
+            old = new_log(48, 0, 2, lanes, 4, 32'h0700_0000);
+            fill_log(old, 2, 3000, 4);
+            old.write(image);
+          end
+          b = new_log(20, 0, 6, lanes, 4, 32'h0015_0000 + 32'(lanes * 16 + variant) * 32'h100);
+          fill_log(b, 4, 3000, 4);
+          b.write(image);
+          torn = new_log(32, 0, 7, lanes, 4, b.next_lsn);
+          torn.prev_last = b.last_host;
+          fill_records(torn, 2 * lanes, 3000, 2);
+          for (int l = 0; (l < 2) && (l < lane); l++) begin
+            image.write_page(l, 32, 0, torn.stripes[0].unit(l));
+          end
+          garble(lane, 32, 0);
+          logs.push_back(b);
+          kept.push_back(b.stripes.size());
+          run_scan(name, 1'b1, 20, 0, 6);
+          check_result(name, expect_logs(logs, kept, entries), StsOk);
+        end
+      end
+    end
+
     // scan rate: a clean four-lane 2 MiB log, no host backpressure, 200 cycles of host latency
     if (want("scan_rate")) begin
       real mbps;

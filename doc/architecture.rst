@@ -692,11 +692,15 @@ The de-striper's words pass through a skid buffer, so the parser's ready
 never reaches the group buffers or their counters.
 
 A unit that does not continue the log, or whose body CRC fails, is probed
-in the two lowest spares of the lane's pool that neither the loaded table nor
-an adoption of the scan holds and that lie above every spare adopted for the
-same block, one after the other. The scanner keeps an adoption flag and its
-block for every spare of the pool, so the choice reaches the top of the pool,
-and it is made from the table's bitmap in parallel logic and registered. A block reads from the spare of its latest adoption. The other lanes
+in the two lowest spares of the lane's pool that the loaded table does not
+hold and the scan has not taken, and that lie above every spare adopted for
+the same block, one after the other. A probe takes the spare that it adopts,
+and also each spare it reads whose unit continues the log or is lost. The
+trailer check collects those marks for the stripe and hands them to the issue
+unit with the verdict, so the two spares of a probe under way never change.
+The scanner keeps an adoption flag, its block and a taken flag for every spare
+of the pool, so the choice reaches the top of the pool, and it is made from
+the table's bitmap in parallel logic and registered. A block reads from the spare of its latest adoption. The other lanes
 are judged against lane 0's first read while lane 0 is probed, and judged
 again from their own units if a spare moves its lane count, epoch or
 generation start. Each lane is checked against both references in parallel,
@@ -725,7 +729,10 @@ the previous page's data-out. The compare of a stripe read with the oldest
 held read is registered to keep it off the stripe read's valid, so a stripe
 read waits a cycle after anything that the compare depends on changes, and a
 stripe read that goes to a spare block never takes a held read. The jump to
-the next segment waits for lanes that are idle apart from held reads. The
+the next segment waits for lanes that are idle apart from held reads. Where the
+page 0 that a jump reads holds a unit that is lost after its probes and no
+generation start that continues the log, the controller jumps on to the next
+segment from there, until the lap is used up. The
 finish drops every held read and waits until the lanes have read them out.
 
 The gap list is kept in a

@@ -638,6 +638,23 @@ Features and cases
        one lane or on every lane at one to four lanes, every record recovered
        as the reference scanner gives
      - ``scanner_spare_chain`` (unit level)
+   * - spares that a probe reads and leaves taken with no table loaded: a
+       program fail at 0/60 and again in 240 with block 0 going on in 241,
+       then one at 1/3 and again in 242 with block 1 going on in 243, a unit
+       lost at 4/3 with both spares failed and block 16 of the next
+       generation going on in 242, and a spare holding a later block's unit
+       after an erase-ahead fail, which stays unused. One lane of one or
+       four, every record that the stored log holds is recovered
+     - ``scanner_spare_lost_mark``, ``scanner_spare_lost_unused``,
+       ``scanner_spare_other_block`` (unit level)
+   * - the search for a generation past page 0 of a generation start that
+       failed on one lane, in block 16 and in the spare of the lane's last
+       table entry, at one, two and four lanes beside the other lanes'
+       decodable start units, and at 16 and 32 before the generation at 48
+       behind an erased end or a torn tail that it closes. A torn page 0
+       behind a clean log end leaves the result as it is without it
+     - ``scanner_gen_failed_start``, ``scanner_gen_failed_twice``,
+       ``scanner_gen_torn_page0`` (unit level)
    * - a clean log of 45 records per lane from block 30, page 0, written to
        the lanes with a remap chain on one or two lanes that climbs past the
        fourth unused spare (pages 3, 5 and 7 into 240, 242 and 244, pages 2,

@@ -18,7 +18,7 @@ module rfdr_sequencer_dispatch
     input  logic            mode_wait_i,
     input  logic            mode_done_i,
     input  logic            mode_hold_i,
-    input  logic            mode_adopt_i,
+    input  logic            gen_adopt_i,
     input  logic            settled_i,
     input  logic            eob_owed_i,
     input  logic            marker_open_i,
@@ -41,7 +41,7 @@ module rfdr_sequencer_dispatch
     input  logic            idle_close_i,
     input  logic            commit_close_i,
     input  logic            header_ok_i,
-    input  logic            no_generation_i,
+    input  logic            gen_closed_i,
     input  logic            window_ok_i,
     input  logic            window_fresh_i,
     input  logic            barrier_full_i,
@@ -50,9 +50,8 @@ module rfdr_sequencer_dispatch
     output logic      [7:0] status_o
 );
 
-  action_e         decision;
-  logic      [7:0] decision_status;
-  logic            refuse;
+  action_e         chosen;
+  logic      [7:0] chosen_status;
   dispatch_t       dispatch_q;
   logic            none_q;
   logic      [7:0] status_q;
@@ -89,102 +88,119 @@ module rfdr_sequencer_dispatch
     return flags;
   endfunction
 
-  // decision
-  always_comb begin
-    decision = ActNone;
-    decision_status = StsOk;
-    refuse = 1'b0;
-    if (lsn_wr_i || !fresh_q) begin
+  // The decision is made once for each value of the media fault and the fault picks one at the
+  // end, because the fault flop sits in the stripe writer and its wire arrives late here.
+  for (genvar fault = 0; fault < 2; fault++) begin : g_decide
+    logic          media_fault;
+    logic          mode_adopt;
+    logic          no_generation;
+    action_e       decision;
+    logic    [7:0] decision_status;
+    logic          refuse;
+
+    assign media_fault   = fault != 0;
+    assign mode_adopt    = gen_adopt_i && !media_fault;
+    assign no_generation = gen_closed_i && !media_fault;
+
+    always_comb begin
       decision = ActNone;
-    end else if (eob_owed_i) begin
-      if (rec_space_i) decision = ActEob;
-    end else if (mode_wait_i) begin
-      if (mode_done_i && cpl_space_i) decision = ActComplete;
-    end else if (scan_wait_i || stepping_i) begin
-      decision = ActNone;
-    end else if (commit_req_i && !commit_done_i && (flush_space_i || !no_generation_i)) begin
-      // With no generation open the stripes closed by commits are not programmed, so once the
-      // flushed stripes fill their queue a commit waits for the generation and the commands
-      // behind it go on. No append fits the window by then.
-      if (rec_space_i && flush_space_i) decision = ActCommit;
-    end else if (window_wait_q) begin
-      decision = ActNone;
-    end else if (abort_valid_i) begin
-      if (rec_space_i) decision = ActAbort;
-    end else if (marker_open_i && !durable_open_i &&
-                 (!head_valid_i || head_i.kind inside {KindMode, KindScan})) begin
-      if (rec_space_i && flush_space_i) decision = ActEob;
-    end else if (host_open_i && !durable_open_i && mode_hold_i && head_valid_i &&
-                 head_i.kind == KindMode && head_i.mode_ok) begin
-      // A mode command held for records that wait for a generation closes their open stripe
-      // where no commit will, or it would wait for good.
-      if (rec_space_i && flush_space_i) decision = ActEob;
-    end else if (head_valid_i) begin
-      case (head_i.kind)
-        KindAppend: begin
-          if (head_i.reserved) begin
-            decision_status = StsReservedType;
-            refuse = 1'b1;
-          end else if (media_fault_i) begin
-            decision_status = StsMediaError;
-            refuse = 1'b1;
-          end else if (no_generation_i && !(window_fresh_i && window_ok_i)) begin
-            // with no generation open the record must end inside the staging window
-            if (window_fresh_i) decision_status = StsNoGeneration;
-            refuse = window_fresh_i;
-          end else if (durable_open_i && tight_i) begin
-            decision = ActNone;
-          end else if (closes_stripe) begin
-            if (rec_space_i && flush_space_i) decision = ActEob;
-          end else if (header_ok_i && rec_space_i &&
-                       (head_i.desc.w1[15:0] == '0 || pay_space_i)) begin
-            decision = ActAppend;
-          end
-        end
-        KindDurable, KindLazy: begin
-          if (barrier_space_i) begin
-            decision = ActBarrier;
-          end else if (no_generation_i && barrier_full_i) begin
-            // a full tracker with no generation open would keep the mode command out
-            decision_status = StsNoGeneration;
-            refuse = 1'b1;
-          end
-        end
-        // in media fault the log counts as quiesced while this unit may still be draining, so
-        // an accepted mode or scan also waits for the own idle flag. A mode command held for
-        // records that wait for a generation stays until the log is quiesced.
-        KindMode: begin
-          if (!quiesced_i && !(mode_hold_i && head_i.mode_ok)) begin
-            decision_status = StsNotQuiesced;
-          end else if (!head_i.mode_ok) begin
-            decision_status = StsBadMode;
-          end
-          if (settled_i && cpl_space_i) begin
-            if (decision_status != StsOk) begin
-              decision = ActComplete;
-            end else if (idle_i && quiesced_i) begin
-              decision = mode_adopt_i ? ActComplete : ActMode;
+      decision_status = StsOk;
+      refuse = 1'b0;
+      if (lsn_wr_i || !fresh_q) begin
+        decision = ActNone;
+      end else if (eob_owed_i) begin
+        if (rec_space_i) decision = ActEob;
+      end else if (mode_wait_i) begin
+        if (mode_done_i && cpl_space_i) decision = ActComplete;
+      end else if (scan_wait_i || stepping_i) begin
+        decision = ActNone;
+      end else if (commit_req_i && !commit_done_i && (flush_space_i || !no_generation)) begin
+        // With no generation open the stripes closed by commits are not programmed, so once the
+        // flushed stripes fill their queue a commit waits for the generation and the commands
+        // behind it go on. No append fits the window by then.
+        if (rec_space_i && flush_space_i) decision = ActCommit;
+      end else if (window_wait_q) begin
+        decision = ActNone;
+      end else if (abort_valid_i) begin
+        if (rec_space_i) decision = ActAbort;
+      end else if (marker_open_i && !durable_open_i &&
+                   (!head_valid_i || head_i.kind inside {KindMode, KindScan})) begin
+        if (rec_space_i && flush_space_i) decision = ActEob;
+      end else if (host_open_i && !durable_open_i && mode_hold_i && head_valid_i &&
+                   head_i.kind == KindMode && head_i.mode_ok) begin
+        // A mode command held for records that wait for a generation closes their open stripe
+        // where no commit will, or it would wait for good.
+        if (rec_space_i && flush_space_i) decision = ActEob;
+      end else if (head_valid_i) begin
+        case (head_i.kind)
+          KindAppend: begin
+            if (head_i.reserved) begin
+              decision_status = StsReservedType;
+              refuse = 1'b1;
+            end else if (media_fault) begin
+              decision_status = StsMediaError;
+              refuse = 1'b1;
+            end else if (no_generation && !(window_fresh_i && window_ok_i)) begin
+              // with no generation open the record must end inside the staging window
+              if (window_fresh_i) decision_status = StsNoGeneration;
+              refuse = window_fresh_i;
+            end else if (durable_open_i && tight_i) begin
+              decision = ActNone;
+            end else if (closes_stripe) begin
+              if (rec_space_i && flush_space_i) decision = ActEob;
+            end else if (header_ok_i && rec_space_i &&
+                         (head_i.desc.w1[15:0] == '0 || pay_space_i)) begin
+              decision = ActAppend;
             end
           end
-        end
-        KindScan: begin
-          if (settled_i && !quiesced_i) begin
-            decision_status = StsNotQuiesced;
-            refuse = 1'b1;
-          end else if (settled_i && idle_i && !scan_valid_i) begin
-            decision = ActScan;
+          KindDurable, KindLazy: begin
+            if (barrier_space_i) begin
+              decision = ActBarrier;
+            end else if (no_generation && barrier_full_i) begin
+              // a full tracker with no generation open would keep the mode command out
+              decision_status = StsNoGeneration;
+              refuse = 1'b1;
+            end
           end
-        end
-        default: begin
-          decision_status = StsBadOpcode;
-          refuse = 1'b1;
-        end
-      endcase
-    end
+          // in media fault the log counts as quiesced while this unit may still be draining, so
+          // an accepted mode or scan also waits for the own idle flag. A mode command held for
+          // records that wait for a generation stays until the log is quiesced.
+          KindMode: begin
+            if (!quiesced_i && !(mode_hold_i && head_i.mode_ok)) begin
+              decision_status = StsNotQuiesced;
+            end else if (!head_i.mode_ok) begin
+              decision_status = StsBadMode;
+            end
+            if (settled_i && cpl_space_i) begin
+              if (decision_status != StsOk) begin
+                decision = ActComplete;
+              end else if (idle_i && quiesced_i) begin
+                decision = mode_adopt ? ActComplete : ActMode;
+              end
+            end
+          end
+          KindScan: begin
+            if (settled_i && !quiesced_i) begin
+              decision_status = StsNotQuiesced;
+              refuse = 1'b1;
+            end else if (settled_i && idle_i && !scan_valid_i) begin
+              decision = ActScan;
+            end
+          end
+          default: begin
+            decision_status = StsBadOpcode;
+            refuse = 1'b1;
+          end
+        endcase
+      end
 
-    // a refused command completes with its status once the completion queue has room
-    if (refuse && cpl_space_i) decision = ActComplete;
+      // a refused command completes with its status once the completion queue has room
+      if (refuse && cpl_space_i) decision = ActComplete;
+    end
   end
+
+  assign chosen        = media_fault_i ? g_decide[1].decision : g_decide[0].decision;
+  assign chosen_status = media_fault_i ? g_decide[1].decision_status : g_decide[0].decision_status;
 
   // A dispatch is decided from the state as it stood for a whole cycle and carried out in the
   // next, one flag per action, so the wide loads behind it start from a flop and need no decode.
@@ -200,10 +216,10 @@ module rfdr_sequencer_dispatch
       fresh_q      <= 1'b0;
       cover_next_q <= 1'b0;
     end else begin
-      dispatch_q <= dispatch_of(decision);
-      none_q <= dispatch_of(decision) == '0;
-      status_q <= decision_status;
-      fresh_q <= dispatch_q == '0 && decision == ActNone && !head_load_i && !stepping_i && !lsn_wr_i;
+      dispatch_q <= dispatch_of(chosen);
+      none_q <= dispatch_of(chosen) == '0;
+      status_q <= chosen_status;
+      fresh_q <= dispatch_q == '0 && chosen == ActNone && !head_load_i && !stepping_i && !lsn_wr_i;
       cover_next_q <= next_durable_i;
     end
   end
@@ -248,7 +264,7 @@ module rfdr_sequencer_dispatch
 
   assert property ($onehot0(dispatch_q));
   assert property (none_q == (dispatch_q == '0));
-  assert property (decision != ActNone |-> dispatch_q == '0);
+  assert property (chosen != ActNone |-> dispatch_q == '0);
   assert property (dispatch_q != '0 |-> $past(fresh_q));
   assert property (dispatch_q.append |-> $past(rec_space_i && header_ok_i) && rec_space_i);
 `endif

@@ -2092,11 +2092,11 @@ module tb_rfdr_sequencer;
       @(negedge clk);
       waited++;
       if (u_seq.head_valid_q && int'(u_seq.head_q.desc.tag) == mode_tag &&
-          u_seq.u_dispatch.decision == rfdr_sequencer_pkg::ActComplete && u_seq.mode_adopt &&
+          u_seq.u_dispatch.chosen == rfdr_sequencer_pkg::ActComplete && u_seq.mode_adopt &&
           decided_at == 0)
         decided_at = cycle;
       if (u_seq.head_valid_q && int'(u_seq.head_q.desc.tag) == mode_tag &&
-          u_seq.u_dispatch.decision == rfdr_sequencer_pkg::ActMode && mode_at == 0)
+          u_seq.u_dispatch.chosen == rfdr_sequencer_pkg::ActMode && mode_at == 0)
         mode_at = cycle;
       if (media_fault && fault_at == 0) fault_at = cycle;
       if (u_seq.decided.complete && !u_seq.dispatch.complete) drops++;

@@ -14,7 +14,7 @@ module rfdr_sequencer
     input  logic       ring_append_i,
     input  mode_t      mode_i,
     input  logic       quiesced_i,
-    input  logic       media_fault_i,
+    input  logic       fault_start_i,
     output lsn_t       next_lsn_o,
     input  logic       lsn_wr_i,
     input  lsn_t       lsn_wdata_i,
@@ -150,6 +150,10 @@ module rfdr_sequencer
   wait_kind_t head_wait_d;
   logic head_held;
 
+  // media fault
+  logic media_fault_q;
+  logic drop_fault_q;
+
   // log state
   lsn_t next_lsn_q;
   lsn_t last_lsn_q;
@@ -247,6 +251,32 @@ module rfdr_sequencer
       .count_o(input_count)
   );
 
+  // The media fault is held here beside its loads, set by the stripe writer's fault start and
+  // cleared by a mode set as the stripe writer's own flag is, so the wire across the block ends
+  // on a flop input. The copy that drops a dispatch drives the wide enables of the carry-out, and
+  // keep stops synthesis from merging it with the one the decision and the state read.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      media_fault_q <= 1'b0;
+    end else if (mode_set_o) begin
+      media_fault_q <= 1'b0;
+    end else if (fault_start_i) begin
+      media_fault_q <= 1'b1;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_fault_q <= 1'b0;
+    end else if (mode_set_o) begin
+      drop_fault_q <= 1'b0;
+    end else if (fault_start_i) begin
+      drop_fault_q <= 1'b1;
+    end
+  end
+
   // head decode
   assign input_desc = input_head.desc;
   assign head_d = decode_head(input_desc, input_head.split, lanes_q);
@@ -303,7 +333,7 @@ module rfdr_sequencer
       .commit_req_i   (commit_req_i),
       .commit_done_i  (commit_done_q),
       .abort_valid_i  (abort_valid),
-      .media_fault_i  (media_fault_i),
+      .media_fault_i  (media_fault_q),
       .quiesced_i     (quiesced_i),
       .writer_idle_i  (writer_idle_i),
       .idle_i         (idle),
@@ -326,7 +356,7 @@ module rfdr_sequencer
       .status_o       (complete_status)
   );
 
-  assign host_append = head_q.kind == KindAppend && !head_q.reserved && !media_fault_i;
+  assign host_append = head_q.kind == KindAppend && !head_q.reserved && !media_fault_q;
 
   // An append decided in the cycle before a media fault is dropped when the fault arrives and is
   // decided again, as a MEDIA_ERROR completion, because no append takes an LSN in media fault.
@@ -343,8 +373,8 @@ module rfdr_sequencer
 
   always_comb begin
     dispatch          = decided;
-    dispatch.append   = decided.append && !media_fault_i;
-    dispatch.complete = decided.complete && !(adopt_decided_q && media_fault_i);
+    dispatch.append   = decided.append && !drop_fault_q;
+    dispatch.complete = decided.complete && !(adopt_decided_q && drop_fault_q);
   end
 
   assign head_consume = dispatch.append || dispatch.barrier || dispatch.complete || dispatch.scan;
@@ -406,7 +436,7 @@ module rfdr_sequencer
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .put_append_i  (decided.append),
-      .drop_append_i (media_fault_i),
+      .drop_append_i (drop_fault_q),
       .put_commit_i  (dispatch.commit),
       .put_abort_i   (dispatch.abort_marker),
       .put_eob_i     (dispatch.eob),
@@ -505,7 +535,7 @@ module rfdr_sequencer
       closed_age_q <= '0;
     end else begin
       gen_open_q   <= gen_open_i;
-      closed_age_q <= {closed_age_q[1:0], gen_closed_q && !media_fault_i};
+      closed_age_q <= {closed_age_q[1:0], gen_closed_q && !media_fault_q};
       if (gen_open_i) begin
         gen_closed_q <= 1'b0;
       end else if (gen_open_q) begin
@@ -514,7 +544,7 @@ module rfdr_sequencer
     end
   end
 
-  assign no_generation = gen_closed_q && !media_fault_i && &closed_age_q;
+  assign no_generation = gen_closed_q && !media_fault_q && &closed_age_q;
 
   // Records staged with no generation open would keep a mode command out for good, so the command
   // waits for them instead and asks the space manager for a generation to program them in, with
@@ -528,7 +558,7 @@ module rfdr_sequencer
       gen_hold_q    <= 1'b0;
       gen_adopt_q   <= 1'b0;
     end else begin
-      gen_missing_q <= !gen_open_i && seq_pos != prog_pos_i && !media_fault_i;
+      gen_missing_q <= !gen_open_i && seq_pos != prog_pos_i && !media_fault_q;
       gen_request_q <= head_valid_q && head_q.kind == KindMode && head_q.mode_ok && !mode_wait_q
           && gen_missing_q;
       if (dispatch.mode || head_consume) begin
@@ -551,7 +581,7 @@ module rfdr_sequencer
     end
   end
 
-  assign mode_adopt   = gen_hold_q && gen_adopt_q && !media_fault_i;
+  assign mode_adopt   = gen_hold_q && gen_adopt_q && !media_fault_q;
   assign mode_new_o   = (gen_request_q || gen_hold_q) ? gen_mode_q : command_mode;
   assign mode_adopt_o = dispatch.complete && mode_adopt;
 
@@ -685,7 +715,7 @@ module rfdr_sequencer
         eob_owed_q <= 1'b0;
       end
       // a durable barrier still waiting for the tracker misses this commit and needs the next
-      if (media_fault_i || dispatch.mode) begin
+      if (media_fault_q || dispatch.mode) begin
         durable_open_q <= 1'b0;
       end else if (dispatch.barrier && head_q.kind == KindDurable) begin
         durable_open_q <= 1'b1;
@@ -717,7 +747,7 @@ module rfdr_sequencer
       barrier_q <= '{
           tag: head_q.desc.tag,
           durable: head_q.kind == KindDurable,
-          media_error: media_fault_i,
+          media_error: media_fault_q,
           has_cover: has_cover_q,
           cover_lsn: has_cover_q ? last_lsn_q : '0,
           cover_end: cover_end_q
@@ -838,6 +868,7 @@ module rfdr_sequencer
   // A media fault clears only after a mode command, and no barrier waits in the handoff register
   // then, so none can miss the fault there.
   assert property (dispatch.mode || mode_wait_q |-> !barrier_valid_q);
+  assert property (drop_fault_q == media_fault_q);
   assert property (mode_wait_q |-> !eob_owed_q);
   assert property (mode_set_o |-> mode_wait_q);
   assert property (dispatch.mode |-> $past(quiesced_i));

@@ -89,7 +89,7 @@ module rfdr_sequencer_dispatch
   endfunction
 
   // The decision is made once for each value of the media fault and the fault picks one at the
-  // end, because the fault flop sits in the stripe writer and its wire arrives late here.
+  // end, because the fault fans out across the block and would otherwise start the longest chain.
   for (genvar fault = 0; fault < 2; fault++) begin : g_decide
     logic          media_fault;
     logic          mode_adopt;

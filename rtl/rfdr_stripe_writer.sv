@@ -40,7 +40,7 @@ module rfdr_stripe_writer
     output pos_t                             prog_pos_o,
     output logic                             stripe_done_o,
     output logic                             media_fault_o,
-    output logic                             seq_fault_o,
+    output logic                             fault_start_o,
     output logic                             idle_o
 );
 
@@ -70,7 +70,7 @@ module rfdr_stripe_writer
   logic                      gen_pending_q;
   logic                      stripe_done_q;
   logic                      fault_q;
-  logic                      seq_fault_q;
+  logic                      fault_start;
   logic                      stale_q;
   logic                      idle_q;
 
@@ -595,7 +595,7 @@ module rfdr_stripe_writer
 
       if (mode_set_i) begin
         fault_q <= 1'b0;
-      end else if ((release_now && fail_q) || (erase_fault_i && !run_q)) begin
+      end else if (fault_start) begin
         fault_q <= 1'b1;
       end
 
@@ -618,19 +618,9 @@ module rfdr_stripe_writer
     end
   end
 
-  // The sequencer takes its own copy of the fault, because the one flop reached every LSN and
-  // record queue enable of the sequencer across the placed block. keep stops synthesis from
-  // merging the two.
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      seq_fault_q <= 1'b0;
-    end else if (mode_set_i) begin
-      seq_fault_q <= 1'b0;
-    end else if ((release_now && fail_q) || (erase_fault_i && !run_q)) begin
-      seq_fault_q <= 1'b1;
-    end
-  end
+  // The sequencer keeps its own copy of the fault beside its loads and sets it from this, so the
+  // wire across the block ends on a flop input.
+  assign fault_start = (release_now && fail_q) || (erase_fault_i && !run_q);
 
   // lane commands carry their own lane index
   always_comb begin
@@ -647,7 +637,7 @@ module rfdr_stripe_writer
   assign prog_pos_o    = prog_pos_q;
   assign stripe_done_o = stripe_done_q;
   assign media_fault_o = fault_q;
-  assign seq_fault_o   = seq_fault_q;
+  assign fault_start_o = fault_start;
   assign idle_o        = idle_q;
 
   // assertions
@@ -694,7 +684,6 @@ module rfdr_stripe_writer
                    4 * 32'(lanes_q) * 32'(groups_q) < 32'(cur_valid_bytes_q) + 4 * 32'(lanes_q));
   assert property (launch |-> LineBytes * 32'(lines_q) >= 4 * 32'(lanes_q) * 32'(groups_q) &&
                    LineBytes * 32'(lines_q) < 4 * 32'(lanes_q) * 32'(groups_q) + LineBytes);
-  assert property (seq_fault_q == fault_q);
   // the space manager's head return needs a full program reported ahead of any fault after it
   assert property (stripe_done_o |-> !media_fault_o);
   assert property (mode_set_i |-> (state_q == StIdle && !run_q && !seal_valid) || fault_q);

@@ -49,7 +49,7 @@ module rfdr_top
   logic quiesced_now;
   logic command_quiesced;
   logic media_fault;
-  logic seq_fault;
+  logic fault_start;
   logic log_full;
   logic erase_fault;
   logic [IrqCount-1:0] irq_event;
@@ -470,7 +470,7 @@ module rfdr_top
       .ring_append_i   (ring_append),
       .mode_i          (mode),
       .quiesced_i      (command_quiesced),
-      .media_fault_i   (seq_fault),
+      .fault_start_i   (fault_start),
       .next_lsn_o      (next_lsn),
       .lsn_wr_i        (lsn_wr),
       .lsn_wdata_i     (lsn_wdata),
@@ -598,7 +598,7 @@ module rfdr_top
       .prog_pos_o   (prog_pos),
       .stripe_done_o(stripe_done),
       .media_fault_o(media_fault),
-      .seq_fault_o  (seq_fault),
+      .fault_start_o(fault_start),
       .idle_o       (writer_idle)
   );
 
@@ -831,6 +831,9 @@ module rfdr_top
   default clocking @(posedge clk_i);
   endclocking
   default disable iff (!rst_n[RstRegs]);
+
+  // the sequencer's fault copy follows the stripe writer's flag
+  assert property (u_sequencer.media_fault_q == media_fault);
 
   // quiescence outside a media fault leaves no payload read on the bus, descriptor reads aside
   assert property (quiesced && !$past(media_fault) |-> !payload_open);

@@ -10,7 +10,7 @@ module rfdr_sequencer_formal
     input logic       ring_append_i,
     input mode_t      mode_i,
     input logic       quiesced_i,
-    input logic       media_fault_i,
+    input logic       fault_start_i,
     input logic       mode_busy_i,
     input logic       gen_open_i,
     input logic       lsn_wr_i,
@@ -67,7 +67,7 @@ module rfdr_sequencer_formal
       .ring_append_i   (ring_append_i),
       .mode_i          (mode_i),
       .quiesced_i      (quiesced_i),
-      .media_fault_i   (media_fault_i),
+      .fault_start_i   (fault_start_i),
       .next_lsn_o      (next_lsn),
       .lsn_wr_i        (lsn_wr_i),
       .lsn_wdata_i     (lsn_wdata_i),
@@ -149,7 +149,7 @@ module rfdr_sequencer_formal
     assume (desc_append_i == host_append(desc_i));
     assume (desc_stop_i == mode_or_scan(desc_i));
     if (lsn_wr_i) assume (idle);
-    if (quiesced_i && !media_fault_i) assume (idle_before_q);
+    if (quiesced_i && !dut.media_fault_q) assume (idle_before_q);
   end
 
   // induction strengthening: the library queues keep their pointers and flags consistent

@@ -101,7 +101,7 @@ module tb_rfdr_sequencer;
       .ring_append_i   (ring_append),
       .mode_i          (mode),
       .quiesced_i      (quiesced),
-      .media_fault_i   (media_fault),
+      .fault_start_i   (fault_start),
       .next_lsn_o      (next_lsn),
       .lsn_wr_i        (lsn_wr),
       .lsn_wdata_i     (lsn_wdata),

@@ -45,7 +45,7 @@ module tb_rfdr_stripe_writer;
   pos_t                                  prog_pos;
   logic                                  stripe_done;
   logic                                  media_fault;
-  logic                                  seq_fault;
+  logic                                  fault_start;
   logic                                  erase_fault;
   logic                                  writer_idle;
 
@@ -259,7 +259,7 @@ module tb_rfdr_stripe_writer;
       .prog_pos_o   (prog_pos),
       .stripe_done_o(stripe_done),
       .media_fault_o(media_fault),
-      .seq_fault_o  (seq_fault),
+      .fault_start_o(fault_start),
       .idle_o       (writer_idle)
   );
 

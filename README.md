@@ -130,12 +130,13 @@ listed known issues failed on their named checks alone.
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan`, `top_perf_scan_s13*`) |
 | line and branch coverage, total | >= 90% | 99.6% lines, 99.6% branches, every file at 90% or more | `make coverage` |
-| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (6bf4be1) |
-| the same after a global placement and repair_design | >= 0 | -0.217 ns at one endpoint, missed; recovery +1.923 ns, removal +1.516 ns | `make synth` (6bf4be1) |
-| cells, flops, macros and area after synthesis | | 192,440 cells, 39,785 flops, 11 macros, 6.08 mm2 | `make synth` (6bf4be1) |
+| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (b3b220e) |
+| the same after a global placement and repair_design | >= 0 | -1.424 ns at 8 endpoints, missed; recovery +2.992 ns, removal +1.429 ns | `make synth` (b3b220e) |
+| cells, flops, macros and area after synthesis | | 192,321 cells, 39,787 flops, 11 macros, 6.08 mm2 | `make synth` (b3b220e) |
 
-`make gate` passed on the netlist of `make synth` of revision 6bf4be1, the
-present RTL: the reset from X in Icarus with every control output known, and
+`make gate` passed on the netlist of `make synth` of revision 6bf4be1, and
+has not been run on the present RTL: the reset from X in Icarus with every
+control output known, and
 `top_smoke_one_append` (an append and a durable barrier),
 `top_power_cut_basic` (a power cut and its scan) and `top_program_fail_l1` (a
 program fail and its retry) in Verilator, each checked by the reference model
@@ -202,10 +203,12 @@ reports without failing. The main ones:
   stripe (up to 3,952), and idle barriers behind a record with no room for
   its commit (up to 3,968).
 - Timing after a global placement of the whole design misses setup by
-  0.217 ns at one endpoint, from the stripe writer's fault copy into the
-  sequencer's dispatch, and the margins into the sequencer move with
-  unrelated placement from one revision to the next (`synth:placed_timing`).
-  Every unit that is laid out meets timing in its own layout.
+  1.424 ns at 8 endpoints in the scanner's check stage, and the margins of
+  long paths move with unrelated placement from one revision to the next
+  (`synth:placed_timing`).
+  Every unit that is laid out meets timing in its own layout. The sequencer
+  and the stripe writer changed after the layouts listed and have not been
+  laid out again.
 - A generation started again on a first page that fails with no spare or
   table entry left faults again, until a HEAD write moves the head past the
   block, and a scan from a checkpoint behind that block then misses the

@@ -69,6 +69,7 @@ module rfdr_scan_check
   block_t      [MaxLanes-1:0] own_block;
   logic                       line_valid_q;
   logic        [       255:0] line_q;
+  logic        [         3:0] line_ones_q;
   logic        [         1:0] rd_lane_q;
   logic                       rd_all_q;
   logic        [         1:0] raw_lane_q;
@@ -161,8 +162,13 @@ module rfdr_scan_check
     end
   end
 
+  // The erased check of the whole line is a 256-input AND, so each word's share of it is taken
+  // ahead of the register, where the staging data leaves several ns to spare.
   always_ff @(posedge clk_i) begin
     line_q <= trl_rdata_i;
+    for (int w = 0; w < 4; w++) begin
+      line_ones_q[w] <= &trl_rdata_i[64*w+:64];
+    end
   end
 
   always_comb begin
@@ -372,8 +378,8 @@ module rfdr_scan_check
       if (line_valid_q) begin
         raw_lane_q <= raw_lane_q + 1'b1;
         stored_q <= stored_q + 1'b1;
-        t_erased_q[raw_lane_q] <= &line_q;
-        t_dec_q[raw_lane_q] <= !(&line_q) && !slot_fail_i[raw_lane_q] &&
+        t_erased_q[raw_lane_q] <= &line_ones_q;
+        t_dec_q[raw_lane_q] <= !(&line_ones_q) && !slot_fail_i[raw_lane_q] &&
             !raw_dec[0].uncorrectable && !raw_dec[1].uncorrectable &&
             !raw_dec[2].uncorrectable && !raw_dec[3].uncorrectable &&
             (raw_dec[0].data[55:48] == TrailerMark);
@@ -595,6 +601,7 @@ module rfdr_scan_check
   assert property (trl_valid_o && !trl_ready_i |=> trl_valid_o && $stable(trl_line_o));
   assert property (1'b1 ##1 (trl_rvalid_i) |-> (state_q == ChRead));
   assert property (1'b1 ##1 (line_valid_q) |-> (state_q == ChRead));
+  assert property (1'b1 ##1 (line_valid_q) |-> ((&line_ones_q) == (&line_q)));
   assert property (1'b1 ##1 (check_i) |-> (state_q == ChIdle));
   assert property (1'b1 ##1 ((state_q == ChClass) && !(gen && !parser_ok_q)) |->
                    cur_ok_q == cur_ok && cur_good_q == cur_good && cur_stale_q == cur_stale);

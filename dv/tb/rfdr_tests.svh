@@ -872,6 +872,7 @@ function automatic rfdr_test rfdr_make_test(string name, rfdr_env env);
     end
     "reset_pulse": return rfdr_make_reset_pulse_test(name, env);
     "scan_spare_junk_blocks": return rfdr_make_review_more_test(name, env);
+    "fault_stuck", "fault_stuck_torn": return rfdr_make_fault_stuck_test(name, env);
     "power_cut_basic": begin
       rfdr_test_power_cut_basic test = new(env);
       return test;

@@ -929,6 +929,8 @@ package rfdr_ref_pkg;
     rfdr_ref_geometry geometry;
     rfdr_ref_media media;
     rfdr_ref_remap remaps[MaxLanes][$];
+    // spares that a probe read with a unit that continues the log or is lost, per lane
+    int unsigned taken[MaxLanes][$];
     bit tracing;
 
     rfdr_ref_scan_result result;
@@ -980,9 +982,10 @@ package rfdr_ref_pkg;
       return where;
     endfunction
 
-    // The lowest spare blocks that no entry uses, in the order the writer takes them. The writer
-    // takes the lowest spare outside its table, so every spare below one that the block adopted
-    // was already in the table then, a failed spare included, and is skipped.
+    // The lowest spare blocks that no entry uses and no probe took, in the order the writer takes
+    // them. The writer takes the lowest spare outside its table, so every spare below one that
+    // the block adopted was already in the table then, a failed spare included, and is skipped.
+    // A taken spare does not raise that floor, and neither does a loaded entry.
     function void unused_spares(int unsigned lane, int unsigned block,
                                 output int unsigned spares[$]);
       int unsigned first;
@@ -996,8 +999,21 @@ package rfdr_ref_pkg;
         bit used;
         used = 1'b0;
         foreach (remaps[lane][i]) if (remaps[lane][i].spare == b) used = 1'b1;
+        foreach (taken[lane][i]) if (taken[lane][i] == b) used = 1'b1;
         if (!used && spares.size() < 2) spares.push_back(b);
       end
+    endfunction
+
+    // A spare whose unit continues the log or is lost was taken by the block for that unit. One
+    // that reads erased or holds another position's trailer may belong to a later block whose
+    // erase failed, so it stays unused.
+    function void note_probe(rfdr_ref_unit probe, bit continued);
+      if (!continued && (probe.trailer.valid() || probe.trailer.erased)) return;
+      foreach (taken[probe.lane][i]) if (taken[probe.lane][i] == probe.block) return;
+      taken[probe.lane].push_back(probe.block);
+      if (tracing)
+        result.trace.push_back($sformatf("lane %0d: spare %0d taken at page %0d", probe.lane,
+                                         probe.block, probe.page));
     endfunction
 
     function rfdr_ref_unit load(int unsigned lane, int unsigned block, int unsigned page);
@@ -1036,18 +1052,23 @@ package rfdr_ref_pkg;
                                    bit [15:0] epoch, int unsigned lanes,
                                    bit allow_generation);
       rfdr_ref_unit u;
+      rfdr_ref_unit probes[$];
       int unsigned spares[$];
       u = load(lane, physical(lane, block, page), page);
       if (continues(u, block, page, epoch, lane, lanes, allow_generation) && u.body_ok) begin
         u.kind = UnitGood;
         return u;
       end
+      // the probe reads up to two spares and stops at the first that passes
       unused_spares(lane, block, spares);
       foreach (spares[i]) begin
         rfdr_ref_unit probe;
+        bit continued;
         probe = load(lane, spares[i], page);
-        if (continues(probe, block, page, epoch, lane, lanes, allow_generation) &&
-            probe.body_ok) begin
+        probes.push_back(probe);
+        continued = continues(probe, block, page, epoch, lane, lanes, allow_generation);
+        note_probe(probe, continued);
+        if (continued && probe.body_ok) begin
           add_remap(lane, block, page, spares[i], 1'b1);
           probe.kind = UnitGood;
           probe.from_probe = 1'b1;
@@ -1063,9 +1084,9 @@ package rfdr_ref_pkg;
         u.kind = UnitGood;
         return u;
       end
-      foreach (spares[i]) begin
+      foreach (probes[i]) begin
         rfdr_ref_unit probe;
-        probe = load(lane, spares[i], page);
+        probe = probes[i];
         if (continues(probe, block, page, epoch, lane, lanes, allow_generation)) begin
           add_remap(lane, block, page, spares[i], 1'b1);
           probe.kind = UnitGood;
@@ -1312,41 +1333,55 @@ package rfdr_ref_pkg;
       carry_head = 0;
     endfunction
 
-    // at the end of a generation: the next stripe, then page 0 of the next multiple of 16 blocks
+    // a generation start that names the last recovered LSN
+    function bit generation_at(bit [15:0] block, bit [7:0] page, bit [15:0] epoch,
+                               output rfdr_ref_stripe_view v);
+      v = read_stripe(block, page, epoch, lanes_now);
+      if (tracing)
+        result.trace.push_back($sformatf("generation probe %0d/%0d: kind %0d gen %0d prev 0x%08x",
+                                         block, page, v.kind, v.head.gen_start,
+                                         v.head.prev_last_lsn));
+      return v.kind == StripeGood && v.head.gen_start && chain_ok(v.head);
+    endfunction
+
+    function bit holds_lost(rfdr_ref_stripe_view v);
+      for (int unsigned lane = 0; lane < v.lanes; lane++)
+        if (v.units[lane].kind == UnitLost) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // At the end of a generation: the next stripe, then page 0 of the next multiple of 16 blocks.
+    // Such a page 0 that holds a lost unit, as a failed generation start leaves, sends the search
+    // on to the next multiple, up to one lap.
     function bit find_generation(rfdr_ref_stripe_view ended, output rfdr_ref_stripe_view found);
-      bit [15:0] block_list[$];
-      bit [7:0] page_list[$];
+      rfdr_ref_stripe_view v;
       bit [15:0] block;
       bit [7:0] page;
       bit [15:0] epoch;
+      int unsigned own_start;
       int unsigned next_start;
       found = null;
       block = ended.block;
       page  = ended.page;
       epoch = ended.epoch;
       geometry.step(block, page, epoch);
-      block_list.push_back(block);
-      page_list.push_back(page);
-      next_start = (ended.block / GenerationBlocks + 1) * GenerationBlocks;
+      own_start = ended.block / GenerationBlocks * GenerationBlocks;
+      next_start = own_start + GenerationBlocks;
       if (next_start >= geometry.log_blocks()) next_start = 0;
-      if (!(next_start == block && page == 0)) begin
-        block_list.push_back(next_start);
-        page_list.push_back(0);
+      if (!(next_start == block && page == 0) && generation_at(block, page, ended.epoch, v)) begin
+        found = v;
+        return 1'b1;
       end
-      foreach (block_list[i]) begin
-        rfdr_ref_stripe_view v;
-        v = read_stripe(block_list[i], page_list[i], ended.epoch, lanes_now);
-        if (tracing)
-          result.trace.push_back($sformatf(
-                                 "generation probe %0d/%0d: kind %0d gen %0d prev 0x%08x",
-                                 block_list[i], page_list[i], v.kind, v.head.gen_start,
-                                 v.head.prev_last_lsn));
-        if (v.kind == StripeGood && v.head.gen_start && chain_ok(v.head)) begin
+      forever begin
+        if (generation_at(16'(next_start), 8'd0, ended.epoch, v)) begin
           found = v;
           return 1'b1;
         end
+        if (!holds_lost(v)) return 1'b0;
+        next_start += GenerationBlocks;
+        if (next_start >= geometry.log_blocks()) next_start = 0;
+        if (next_start == own_start) return 1'b0;
       end
-      return 1'b0;
     endfunction
 
     function void accept(rfdr_ref_stripe_view v);

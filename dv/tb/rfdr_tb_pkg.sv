@@ -41,4 +41,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_commit_wait.svh"
   `include "rfdr_tests_fault_first.svh"
   `include "rfdr_tests_review_more.svh"
+  `include "rfdr_tests_scan_reach.svh"
 endpackage

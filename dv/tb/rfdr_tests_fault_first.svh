@@ -324,6 +324,6 @@ function automatic rfdr_test rfdr_make_fault_first_test(string name, rfdr_env en
       rfdr_test_fault_first test = new(env);
       return test;
     end
-    default: return null;
+    default: return rfdr_make_scan_reach_test(name, env);
   endcase
 endfunction

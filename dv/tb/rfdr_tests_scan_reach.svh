@@ -449,6 +449,74 @@ class rfdr_test_scan_reach_later_spare extends rfdr_scan_reach_test;
   endtask
 endclass
 
+// A generation of 16-block segments erases blocks 16 to 31 ahead of the log from its start, and a
+// power cut tears the erase of block 16 on one lane, so that page 0 there holds a lost unit. The
+// search at the end of the generation passes over it, finds nothing at block 32 and must end the
+// log at the end of the generation with no gap for the pages read past it.
+class rfdr_test_scan_reach_torn_erase extends rfdr_scan_reach_test;
+  function new(rfdr_env env);
+    super.new(env);
+    max_cycles = 2_000_000;
+  endfunction
+
+  function bit erasing();
+    return env.lanes[fail_lane].erase_active && env.lanes[fail_lane].erase_block == GenerationBlocks;
+  endfunction
+
+  virtual task run();
+    rfdr_cmd append;
+    rfdr_cmd barrier;
+    rfdr_cmd scan;
+    rfdr_ref_scan_result predicted;
+    logic [31:0] word6;
+    longint unsigned start;
+    bit cut;
+    lanes = pick_lanes();
+    capacity = lanes * UnitBodyBytes;
+    fail_lane = $test$plusargs("other_lane") ? lanes - 1 : 0;
+    fw.init();
+    start_log(lanes, 256 * GenerationBlocks);
+
+    // durable stripes until the erase of block 16 runs on the lane, then the cut
+    cut = 1'b0;
+    fork
+      begin
+        while (fw.up && !cut) begin
+          durable_append(stripe_len(), append, barrier);
+          fw.wait_cmd(barrier, 200_000);
+        end
+      end
+      begin
+        start = rfdr_log::now();
+        while (!erasing() && rfdr_log::now() - start < 1_000_000) @(posedge env.sys.clk_i);
+        if (erasing()) begin
+          env.idle(rng.range(10, 4000));
+          if (erasing()) begin
+            cut = 1'b1;
+            env.power_cut(rng.range(2, 50));
+          end
+        end
+        if (!cut) begin
+          rfdr_log::error($sformatf("scenario not reached: no cut in the erase of block %0d on lane %0d",
+                                    GenerationBlocks, fail_lane));
+          cut = 1'b1;
+        end
+      end
+    join
+    if (env.lanes[fail_lane].tears == 0) return;
+    after_cut();
+    scan_check(scan, 1'b0);
+    if (!scan.done || scan.cpl.status != StsOk) return;
+    predicted = model.last_prediction;
+    word6 = env.mem.read32(scan.desc.w3 + 24);
+    rfdr_log::info($sformatf("scan end %0d/%0d; reference scanner: %s", word6[15:0], word6[23:16],
+                             predicted == null ? "no prediction" : predicted.summary()));
+    if (word6[15:0] != 0)
+      rfdr_log::error($sformatf("the scan ends at %0d/%0d, past the generation in block 0",
+                                word6[15:0], word6[23:16]), "scan_reach:torn_erase");
+  endtask
+endclass
+
 function automatic rfdr_test rfdr_make_scan_reach_test(string name, rfdr_env env);
   case (name)
     "scan_reach_stuck": begin
@@ -457,6 +525,10 @@ function automatic rfdr_test rfdr_make_scan_reach_test(string name, rfdr_env env
     end
     "scan_reach_later_spare": begin
       rfdr_test_scan_reach_later_spare test = new(env);
+      return test;
+    end
+    "scan_reach_torn_erase": begin
+      rfdr_test_scan_reach_torn_erase test = new(env);
       return test;
     end
     default: return null;

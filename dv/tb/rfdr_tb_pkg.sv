@@ -42,4 +42,5 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_fault_first.svh"
   `include "rfdr_tests_review_more.svh"
   `include "rfdr_tests_fault_stuck.svh"
+  `include "rfdr_tests_scan_reach.svh"
 endpackage

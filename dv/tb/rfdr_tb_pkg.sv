@@ -31,6 +31,7 @@ package rfdr_tb_pkg;
   `include "rfdr_tests_commit_more.svh"
   `include "rfdr_tests_scan_spares.svh"
   `include "rfdr_tests_scan_spares_more.svh"
+  `include "rfdr_tests_scan_junk.svh"
   `include "rfdr_tests_next_lsn.svh"
   `include "rfdr_tests_generation_more.svh"
   `include "rfdr_tests_scan_more.svh"

@@ -357,6 +357,6 @@ function automatic rfdr_test rfdr_make_scan_spare_more_test(string name, rfdr_en
       rfdr_test_scan_spare_climb test = new(env);
       return test;
     end
-    default: return rfdr_make_next_lsn_test(name, env);
+    default: return rfdr_make_scan_junk_test(name, env);
   endcase
 endfunction

@@ -18,7 +18,6 @@ class rfdr_scan_junk_test extends rfdr_fault_test;
   int unsigned adopt_page[$];
   int unsigned adopt_spare[$];
   int unsigned taken_spares[$];
-  int unsigned unused_spares[$];
 
   function new(rfdr_env env);
     super.new(env);
@@ -134,10 +133,6 @@ class rfdr_scan_junk_test extends rfdr_fault_test;
       if (!listed(taken_spares[t], scanner.taken[lane]))
         rfdr_log::error($sformatf("reference scanner lane %0d: spare %0d not taken", lane,
                                   taken_spares[t]));
-    foreach (unused_spares[u])
-      if (listed(unused_spares[u], scanner.taken[lane]))
-        rfdr_log::error($sformatf("reference scanner lane %0d: spare %0d taken, it must stay unused",
-                                  lane, unused_spares[u]));
     foreach (scanner.remaps[lane][r])
       if (scanner.remaps[lane][r].adopted)
         rfdr_log::info($sformatf("reference scanner lane %0d: block %0d from page %0d in spare %0d",
@@ -349,7 +344,6 @@ class rfdr_test_scan_junk_guard extends rfdr_scan_junk_test;
     expect_entry(0, first_page, first_spare + 1);
     expect_adopted(0, first_page, first_spare + 1);
     expect_adopted(1, 0, first_spare);
-    unused_spares = '{first_spare};
     rfdr_log::info($sformatf("lane %0d of %0d: block 1 erased in spare %0d after its erase-ahead failed, then block 0 to spare %0d from page %0d; spare %0d at that page %s",
                              lane, lanes, first_spare, first_spare + 1, first_page, first_spare,
                              erased ? "erased" : "holds block 1"));

@@ -336,8 +336,10 @@ class rfdr_test_scan_junk_guard extends rfdr_scan_junk_test;
   virtual task run();
     bit erased;
     bit reached;
+    string held;
     pick(8, 62);
     erased = $test$plusargs("erased");
+    held = erased ? "is erased" : "holds block 1";
     env.lanes[lane].erase_fails_at[1] = 1'b1;
     arm(0, first_page);
     expect_entry(1, 0, first_spare);
@@ -346,7 +348,7 @@ class rfdr_test_scan_junk_guard extends rfdr_scan_junk_test;
     expect_adopted(1, 0, first_spare);
     rfdr_log::info($sformatf("lane %0d of %0d: block 1 erased in spare %0d after its erase-ahead failed, then block 0 to spare %0d from page %0d; spare %0d at that page %s",
                              lane, lanes, first_spare, first_spare + 1, first_page, first_spare,
-                             erased ? "erased" : "holds block 1"));
+                             held));
     fw.init();
     start_log(lanes);
     fill_until(first_spare, erased ? first_page - 6 : first_page + 2, reached);

@@ -42,11 +42,14 @@ if {$placed} {
     repair_tie_fanout -separation 0 $library/$cell/$port
   }
 
-  # cells first, then the pins next to their cells, then cells again against the buffered pins
+  # Cells first, then the pins next to their cells, then cells again against the buffered pins.
+  # The second placement is timing-driven, as in the layout flow. Placed by wire length alone,
+  # weak gates of unchanged paths stretched over long wires and the worst slack moved by several
+  # ns from one revision to the next.
   global_placement -skip_io -density $::env(RFDR_DENSITY)
   place_pins -hor_layers Metal3 -ver_layers Metal2
   buffer_ports
-  global_placement -density $::env(RFDR_DENSITY)
+  global_placement -density $::env(RFDR_DENSITY) -timing_driven
   estimate_parasitics -placement
   write_area $build/area_placed.txt
 }

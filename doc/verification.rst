@@ -486,13 +486,24 @@ Features and cases
        HEAD write in media fault to the next group of 16 blocks and a mode
        command resume logging there, followed by a power cut, the table as
        the block left it and a scan from the checkpoint, also with the
-       checkpoint moved onto the stuck block before the HEAD write. Where
-       records lie before the stuck block, a scan from a checkpoint behind
-       it ends with those records and does not reach the generation behind
-       the HEAD write
+       checkpoint moved onto the stuck block before the HEAD write. A scan
+       from a checkpoint behind the stuck block passes over its failed page
+       and recovers the generation behind the HEAD write
      - ``top_fault_wait_reset_stuck_l1``,
        ``top_fault_wait_ckpt_fault_stuck_l4``,
        ``top_fault_wait_ckpt_fault_stuck_ckpt_l4``
+   * - the same stuck first page at 16/0 on lane 0, a middle lane or the
+       last lane of one to four lanes, with one table entry left, the
+       generation started again there and HEAD written as 32/0, 20/0 or
+       16/5 (HEAD then reads 32/0 after the mode command), the scan with the
+       table loaded or with none, two stuck blocks in a row with the
+       generation at 48, the HEAD write right after the first fault, and a
+       generation behind the ring end or reached after an erase fault.
+       Every acknowledged record is recovered, with the dropped LSNs listed
+       closed. A power cut during the first program of a generation at
+       16/0 behind a clean end leaves the result as it was
+     - ``top_fault_stuck_*``, ``top_scan_reach_stuck*``,
+       ``top_scan_reach_torn_erase_*``
    * - a generation whose first stripe fails on one active lane at block 16
        after a generation at block 0, at one, two and four lanes, with the
        two spares that the unit takes failing too: the barrier completes
@@ -667,9 +678,22 @@ Features and cases
      - ``top_scan_spare_climb_*``, ``top_l2_scan_spare_climb``,
        ``top_scan_spare_double_*``
    * - unsaved remaps of two blocks of one lane, each past a spare whose
-       program failed, at one lane and on lane 3 of four. Listed known
-       issues, because Redo scan counts the failed spare as unused
-     - ``top_scan_spare_junk_blocks_l1``, ``top_scan_spare_junk_blocks_lane_l4``
+       program failed, at one, two and four lanes and p0 and p1 over their
+       ranges, with failed pages as junk or keeping their trailer over a
+       damaged body, with both spares of a unit failing and a media fault
+       before the next generation's remap, and after an erase chain. The
+       probes of the second block skip the failed spares and every record
+       is recovered
+     - ``top_scan_spare_junk_blocks_l1``, ``top_scan_spare_junk_blocks_lane_l4``,
+       ``top_scan_junk_spares_*``, ``top_scan_junk_kept_*``,
+       ``top_scan_junk_fault_*``, ``top_scan_junk_erase_*``
+   * - a later block's erase fail that moves it whole to spare X ahead of the
+       log, while an earlier block's page moves to X+1, with X at that page
+       holding the later block's unit or erased: X stays unused and the later
+       block is found in it. Where X's page is lost instead (the later
+       block's program failed there, or the power cut tore it) the later
+       block is lost, a listed known issue
+     - ``top_scan_junk_guard_*``, ``top_scan_reach_later_spare_*``
    * - an unsaved program-fail remap at page 1 to 4 of block 0 on lane 0,
        scanned with no table: the failed page junk, it and every later
        lane-0 page of the block in the lane's first spare and erased in the

@@ -92,7 +92,10 @@ Everything below is built and exercised by `make test`.
 - Program-fail retry into up to two spares, erase-fail remap, bad-block
   table, media fault and a new generation after it. A fault before the
   generation's first stripe is programmed takes the head back to its first
-  block, where the next generation starts again. A mode command whose
+  block, where the next generation starts again. Where that page keeps
+  failing with no spare left, a HEAD write to the next group of 16 blocks
+  moves the log on, and a scan from a checkpoint behind the block passes
+  over the failed page to it. A mode command whose
   generation passes the checkpoint waits for a checkpoint write.
 - A HEAD write ends the generation. Records staged while no generation is
   open (after reset or such a write) wait, up to a staging window of two
@@ -105,7 +108,8 @@ Everything below is built and exercised by `make test`.
 - Redo scan with header and trailer correction, spare probes whose adopted
   spare serves the later pages of its block, even those read ahead, and whose
   later probes read the next two unused spares above it anywhere in the
-  pool, lanes judged again
+  pool, past every spare that a probe found holding its unit or lost,
+  lanes judged again
   when a spare changes lane 0's lane count or epoch, gap list with
   causes, generation continuation across power cycles. The reads at a clean
   log end are queued ahead and held in the flash until the scan takes or
@@ -209,13 +213,11 @@ reports without failing. The main ones:
   Every unit that is laid out meets timing in its own layout. The sequencer
   and the stripe writer changed after the layouts listed and have not been
   laid out again.
-- A generation started again on a first page that fails with no spare or
-  table entry left faults again, until a HEAD write moves the head past the
-  block, and a scan from a checkpoint behind that block then misses the
-  generation after the write (`fault:first_stripe_again`).
-- Unsaved remaps of two blocks of one lane, each past a spare whose program
-  failed, lose the second block's records, because Redo scan counts a failed
-  spare as unused (`scan:junk_spare_blocks`).
+- A block whose erase failed ahead of the log is lost from a scan where its
+  spare's page reads lost at the page at which an earlier block moved to the
+  next spare, because the probe of the earlier block then counts that spare
+  as used (`scan:later_spare_lost`). Two more limits of the spare probes and
+  the generation search, found by reasoning, are listed beside it.
 - Erases longer than one block's program time fall behind a sustained load
   (`top_perf_segments_4`, 506.0 MB/s).
 - The four scan lanes and the top-level assembly of the units are in no

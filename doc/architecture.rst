@@ -345,8 +345,11 @@ only while the log is quiesced or in media fault, when no stripe is held, and
 an erase fault withdraws the offer and drops the stripe ahead. The return of
 the head at a media fault (see Space and erase) also changes the offer, but in
 media fault the stripe writer starts no stripe and drops the one ahead. The
-stripe writer sees an erase fault a cycle after the space manager decides it,
-so a stripe can start with the offer of the fault's cycle. The space manager
+stripe writer sends the sequencer the cycle in which its media fault starts,
+and the sequencer keeps its own copies of the flag beside their loads, cleared
+by its mode set as the stripe writer's is, so the wire between the units ends
+on a flop. The stripe writer sees an erase fault a cycle after the space
+manager decides it, so a stripe can start with the offer of the fault's cycle. The space manager
 therefore accepts a take in the cycle after an erase fault if its offer was
 standing in the fault's cycle and was not taken there, and moves the head.
 
@@ -782,8 +785,9 @@ Implementation
 of the SG13G2 cells and SRAM macros (1.08 V, 125 °C), with the hierarchy kept
 per unit for the cell counts and then flattened for timing. OpenROAD times
 the netlist twice, each time after ``repair_design``: before placement, and
-after a global placement of the whole netlist (40% utilization, macros placed
-with the cells) with wire parasitics estimated from the placement. The clock
+after a timing-driven global placement of the whole netlist (40% utilization,
+macros placed with the cells) with wire parasitics estimated from the
+placement. The clock
 is ideal at both points and only data pins are timed, because the resets are
 not buffered before clock tree synthesis. Either point with negative setup
 slack fails the target. The worst paths are listed per unit in

@@ -53,7 +53,7 @@ memory in LSN order, with a list of the gaps it found.
 | `make mutants` | the planted-fault table `dv/mutants.tsv` (deliberate test bugs, applied to copies only), each row rebuilding only its own testbench |
 | `make formal` | every task of the SymbiYosys proofs in `dv/formal/` |
 | `make model` | the Murphi protocol models (needs rumur, outside CI) |
-| `make synth` | Yosys and OpenSTA on IHP SG13G2 at 96 MHz, timed before and after a global placement (outside CI) |
+| `make synth` | Yosys and OpenSTA on IHP SG13G2 at 96 MHz, timed before and after a timing-driven global placement (outside CI) |
 | `make pnr` | the OpenROAD flow, unit by unit, from `syn/pnr/config.mk` and `syn/rfdr.sdc` (outside CI) |
 | `make gate` | the netlist of `make synth` from X in Icarus through reset, and three top-level tests on it in Verilator (outside CI) |
 
@@ -134,13 +134,18 @@ listed known issues failed on their named checks alone.
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan`, `top_perf_scan_s13*`) |
 | line and branch coverage, total | >= 90% | 99.6% lines, 99.6% branches, every file at 90% or more | `make coverage` |
-| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (b3b220e) |
-| the same after a global placement and repair_design | >= 0 | -1.424 ns at 8 endpoints, missed; recovery +2.992 ns, removal +1.429 ns | `make synth` (b3b220e) |
-| cells, flops, macros and area after synthesis | | 192,321 cells, 39,787 flops, 11 macros, 6.08 mm2 | `make synth` (b3b220e) |
+| setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (faa4914) |
+| the same after a timing-driven global placement and repair_design | >= 0 | +0.491 ns; recovery +5.285 ns, removal +0.837 ns | `make synth` (faa4914) |
+| cells, flops, macros and area after synthesis | | 193,607 cells, 39,936 flops, 11 macros, 6.10 mm2 | `make synth` (faa4914) |
 
-`make gate` passed on the netlist of `make synth` of revision 6bf4be1, and
-has not been run on the present RTL: the reset from X in Icarus with every
-control output known, and
+Revision faa4914 holds the present RTL. Its placement is timing-driven, as
+the layout flow's is. With the second placement driven by wire length alone,
+the netlist of a64d0c3 (the same RTL) failed by 1.085 ns at 346 endpoints on
+paths that had not changed, and the worst path moved by several ns between
+revisions.
+
+`make gate` passed on the netlist of `make synth` of revision faa4914: the
+reset from X in Icarus with every control output known, and
 `top_smoke_one_append` (an append and a durable barrier),
 `top_power_cut_basic` (a power cut and its scan) and `top_program_fail_l1` (a
 program fail and its retry) in Verilator, each checked by the reference model
@@ -164,6 +169,7 @@ output at its reset port, so its whole reset tree is timed for recovery and
 removal. The runs were made three at a time with three cores each, beside
 simulations.
 
+The layouts need no ECO or metal-change patch, and the tree holds none.
 Every row is of the unit's present RTL. Where a row's revision is older than
 the present one, only the packages have changed since, by definitions that
 unit does not use.
@@ -171,27 +177,27 @@ unit does not use.
 | unit | revision | cells | cell area | macros | core utilization | slow setup / hold / recovery / removal | fast setup / hold / recovery / removal | routed nets | DRC | wall time |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `rfdr_fetch_dma` | c507c11 | 13,432 | 0.244 mm2 | 2 | 30% | +2.683 / +0.437 / +4.293 / +1.419 ns | +5.700 / +0.174 / +6.115 / +0.861 ns | 13,604 | 0 | 0.40 h |
-| `rfdr_sequencer` | dec8bb9 | 14,762 | 0.250 mm2 | 0 | 30% | +2.030 / +0.402 / +4.176 / +1.519 ns | +3.746 / +0.163 / +6.085 / +0.888 ns | 15,005 | 0 | 0.68 h |
+| `rfdr_sequencer` | a64d0c3 | 14,687 | 0.249 mm2 | 0 | 30% | +2.499 / +0.341 / +4.137 / +1.501 ns | +5.418 / +0.143 / +6.051 / +0.882 ns | 14,927 | 0 | 0.64 h |
 | `rfdr_barrier_tracker` | 98ff603 | 12,202 | 0.193 mm2 | 0 | 30% | +3.029 / +0.431 / +4.465 / +1.566 ns | +5.621 / +0.164 / +6.174 / +0.892 ns | 12,365 | 0 | 0.60 h |
 | `rfdr_regs` | f6b5cb1 | 3,615 | 0.063 mm2 | 0 | 30% | +2.064 / +0.445 / +3.776 / +1.053 ns | +3.332 / +0.184 / +5.921 / +0.707 ns | 3,976 | 0 | 0.52 h |
 | `rfdr_rings` | dec8bb9 | 14,754 | 0.281 mm2 | 0 | 30% | +2.773 / +0.429 / +4.631 / +1.116 ns | +3.786 / +0.191 / +6.255 / +0.711 ns | 15,293 | 0 | 0.75 h |
 | `rfdr_framer` | c507c11 | 26,148 | 0.431 mm2 | 0 | 30% | +2.557 / +0.398 / +4.378 / +1.618 ns | +5.402 / +0.162 / +6.070 / +0.935 ns | 26,223 | 0 | 0.82 h |
 | `rfdr_staging` | c507c11 | 8,480 | 0.123 mm2 | 8 | 30% | +0.273 / +0.326 / +5.981 / +1.299 ns | +5.342 / +0.171 / +6.699 / +0.888 ns | 9,846 | 0 | 1.16 h |
-| `rfdr_stripe_writer` | cf7a929 | 33,900 | 0.608 mm2 | 0 | 30% | +2.896 / +0.459 / +3.682 / +1.778 ns | +5.545 / +0.190 / +5.917 / +0.989 ns | 34,122 | 0 | 1.91 h |
+| `rfdr_stripe_writer` | a64d0c3 | 33,905 | 0.609 mm2 | 0 | 30% | +2.088 / +0.393 / +4.085 / +1.872 ns | +3.708 / +0.177 / +6.019 / +1.048 ns | 34,136 | 0 | 1.55 h |
 | `rfdr_lane_engine` | c507c11 | 6,236 | 0.117 mm2 | 0 | 30% | +4.002 / +0.445 / +4.420 / +1.340 ns | +5.979 / +0.184 / +6.176 / +0.822 ns | 6,526 | 0 | 0.21 h |
 | `rfdr_space_mgr` | 8c507ad | 19,594 | 0.287 mm2 | 0 | 30% | +2.006 / +0.431 / +3.449 / +2.047 ns | +3.335 / +0.170 / +5.742 / +1.109 ns | 19,883 | 0 | 2.55 h |
 | `rfdr_replay_dma` | c507c11 | 9,390 | 0.167 mm2 | 0 | 30% | +4.091 / +0.409 / +4.547 / +1.403 ns | +6.065 / +0.175 / +6.238 / +0.825 ns | 9,533 | 0 | 0.32 h |
-| `rfdr_scan_ctrl` | 6bf4be1 | 20,563 | 0.342 mm2 | 0 | 30% | +1.001 / +0.446 / +4.174 / +1.888 ns | +2.918 / +0.177 / +6.057 / +1.049 ns | 20,846 | 0 | 0.69 h |
+| `rfdr_scan_ctrl` | a64d0c3 | 21,512 | 0.358 mm2 | 0 | 30% | +1.399 / +0.436 / +4.123 / +1.338 ns | +3.076 / +0.185 / +6.029 / +0.853 ns | 21,775 | 0 | 1.37 h |
 | `rfdr_scan_destripe` | c507c11 | 22,291 | 0.336 mm2 | 0 | 30% | +3.842 / +0.456 / +5.139 / +1.319 ns | +5.967 / +0.188 / +6.453 / +0.804 ns | 22,539 | 0 | 1.57 h |
 | `rfdr_scan_parse` | c507c11 | 12,457 | 0.185 mm2 | 0 | 30% | +2.371 / +0.411 / +4.249 / +1.690 ns | +3.450 / +0.173 / +6.111 / +0.949 ns | 12,604 | 0 | 1.18 h |
 | `rfdr_scan_report` | c507c11 | 2,783 | 0.038 mm2 | 1 | 20% | +1.546 / +0.418 / +5.129 / +1.402 ns | +3.278 / +0.176 / +6.451 / +0.821 ns | 3,216 | 0 | 0.15 h |
 
 The top-level assembly of the units is not laid out. It needs a floorplan of
 unit blocks with their macros and a top-level route of the wide buses between
-them, and the whole block (192,440 cells) is over four times what one layout
+them, and the whole block (193,607 cells) is over four times what one layout
 run can take here. Before that assembly the block's area is the sum of its
-units after synthesis, 6.08 mm2 of cells and macros, of which the eleven
-macros are 2.40 mm2 (`make synth`, 6bf4be1). The four scan lanes, which the
+units after synthesis, 6.10 mm2 of cells and macros, of which the eleven
+macros are 2.40 mm2 (`make synth`, faa4914). The four scan lanes, which the
 scanner holds beside its four parts, are in no layout run.
 
 ## Known issues
@@ -206,13 +212,6 @@ reports without failing. The main ones:
   cover staged just as its stripe opens or ending a few bytes into the next
   stripe (up to 3,952), and idle barriers behind a record with no room for
   its commit (up to 3,968).
-- Timing after a global placement of the whole design misses setup by
-  1.424 ns at 8 endpoints in the scanner's check stage, and the margins of
-  long paths move with unrelated placement from one revision to the next
-  (`synth:placed_timing`).
-  Every unit that is laid out meets timing in its own layout. The sequencer
-  and the stripe writer changed after the layouts listed and have not been
-  laid out again.
 - A block whose erase failed ahead of the log is lost from a scan where its
   spare's page reads lost at the page at which an earlier block moved to the
   next spare, because the probe of the earlier block then counts that spare

@@ -59,9 +59,9 @@ memory in LSN order, with a list of the gaps it found.
 
 `.ci/run` installs what it needs and runs lint, elab, test, coverage,
 mutants and formal. The test command is `make test`. It was run on a clean
-clone of revision d68f213, the present RTL, on eight cores with nothing else
-running, and passed in 51 minutes, over the 50 it should take (`ci:wall_time`):
-594 checks passed, none failed.
+clone of revision c56a3d2, the present RTL, on eight cores with nothing else
+running, and passed in 61 minutes, over the 50 it should take (`ci:wall_time`):
+643 checks passed, none failed.
 
 ## Features
 
@@ -120,7 +120,7 @@ Everything below is built and exercised by `make test`.
 
 Each figure is the worst over the registered seeds of its test. The rows of
 `make test` and `make coverage` come from their run in `.ci/run` on revision
-d68f213, where 495 tests passed, none failed and the 22
+c56a3d2, where 544 tests passed, none failed and the 22
 listed known issues failed on their named checks alone.
 
 | figure | target | measured, worst | make target |
@@ -133,7 +133,7 @@ listed known issues failed on their named checks alone.
 | scan rate, clean four-lane 2 MiB log, from the scan command to its completion | >= 720 MB/s | 715.4 MB/s (5 seeds), missed | `make test` (`top_perf_scan_user*`) |
 | the same in the scanner unit test | >= 720 MB/s | 724.7 MB/s (2 seeds) | `make test` (`scanner_scan_rate*`) |
 | scan page reads from the first read to the last | | 768.2 MB/s (5 seeds) | `make test` (`top_perf_scan`, `top_perf_scan_s13*`) |
-| line and branch coverage, total | >= 90% | 99.6% lines, 99.6% branches, every file at 90% or more | `make coverage` |
+| line and branch coverage, total | >= 90% | 99.5% lines, 99.6% branches, every file at 90% or more | `make coverage` |
 | setup slack at 96 MHz, slow corner, before placement | >= 0 | +2.940 ns | `make synth` (faa4914) |
 | the same after a timing-driven global placement and repair_design | >= 0 | +0.491 ns; recovery +5.285 ns, removal +0.837 ns | `make synth` (faa4914) |
 | cells, flops, macros and area after synthesis | | 193,607 cells, 39,936 flops, 11 macros, 6.10 mm2 | `make synth` (faa4914) |
@@ -222,4 +222,4 @@ reports without failing. The main ones:
 - The four scan lanes and the top-level assembly of the units are in no
   layout run.
 - The fetch and replay DMA proofs are bounded only.
-- `.ci/run` takes 51 minutes on eight cores against 50 (`ci:wall_time`).
+- `.ci/run` takes 61 minutes on eight cores against 50 (`ci:wall_time`).

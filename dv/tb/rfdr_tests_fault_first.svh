@@ -27,21 +27,9 @@ class rfdr_test_fault_first extends rfdr_fault_test;
     transient = $test$plusargs("transient");
   endfunction
 
-  function rfdr_ref_trailer trailer_of(rfdr_page data);
-    ref_bytes_t bytes;
-    for (int unsigned beat = 0; beat < UnitBeats; beat++)
-      for (int i = 0; i < 4; i++) bytes.push_back(data.word[beat][8*i+:8]);
-    return rfdr_ref_trailer::parse(bytes, UnitBodyBytes);
-  endfunction
-
   function int unsigned stripe_len();
     return rng.range(capacity / 2, capacity - 4 * RecOverhead - 64);
   endfunction
-
-  task durable_append(int unsigned len, output rfdr_cmd append, output rfdr_cmd barrier);
-    fw.fdr_append(rng.range(0, 15), rng.range(0, 11), len, append);
-    fw.fdr_barrier(1'b1, barrier);
-  endtask
 
   // entries for log blocks the test never reaches, so that no entry is left on the lane
   task fill_bbt();
@@ -49,15 +37,6 @@ class rfdr_test_fault_first extends rfdr_fault_test;
     last_log = RfdrDefaultCfg.BlocksPerLane - RfdrDefaultCfg.SpareBlocks - 1;
     for (int unsigned e = 0; e < RfdrDefaultCfg.BbtEntries; e++)
       load_bbt_entry(fail_lane, e, 16'(last_log - e), 8'd0, 16'(first_spare + e));
-  endtask
-
-  task check_head(block_t block, page_t page, string what);
-    logic [31:0] head;
-    apb.read(RegHead, head);
-    rfdr_log::info($sformatf("HEAD %0d/%0d %s", head[15:0], head[23:16], what));
-    if (head[23:0] != {page, block})
-      rfdr_log::error($sformatf("HEAD %0d/%0d %s, expected %0d/%0d", head[15:0], head[23:16],
-                                what, block, page), "fault_first:head");
   endtask
 
   task arm_program(page_t page);
@@ -202,7 +181,7 @@ class rfdr_test_fault_first extends rfdr_fault_test;
                                 gen_block));
       return;
     end
-    check_head(gen_block, 0, "after the second mode command");
+    expect_head(gen_block, 0, "after the second mode command", "fault_first:head");
     if (path == "program") arm_program(0);
     if (path == "second") begin
       durable_append(rng.range(100, 2000), append, barrier);
@@ -250,9 +229,9 @@ class rfdr_test_fault_first extends rfdr_fault_test;
       if (restart_block != gen_block)
         rfdr_log::error($sformatf("the model sends the head back to block %0d, the generation started at %0d",
                                   restart_block, gen_block), "fault_first:head");
-      check_head(restart_block, 0, "in media fault");
+      expect_head(restart_block, 0, "in media fault", "fault_first:head");
     end else begin
-      check_head(gen_block, fail_page + 1, "in media fault");
+      expect_head(gen_block, fail_page + 1, "in media fault", "fault_first:head");
     end
     if (transient) env.lanes[fail_lane].program_fails_at.delete();
     env.lanes[fail_lane].erase_fails_at.delete();
@@ -275,7 +254,7 @@ class rfdr_test_fault_first extends rfdr_fault_test;
     if (unstarted != (restart_block == gen_block))
       rfdr_log::error($sformatf("the model places the generation after the fault at block %0d, the faulted one is at %0d",
                                 restart_block, gen_block), "fault_first:head");
-    check_head(restart_block, 0, "after the mode command in media fault");
+    expect_head(restart_block, 0, "after the mode command in media fault", "fault_first:head");
 
     // four records, durable after the third and the fourth
     for (int i = 0; i < 4; i++) begin

@@ -78,13 +78,6 @@ class rfdr_fault_wait_test extends rfdr_fault_test;
     return count;
   endfunction
 
-  function rfdr_ref_trailer trailer_of(rfdr_page data);
-    ref_bytes_t bytes;
-    for (int unsigned beat = 0; beat < UnitBeats; beat++)
-      for (int i = 0; i < 4; i++) bytes.push_back(data.word[beat][8*i+:8]);
-    return rfdr_ref_trailer::parse(bytes, UnitBodyBytes);
-  endfunction
-
   // entries for log blocks the test never reaches
   task preload_bbt();
     int unsigned last_log;

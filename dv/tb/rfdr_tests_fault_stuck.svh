@@ -34,30 +34,9 @@ class rfdr_test_fault_stuck extends rfdr_fault_test;
     last_spare = block_t'(first_spare + RfdrDefaultCfg.BbtEntries - 1);
   endfunction
 
-  function rfdr_ref_trailer trailer_of(rfdr_page data);
-    ref_bytes_t bytes;
-    for (int unsigned beat = 0; beat < UnitBeats; beat++)
-      for (int i = 0; i < 4; i++) bytes.push_back(data.word[beat][8*i+:8]);
-    return rfdr_ref_trailer::parse(bytes, UnitBodyBytes);
-  endfunction
-
   function int unsigned stripe_len();
     return rng.range(capacity / 2, capacity - 4 * RecOverhead - 64);
   endfunction
-
-  task durable_append(int unsigned len, output rfdr_cmd append, output rfdr_cmd barrier);
-    fw.fdr_append(rng.range(0, 15), rng.range(0, 11), len, append);
-    fw.fdr_barrier(1'b1, barrier);
-  endtask
-
-  task check_head(block_t block, page_t page, string what);
-    logic [31:0] head;
-    apb.read(RegHead, head);
-    rfdr_log::info($sformatf("HEAD %0d/%0d %s", head[15:0], head[23:16], what));
-    if (head[23:0] != {page, block})
-      rfdr_log::error($sformatf("HEAD %0d/%0d %s, expected %0d/%0d", head[15:0], head[23:16],
-                                what, block, page), "fault_stuck:head");
-  endtask
 
   // every entry but the last, for blocks far from the log
   task load_far_entries();
@@ -101,7 +80,7 @@ class rfdr_test_fault_stuck extends rfdr_fault_test;
     if (placed != start_block)
       rfdr_log::error($sformatf("the model places the generation of the mode command %s at block %0d, the specification at %0d",
                                 what, placed, start_block), "fault_stuck:head");
-    check_head(start_block, 0, {"after the mode command ", what});
+    expect_head(start_block, 0, {"after the mode command ", what}, "fault_stuck:head");
     reached = 1'b1;
   endtask
 
@@ -173,7 +152,7 @@ class rfdr_test_fault_stuck extends rfdr_fault_test;
     if (head_block != block)
       rfdr_log::error($sformatf("the model sends the head back to block %0d, the generation started at %0d",
                                 head_block, block), "fault_stuck:head");
-    check_head(block, 0, $sformatf("in the media fault at %0d/0", block));
+    expect_head(block, 0, $sformatf("in the media fault at %0d/0", block), "fault_stuck:head");
     reached = 1'b1;
   endtask
 
@@ -193,7 +172,7 @@ class rfdr_test_fault_stuck extends rfdr_fault_test;
                                 page), "fault_stuck:head");
       return;
     end
-    check_head(block, page, "after the write in media fault");
+    expect_head(block, page, "after the write in media fault", "fault_stuck:head");
     model.set_head(block, page);
     model.model.end_generation();
     sb.end_generation();

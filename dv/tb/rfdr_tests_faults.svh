@@ -25,6 +25,28 @@ class rfdr_fault_test extends rfdr_ref_test;
     end
   endtask
 
+  function rfdr_ref_trailer trailer_of(rfdr_page data);
+    ref_bytes_t bytes;
+    for (int unsigned beat = 0; beat < UnitBeats; beat++)
+      for (int i = 0; i < 4; i++) bytes.push_back(data.word[beat][8*i+:8]);
+    return rfdr_ref_trailer::parse(bytes, UnitBodyBytes);
+  endfunction
+
+  task durable_append(int unsigned len, output rfdr_cmd append, output rfdr_cmd barrier);
+    fw.fdr_append(rng.range(0, 15), rng.range(0, 11), len, append);
+    fw.fdr_barrier(1'b1, barrier);
+  endtask
+
+  // HEAD against the expected position, an error under the named check
+  task expect_head(block_t block, page_t page, string what, string check);
+    logic [31:0] head;
+    apb.read(RegHead, head);
+    rfdr_log::info($sformatf("HEAD %0d/%0d %s", head[15:0], head[23:16], what));
+    if (head[23:0] != {page, block})
+      rfdr_log::error($sformatf("HEAD %0d/%0d %s, expected %0d/%0d", head[15:0], head[23:16],
+                                what, block, page), check);
+  endtask
+
   task check_irq(int unsigned index, bit expected, string what);
     apb.check(RegIrqStatus, expected << index, 32'h1 << index, what);
   endtask

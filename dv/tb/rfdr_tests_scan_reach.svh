@@ -25,20 +25,6 @@ class rfdr_scan_reach_test extends rfdr_fault_test;
     return block_t'(next);
   endfunction
 
-  task durable_append(int unsigned len, output rfdr_cmd append, output rfdr_cmd barrier);
-    fw.fdr_append(rng.range(0, 15), rng.range(0, 11), len, append);
-    fw.fdr_barrier(1'b1, barrier);
-  endtask
-
-  task check_head(block_t block, page_t page, string what);
-    logic [31:0] head;
-    apb.read(RegHead, head);
-    rfdr_log::info($sformatf("HEAD %0d/%0d %s", head[15:0], head[23:16], what));
-    if (head[23:0] != {page, block})
-      rfdr_log::error($sformatf("HEAD %0d/%0d %s, expected %0d/%0d", head[15:0], head[23:16],
-                                what, block, page), "scan_reach:head");
-  endtask
-
   // A HEAD write in media fault meets a table that is not at rest while an erase on another
   // lane still runs, and firmware writes it again.
   task write_head(block_t block, page_t page);
@@ -55,7 +41,7 @@ class rfdr_scan_reach_test extends rfdr_fault_test;
                       "scan_reach:setup");
       return;
     end
-    check_head(block, page, "after the write");
+    expect_head(block, page, "after the write", "scan_reach:head");
     model.set_head(block, page);
     model.model.end_generation();
     sb.end_generation();
@@ -136,7 +122,7 @@ class rfdr_test_scan_reach_stuck extends rfdr_scan_reach_test;
                                 placed, gen_block));
       return;
     end
-    check_head(gen_block, 0, "after the mode command");
+    expect_head(gen_block, 0, "after the mode command", "scan_reach:head");
     first_epoch++;
 
     sb.fault_window = 1'b1;
@@ -173,7 +159,7 @@ class rfdr_test_scan_reach_stuck extends rfdr_scan_reach_test;
       reached = 1'b0;
       return;
     end
-    check_head(gen_block, 0, "in media fault");
+    expect_head(gen_block, 0, "in media fault", "scan_reach:head");
   endtask
 
   virtual task run();
@@ -239,7 +225,7 @@ class rfdr_test_scan_reach_stuck extends rfdr_scan_reach_test;
                                 placed, gen_block));
       return;
     end
-    check_head(gen_block, 0, "after the mode command behind the HEAD write");
+    expect_head(gen_block, 0, "after the mode command behind the HEAD write", "scan_reach:head");
 
     // four records, durable after the third and the fourth
     for (int i = 0; i < 4; i++) begin

@@ -212,13 +212,6 @@ class rfdr_series_test extends rfdr_fault_test;
     env.traffic_running--;
   endtask
 
-  function rfdr_ref_trailer trailer_of(rfdr_page data);
-    ref_bytes_t bytes;
-    for (int unsigned beat = 0; beat < UnitBeats; beat++)
-      for (int i = 0; i < 4; i++) bytes.push_back(data.word[beat][8*i+:8]);
-    return rfdr_ref_trailer::parse(bytes, UnitBodyBytes);
-  endfunction
-
   function bit group_ready(lsn_t last, longint unsigned at);
     foreach (covers[i])
       if (covers[i].lsn == last)
